@@ -1,0 +1,81 @@
+Test plan
+=========
+
+Every test is self-checking and runs on fixed seeds with assertions on. Expected
+values come from the reference model in ``dv/model`` or from an independent
+implementation, never from the design. The reference model is transaction-level
+NumPy written from the specification. It is bit-exact for every datapath and,
+with loops frozen, for the whole chain. The accuracy, acquisition and LTS figures
+are measured against a floating-point model of the same algorithms on the
+synthetic HAMR channel.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - design under test
+     - what it checks
+   * - ``det``
+     - ``swr_det`` with ``swr_ddnp``
+     - bit-exact decisions and LLRs on random data at several SNRs, short last
+       windows, aborted sectors, sectors with no data, ADC bubbles, back-to-back
+       sectors on different banks, a noiseless sector, latency
+   * - ``fe``
+     - ``swr_fe``, ``swr_itr`` and ``swr_eq`` as a chain
+     - bit-exact output with loops frozen, acquisition at +1,000 and -1,000 ppm,
+       tau 1.000 with phase steps both ways, longest run and densest pattern at
+       maximum offset, servo gate in the preamble, sync mark at the error limit
+       and one beyond it, loop ranges over many sectors
+   * - ``cfg``
+     - ``swr_cfg``
+     - reset values and access types, PSLVERR cases, cancel and its race with a
+       sector start, commits in a servo gate and in a sector's last window,
+       save-buffer sequence counts, reset during a transfer
+   * - ``top``
+     - ``swr_top``
+     - the chain end to end, bank switching, errors and modes, output flow
+       control, latency and the accuracy figure
+   * - ``regmap``
+     - register header against the register map
+     - every register's address, reset value and access type agree
+
+Unit bring-up suites (``*_unit``) belong to the designers and are kept in CI.
+
+Top-level cases
+---------------
+
+* A noiseless sector decodes error-free with the path-metric spread inside the
+  modulo range.
+* Accuracy at the SNR where the floating-point model's BER is 1e-3, over
+  2 x 10^5 bits, against 1.3 times that BER.
+* Latency of every bit of a full sector against 320 cycles.
+* Reset, then bank 0 committed first, then banks 1 and 2 first.
+* Switches between all three banks with no sample lost.
+* A switch, an early abort and an immediate second switch.
+* A commit in a sector's last window and one during a servo gate.
+* Back-to-back short sectors on different banks with save-buffer reads between
+  them.
+* Read gate dropping mid-window and in the postamble, with ``adc_valid`` low from
+  the same cycle, followed by a sector that must decode.
+* Servo gate inside the preamble and during data.
+* No sync.
+* A stall longer than the buffer, with every sector appearing once and in order.
+* Record FIFO full while the data buffer has room.
+* Reset in mid-traffic, with an APB access in the first cycle after reset.
+
+Cover points
+------------
+
+The top-level tests record these with cocotb-coverage:
+
+* sector status: each status bit seen at least once
+* bank switch: every ordered pair of banks, and a sector without a switch
+* output: buffer empty, half full and full, record FIFO full, status-only beat
+* gates: servo gate in the preamble, in the sync search and in data; read gate
+  falling in data, in the tail and in the postamble
+* timing recovery: a word with nine instants, an overrun
+* detector: a short last window, a sector with no data, an ADC bubble in a
+  window's forward pass
