@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+"""Build and run the cocotb suites under dv/tests on Poppy or Verilator."""
+
+import argparse
+import configparser
+import json
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+DEFAULT_SEED = 20261220
+DEFAULT_TIMEOUT_S = 300
+BUILD_TIMEOUT_S = 900
+SIMULATORS = ("poppy", "verilator")
+
+
+class SuiteError(Exception):
+    pass
+
+
+# SUITE DESCRIPTION
+def read_suite(root, name):
+    path = root / "dv" / "tests" / name / "suite.ini"
+    if not path.is_file():
+        raise SuiteError(f"{path}: no suite.ini")
+    parser = configparser.ConfigParser(interpolation=None)
+    parser.read(path)
+    if "suite" not in parser:
+        raise SuiteError(f"{path}: no [suite] section")
+    section = parser["suite"]
+    known = {"toplevel", "sources", "modules", "defines", "parameters", "timeout_s",
+             "seed", "includes", "plusargs", "verilator_args", "poppy_args"}
+    unknown = set(section.keys()) - known
+    if unknown:
+        raise SuiteError(f"{path}: unknown keys {sorted(unknown)}")
+    for key in ("toplevel", "sources", "modules"):
+        if not section.get(key, "").strip():
+            raise SuiteError(f"{path}: '{key}' is empty")
+
+    suite = {
+        "name": name,
+        "dir": path.parent,
+        "toplevel": section["toplevel"].strip(),
+        "sources": [root / s for s in section["sources"].split()],
+        "modules": ",".join(section["modules"].replace(",", " ").split()),
+        "defines": section.get("defines", "").split(),
+        "parameters": section.get("parameters", "").split(),
+        "includes": [root / s for s in section.get("includes", "").split()],
+        "plusargs": section.get("plusargs", "").split(),
+        "verilator_args": shlex.split(section.get("verilator_args", "")),
+        "poppy_args": shlex.split(section.get("poppy_args", "")),
+        "timeout_s": int(section.get("timeout_s", str(DEFAULT_TIMEOUT_S))),
+        "seed": int(section.get("seed", str(DEFAULT_SEED))),
+    }
+    for source in suite["sources"]:
+        if not source.is_file():
+            raise SuiteError(f"{path}: source {source} is missing")
+    return suite
+
+
+def list_suites(root):
+    base = root / "dv" / "tests"
+    return sorted(p.parent.name for p in base.glob("*/suite.ini"))
+
+
+# PROCESS CONTROL
+def run_logged(command, cwd, env, log_path, timeout_s):
+    """Run a command in its own process group; return (exit code, timed out)."""
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
+        log.flush()
+        process = subprocess.Popen([str(c) for c in command], cwd=cwd, env=env,
+                                   stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout_s), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, True
+
+
+def cocotb_environment(suite, build_dir, root, test_filter):
+    import cocotb_tools.config as cocotb_config
+    from find_libpython import find_libpython
+
+    libpython = find_libpython()
+    if libpython is None:
+        raise SuiteError("libpython not found for cocotb")
+    env = dict(os.environ)
+    python_path = [str(suite["dir"]), str(root / "dv" / "model"), str(root / "dv")]
+    if env.get("PYTHONPATH"):
+        python_path.append(env["PYTHONPATH"])
+    env.update({
+        "COCOTB_TEST_MODULES": suite["modules"],
+        "COCOTB_TOPLEVEL": suite["toplevel"],
+        "COCOTB_RANDOM_SEED": str(suite["seed"]),
+        "COCOTB_RESULTS_FILE": str(build_dir / "results.xml"),
+        "PYGPI_PYTHON_BIN": sys.executable,
+        "GPI_USERS": f"{libpython};{cocotb_config.pygpi_entry_point()}",
+        "PYTHONPATH": os.pathsep.join(python_path),
+        "TOPLEVEL_LANG": "verilog",
+        "SWR_ROOT": str(root),
+    })
+    env.pop("COCOTB_TEST_FILTER", None)
+    if test_filter:
+        env["COCOTB_TEST_FILTER"] = test_filter
+    return env
+
+
+# POPPY
+def poppy_commands(suite, build_dir):
+    import cocotb_tools.config as cocotb_config
+
+    vpi_library = cocotb_config.lib_name_path("vpi", "icarus")
+    command = ["poppy", "sim", "--top", suite["toplevel"], "--timescale", "1ns/1ps",
+               "--seed", str(suite["seed"]), "-vpi", str(vpi_library)]
+    command += [f"-I{d}" for d in suite["includes"]]
+    command += [f"-D{d}" for d in suite["defines"]]
+    command += [f"-G{p}" for p in suite["parameters"]]
+    command += suite["poppy_args"]
+    command += [str(s) for s in suite["sources"]]
+    check = command[:2] + ["--lint-only"] + command[2:]
+    command += [f"+{p.lstrip('+')}" for p in suite["plusargs"]]
+    return [check], command
+
+
+# VERILATOR
+def verilator_commands(suite, build_dir, coverage):
+    import cocotb_tools.config as cocotb_config
+
+    libs = cocotb_config.libs_dir
+    harness = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    obj_dir = build_dir / "obj_dir"
+    command = ["verilator", "--cc", "--exe", "--vpi", "--public-flat-rw", "--assert",
+               "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique",
+               "-Mdir", str(obj_dir), "--top-module", suite["toplevel"],
+               "--prefix", "Vtop", "-o", suite["toplevel"], "--timescale", "1ns/1ps",
+               "-LDFLAGS",
+               f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    command += [f"-I{d}" for d in suite["includes"]]
+    command += [f"-D{d}" for d in suite["defines"]]
+    command += [f"-G{p}" for p in suite["parameters"]]
+    command += suite["verilator_args"]
+    command += [str(harness)] + [str(s) for s in suite["sources"]]
+    jobs = str(max(1, min(4, os.cpu_count() or 1)))
+    make = ["make", "-j", jobs, "-C", str(obj_dir), "-f", "Vtop.mk"]
+    run = [str(obj_dir / suite["toplevel"])]
+    run += [f"+{p.lstrip('+')}" for p in suite["plusargs"]]
+    if coverage:
+        run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
+    run += [f"+verilator+seed+{suite['seed'] % 2147483647 or 1}", "+verilator+rand+reset+2"]
+    return [command, make], run
+
+
+# RESULTS
+def read_results(path):
+    tree = ElementTree.parse(path)
+    passed, failed, names = 0, 0, []
+    for case in tree.iter("testcase"):
+        name = f"{case.get('classname')}.{case.get('name')}"
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+            names.append((name, "FAIL"))
+        elif case.find("skipped") is not None:
+            names.append((name, "SKIP"))
+        else:
+            passed += 1
+            names.append((name, "PASS"))
+    return passed, failed, names
+
+
+def run_suite(root, name, sim, coverage, build_root, test_filter):
+    result = {"name": name, "sim": sim, "status": "error", "passed": 0, "failed": 0,
+              "problems": [], "tests": []}
+    try:
+        suite = read_suite(root, name)
+    except SuiteError as error:
+        result["problems"].append(str(error))
+        return result
+
+    tag = f"{name}-{sim}" + ("-cov" if coverage else "")
+    build_dir = build_root / tag
+    if build_dir.exists():
+        shutil.rmtree(build_dir)
+    build_dir.mkdir(parents=True)
+
+    try:
+        env = cocotb_environment(suite, build_dir, root, test_filter)
+        if sim == "poppy":
+            builds, run = poppy_commands(suite, build_dir)
+        else:
+            builds, run = verilator_commands(suite, build_dir, coverage)
+    except (SuiteError, ImportError) as error:
+        result["problems"].append(str(error))
+        return result
+
+    for index, command in enumerate(builds):
+        if shutil.which(command[0]) is None:
+            result["problems"].append(f"{command[0]} not found")
+            return result
+        log = build_dir / f"build{index}.log"
+        code, timed_out = run_logged(command, build_dir, env, log, BUILD_TIMEOUT_S)
+        if timed_out or code != 0:
+            what = "timed out" if timed_out else f"exit {code}"
+            result["problems"].append(f"build failed ({what}), see {log}")
+            result["status"] = "no-build"
+            return result
+
+    if shutil.which(run[0]) is None and not Path(run[0]).is_file():
+        result["problems"].append(f"{run[0]} not found")
+        return result
+    log = build_dir / "sim.log"
+    started = time.monotonic()
+    code, timed_out = run_logged(run, build_dir, env, log, suite["timeout_s"])
+    result["seconds"] = time.monotonic() - started
+    if timed_out:
+        result["status"] = "timeout"
+        result["problems"].append(f"timeout after {suite['timeout_s']} s, see {log}")
+    elif code != 0:
+        result["problems"].append(f"simulator exit {code}, see {log}")
+
+    results_file = build_dir / "results.xml"
+    if not results_file.is_file():
+        result["problems"].append(f"no results file, see {log}")
+        return result
+    try:
+        passed, failed, tests = read_results(results_file)
+    except ElementTree.ParseError as error:
+        result["problems"].append(f"unreadable results file: {error}")
+        return result
+    result.update(passed=passed, failed=failed, tests=tests)
+    if passed + failed == 0:
+        result["problems"].append("no test ran")
+    elif result["status"] != "timeout":
+        result["status"] = "fail" if failed or result["problems"] else "pass"
+    if coverage and not (build_dir / "coverage.dat").is_file():
+        result["problems"].append("no coverage.dat written")
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("suites", nargs="*", help="suite names; all when none given")
+    parser.add_argument("--sim", choices=SIMULATORS, default="poppy")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only, build with line and user coverage")
+    parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parent.parent,
+                        help="tree holding rtl/ and dv/")
+    parser.add_argument("--build", type=Path, default=None, help="build folder")
+    parser.add_argument("--test", default=None, help="regular expression for test names")
+    parser.add_argument("-j", "--jobs", type=int, default=1)
+    parser.add_argument("--list", action="store_true", help="print the suites and stop")
+    parser.add_argument("--json", type=Path, default=None, help="write each suite's outcome")
+    args = parser.parse_args()
+
+    root = args.root.resolve()
+    if args.list:
+        print("\n".join(list_suites(root)))
+        return 0
+    if args.coverage and args.sim != "verilator":
+        parser.error("--coverage needs --sim verilator")
+    build_root = (args.build or root / "build").resolve()
+    names = args.suites or list_suites(root)
+    if not names:
+        print("error: no suites found", file=sys.stderr)
+        print("0 passed, 0 failed")
+        return 1
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_suite, root, n, args.sim, args.coverage, build_root,
+                               args.test) for n in names]
+        results = [f.result() for f in futures]
+
+    total_passed = total_failed = 0
+    broken = False
+    for result in results:
+        for test, status in result["tests"]:
+            print(f"  {status}  {result['name']}: {test}")
+        for problem in result["problems"]:
+            print(f"  ERROR {result['name']}: {problem}")
+        seconds = result.get("seconds")
+        timing = f" in {seconds:.1f} s" if seconds is not None else ""
+        print(f"{result['name']} ({args.sim}): {result['passed']} passed, "
+              f"{result['failed']} failed{timing}")
+        total_passed += result["passed"]
+        total_failed += result["failed"]
+        # A suite that could not run counts as one failed test.
+        if result["problems"] and result["failed"] == 0:
+            total_failed += 1
+        broken |= bool(result["problems"])
+    if args.json:
+        args.json.write_text(json.dumps(results, indent=1, default=str))
+    print(f"{total_passed} passed, {total_failed} failed")
+    return 1 if (broken or total_failed) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,14 @@
+# TEAM TOOLS
+# Every command that names a tool of the flow is set here, so the Makefile stays
+# free of tool names.
+
+PYTHON      ?= python3
+NPROC       := $(shell nproc 2>/dev/null || echo 2)
+
+# SIMULATION
+SIM         ?= poppy
+SIMRUN      := $(PYTHON) tools/simrun.py
+SIMRUN_ARGS := --sim $(SIM) -j $(NPROC)
+
+# MODEL TESTS
+PYTEST      := $(PYTHON) -m pytest
