@@ -1,0 +1,41 @@
+include tools/tools.mk
+
+SUITE ?=
+BUILD := build
+
+.PHONY: help test sim-test model-test lint elab formal coverage mutants synth pnr ci clean
+
+help:
+	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
+	@echo "make model-test                          pytest on dv/model/tests"
+	@echo "make lint                                lint of every shipped build"
+	@echo "make elab                                synthesis read with latch, loop and driver checks"
+	@echo "make formal                              every formal/*.sby job"
+	@echo "make coverage                            line and branch coverage against 90 %"
+	@echo "make mutants                             mutants of the landed units"
+	@echo "make synth                               full-size synthesis report"
+	@echo "make pnr                                 place and route"
+	@echo "make ci                                  lint, test, elab and mutants"
+	@echo "make clean                               remove build/"
+
+# TESTS
+test: model-test sim-test
+
+sim-test:
+	$(SIMRUN) $(SIMRUN_ARGS) $(SUITE)
+
+model-test:
+	@if [ -d dv/model/tests ]; then \
+	  cd dv/model && $(PYTEST) -q tests; \
+	else \
+	  echo "model-test: dv/model/tests not present, nothing to run"; \
+	fi
+
+# STEPS STILL TO BE SET UP
+lint elab formal coverage mutants synth pnr:
+	@echo "error: make $@ is not set up yet" >&2; exit 1
+
+ci: lint test elab mutants
+
+clean:
+	rm -rf $(BUILD)
