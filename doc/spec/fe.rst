@@ -1,0 +1,228 @@
+Front end
+=========
+
+The front end takes the registered ADC word and the registered formatter gates,
+builds the sector's words, and corrects every sample in a five-stage pipeline:
+baseline subtraction, quadratic asymmetry correction and gain. Two loops run on
+the error that the equalizer returns. The baseline loop removes the DC offset and
+the gain loop owns the signal amplitude, which is why the FIR main tap is fixed.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - clock and asynchronous reset, active low
+   * - ``top_fe_adc_valid``
+     - in
+     - ``logic``
+     - registered ``adc_valid``
+   * - ``top_fe_adc_data``
+     - in
+     - ``swr_adc_t [7:0]``
+     - registered ADC samples, index 0 oldest
+   * - ``top_fe_read_gate``
+     - in
+     - ``logic``
+     - registered read gate
+   * - ``top_fe_servo_gate``
+     - in
+     - ``logic``
+     - registered servo gate
+   * - ``cfg_fe_sector``
+     - in
+     - ``swr_sector_t``
+     - sector start decision, ``start`` set on the sector's first cycle
+   * - ``cfg_banks``
+     - in
+     - ``swr_banks_t``
+     - the three parameter banks
+   * - ``tad_fe_erase``
+     - in
+     - ``logic [7:0]``
+     - erasure flags of the ADC word that was at the port four cycles earlier,
+       zero in the reduced build
+   * - ``eq_loop_fb``
+     - in
+     - ``swr_fb_word_t``
+     - returned y, tentative decisions and error
+   * - ``fe_itr_word``
+     - out
+     - ``swr_x_word_t``
+     - corrected samples with the sector's control
+   * - ``fe_cfg_snap_hdr``
+     - out
+     - ``swr_snap_hdr_t``
+     - save-buffer write, one cycle
+   * - ``fe_cfg_snap``
+     - out
+     - ``swr_fe_snap_t``
+     - baseline and gain for that write
+
+Cycle numbers below count from the cycle in which an ADC word is at the input
+ports (cycle c). Its output word is on ``fe_itr_word`` in cycle c+5.
+
+Words and sectors
+-----------------
+
+The front end keeps the previous cycle's servo gate and an in-sector flag, both
+reset to zero. In each cycle exactly one of these cases applies, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - word written
+   * - ``cfg_fe_sector.start``
+     - the sector's first word, with ``sos`` set, ``bank_load``, ``bank``, ``seq``,
+       ``snap_en`` and ``status.bank_miss`` taken from ``cfg_fe_sector``. The
+       in-sector flag is set.
+   * - in sector, read gate high
+     - a word if ``adc_valid`` is high or the servo gate differs from the previous
+       cycle's. ``servo`` is the servo gate.
+   * - in sector, read gate low
+     - a control-only word with ``abort`` set and ``servo`` equal to the servo
+       gate. The in-sector flag is cleared.
+   * - otherwise
+     - none, the ADC word is dropped
+
+Every word carries the sector's ``bank``, ``seq``, ``snap_en`` and
+``status.bank_miss``. ``bank_load`` is set on the first word only. A word written
+with ``adc_valid`` low is control-only (``empty`` set) and its samples are zero.
+``preamble``, ``dend``, ``close``, ``lane`` and every other status bit are zero.
+``erase`` is ``tad_fe_erase`` in cycle c+4 for a word with samples, and zero for a
+control-only word.
+
+We expect the commit controller to raise ``start`` only on the first cycle with
+read gate high and servo gate low after read gate rose, so a sector start never
+meets an open sector. The checker asserts this.
+
+Parameters
+----------
+
+On a sector's first word with ``bank_load`` set, at the end of cycle c, the front
+end loads from ``cfg_banks[bank].fe``:
+
+* ``asym_alpha``, ``base_en``, ``gain_en``, ``base_shift``, ``gain_shift`` into its
+  parameter registers,
+* the loop accumulators from ``base_init`` and ``gain_init`` (see below).
+
+The loop state is not reloaded on a sector of the same bank, so the adapted
+values carry over from one sector to the next. Between the last sample word of a
+sector and the next sector's first word there are at least two cycles (the abort
+word and a cycle with read gate low), so no sample is corrected with a mix of two
+banks' values.
+
+Datapath
+--------
+
+Every value is a two's complement integer. ``round(v, n)`` is ``(v + 2^(n-1)) >>> n``
+(round half up), and ``sat(v, w)`` clips to the signed range of ``w`` bits. The
+names below are the integer codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - width
+     - scale
+   * - ADC sample ``a``
+     - s6
+     - 1 ADC LSB
+   * - baseline ``B``
+     - s12
+     - 1/64 ADC LSB
+   * - gain ``G``
+     - u12
+     - 1/1024
+   * - asymmetry ``A`` (``asym_alpha``)
+     - s8
+     - 1/4096 per ADC LSB
+   * - restored sample ``d``, output ``x``
+     - s8
+     - 1/4 ADC LSB
+
+Each of the eight samples goes through the same steps. ``B``, ``G`` and ``H``
+are the register values in the cycle named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registered at the end of
+     - value
+   * - c+1
+     - ``d = sat(round(64*a - B, 4), 8)``, with ``B`` of cycle c+1
+   * - c+2
+     - ``Q = d*d`` (u15) and ``M = G*d`` (s21), with ``G`` of cycle c+2
+   * - c+3
+     - ``P = H*Q`` (s27), with ``H`` of cycle c+3
+   * - c+4
+     - ``x = sat(round(64*M + P, 16), 8)``, forced to zero on a control-only word
+
+``H`` is the gain-weighted asymmetry, ``H = round(G*A, 8)`` (s13), registered
+every cycle from the ``G`` and ``A`` of the cycle before. A word therefore sees
+the same ``G`` in ``M`` and in ``P``. In real terms the output is
+``g * (d + alpha * d^2)`` with ``d`` in ADC LSB, ``g = G/1024`` and
+``alpha = A/4096``.
+
+Loops
+-----
+
+The loops update from words of ``eq_loop_fb``. A returned word in cycle f is
+used when all of these hold:
+
+* ``ctl.valid`` is set and ``ctl.empty``, ``ctl.servo`` and every ``ctl.erase``
+  bit are clear,
+* its ``ctl.seq`` equals the sequence number of the last sector started, checked
+  in cycle f+2, and a sector has started since reset,
+* the loop's enable (``base_en`` or ``gain_en``) is set in cycle f+2.
+
+A loop is therefore frozen during the servo gate, over erased samples, and
+outside sectors, and a late word of an older sector never moves the state of a
+newer one. With lane i's error ``e_i`` (s9) and ``s_i = +1`` where ``ahat[i]`` is
+set and ``-1`` where it is clear, the sums are
+
+* ``SE = e_0 + ... + e_7`` (s12), for the baseline,
+* ``SA = s_0*e_0 + ... + s_7*e_7`` (s12), for the gain.
+
+Each sum is formed as two sums of four lanes, registered at the end of cycle f,
+and their total, registered at the end of f+1. At the end of f+2 the
+accumulators take
+
+* ``acc_b = sat(acc_b + ((SE <<< 8) >>> base_shift), 20)``,
+* ``acc_g = min(max(acc_g - ((SA <<< 8) >>> gain_shift), 0), 2^24 - 1)``,
+
+where ``>>>`` is an arithmetic shift (floor). ``B = acc_b >>> 8`` and
+``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in
+cycle f+3. The first sample word that sees it is the ADC word of cycle f+1 for
+the gain and f+2 for the baseline.
+
+A bank load sets ``acc_b = base_init << 8`` and ``acc_g = gain_init << 12``. It
+takes priority over a loop update at the same clock edge.
+
+Snapshot
+--------
+
+The front end learns of a sector's close when the close comes back on the
+feedback bus. For a returned word in cycle f with ``ctl.valid``, ``ctl.close``
+and ``ctl.snap_en`` set, ``fe_cfg_snap_hdr`` is valid in cycle f+3 with the
+word's ``seq`` and ``bank``, and ``fe_cfg_snap`` holds ``B`` and ``G``:
+
+* as they stand in cycle f+3, if the word's ``seq`` is still the last sector
+  started in cycle f+2, so the close word's own update is included,
+* otherwise, the values held at the last sector start. These are the state after
+  the updates at that clock edge and before its bank load.
+
+The second rule covers a next sector that starts before the close returns.
+Updates of the older sector are dropped from that point, so the held values are
+its final state. The snapshot is wrong only if two sectors start between a
+close leaving the front end and returning to it, which needs two read-gate
+pulses within the loop delay of about 20 cycles.
