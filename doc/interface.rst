@@ -225,9 +225,9 @@ The slave follows APB4 with 32-bit data and a 16-bit byte address. Bits 1:0 of
 
 * A write completes in its first access cycle, with no wait state.
 * A read has exactly one wait state. ``pready`` is low in the first access cycle
-  and high in the second. The data are the register contents at the end of the
-  first access cycle, so a change made by the hardware on the clock edge that
-  ends that cycle is seen, and a later one is not.
+  and high in the second. The data are the register contents during the first
+  access cycle, so a change made by the hardware on the clock edge that ends
+  that cycle is not seen.
 * ``pstrb`` is honoured on every writable register. A byte whose strobe is low
   keeps its value, and in ``CMD`` and ``IRQ_STATUS`` it counts as written with
   zeros.
@@ -1057,7 +1057,7 @@ outcome is fixed as follows.
    * - a sector start and a close of the same bank
      - the count is unchanged
    * - an APB read and a snapshot write of the same word
-     - the read returns the value at the end of its first access cycle, and the
+     - the read returns the value held during its first access cycle, and the
        ``SEQCNT`` retry catches a mixed snapshot
    * - a snapshot write completing a buffer and a sector start of that parity
      - the snapshot of the new sector is skipped
