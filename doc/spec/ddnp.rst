@@ -1,0 +1,408 @@
+DDNP branch metrics
+===================
+
+``swr_ddnp`` computes the detector's branch metrics from a data-dependent
+noise-predictive table. Each of the six detector engines has its own lane, which
+takes one radix-4 step per cycle and returns its 64 metrics exactly
+``SWR_BM_LAT`` = 5 cycles later. The lanes read the table from flops. There is one
+working copy of the table for each bank, and every request reads the copy named
+by its own bank tag. The unit also adapts the residual means, the predictors and
+the inverse variances from the detector's final decisions, and writes the table
+to the save buffer at the end of a sector.
+
+The bits of a branch are written as a 5-bit pattern ``p``. Bit 4 of ``p`` is the
+oldest bit ``b[k-4]`` and bit 0 the newest ``b[k]``. A bit value of 1 is the NRZ
+symbol +1 and a value of 0 is -1, so ``a[q] = 2 p[q] - 1``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - clock and asynchronous reset, active low
+   * - ``cfg_banks``
+     - in
+     - ``swr_banks_t``
+     - the three parameter banks
+   * - ``eq_det_ctl``
+     - in
+     - ``swr_ctl_t``
+     - control of the equalized stream into the detector (``eq_det_word.ctl``)
+   * - ``det_ddnp_bm_req[e]``
+     - in
+     - ``swr_bm_req_t``
+     - one radix-4 step of engine ``e``, ``e`` = 0 to 5
+   * - ``ddnp_det_bm[e]``
+     - out
+     - ``swr_bm_set_t``
+     - its 64 metrics, 5 cycles after the request
+   * - ``det_dec_word``
+     - in
+     - ``swr_dec_word_t``
+     - decisions, LLRs and the bits' equalized samples, in bit order
+   * - ``eq_ddnp_tgt``
+     - in
+     - ``swr_tgt_upd_t``
+     - tagged target update (``g1``, ``g2``)
+   * - ``lts_ddnp_est``
+     - in
+     - ``swr_lts_upd_t``
+     - tagged update of the eight LTS class estimates
+   * - ``ddnp_cfg_snap_hdr``
+     - out
+     - ``swr_snap_hdr_t``
+     - save-buffer write, ``valid`` for one cycle
+   * - ``ddnp_cfg_snap``
+     - out
+     - ``swr_ddnp_snap_t``
+     - the table written, valid with the header
+
+The request must come straight from a register in the detector, because the lane
+uses it in the cycle it arrives. The metric set is defined only in the cycle 5
+cycles after a request with ``valid`` set.
+
+Formats
+-------
+
+All arithmetic is on two's complement integers. A value is given as its integer
+code, and the table below gives the real value of one LSB. ``floor(x / 2^n)`` is
+an arithmetic right shift, and "rounded" always means ``floor((x + 2^(n-1)) / 2^n)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - code
+     - LSB
+     - source
+   * - ``y``
+     - signed 8
+     - 1/16 target unit
+     - equalized sample
+   * - ``g1``, ``g2``
+     - signed 10
+     - 1/256
+     - target taps as the equalizer holds them, ``g0`` = 1
+   * - ``w1``, ``w2``
+     - signed 8
+     - 1/128
+     - predictor taps, entry fields
+   * - ``m0``, ``m1``, ``m2``
+     - signed 8
+     - 1/64 target unit
+     - adapted residual means, entry fields
+   * - ``ivar``
+     - unsigned 8
+     - 1/8 per target unit squared
+     - inverse variance, entry field
+   * - ``lvar``
+     - unsigned 8
+     - 1/16 metric unit
+     - log-variance term, entry field
+   * - ``est[c]``
+     - signed 8
+     - 1/256 T
+     - LTS class estimates, positive is late
+   * - ``M0``, ``M1``, ``M2``
+     - signed 10
+     - 1/64 target unit
+     - effective means of ``y[k]``, ``y[k-1]``, ``y[k-2]``
+   * - ``c``
+     - signed 12
+     - 1/64 target unit
+     - whitened mean
+   * - ``e``
+     - -127 to 127
+     - 1/16 target unit
+     - whitened error
+   * - radix-2 metric
+     - unsigned 10
+     - 1/16 metric unit
+     - saturated at 1,023
+   * - radix-4 metric
+     - unsigned 11
+     - 1/16 metric unit
+     - sum of two radix-2 metrics
+
+With ``ivar`` = 8 (1.0) and ``lvar`` = 0 the metric is the squared error in units
+of 1/16 of a target unit squared, so a branch saturates at an error of 8.
+
+Branch metric
+-------------
+
+The radix-2 metric of pattern ``p`` on the samples ``y0 = y[k]``, ``y1 = y[k-1]``
+and ``y2 = y[k-2]`` is
+
+.. code-block:: text
+
+   E    = 128 y0 - w1(p) y1 - w2(p) y2 - 32 c(p)
+   e    = min(127, max(-127, floor((E + 64) / 128)))
+   bm2  = min(1023, floor((e^2 ivar(p) + 64) / 128) + lvar(p))
+
+which is ``e(p) = (y0 - M0) - w1 (y1 - M1) - w2 (y2 - M2)`` and
+``BM(p) = e(p)^2 ivar(p) + lvar(p)`` with the means folded into ``c(p)``. The
+error is clamped to a symmetric range, so its magnitude fits 7 bits.
+
+A request carries ``y[0]`` = ``y[k-2]`` up to ``y[3]`` = ``y[k+1]``. Metric ``i``
+of the set (``i = {state, bit k, bit k+1}``, with ``i[5]`` the oldest state bit)
+is
+
+.. code-block:: text
+
+   bm4[i] = (zero_info[0] ? 0 : bm2(p = i[5:1], y0 = y[2], y1 = y[1], y2 = y[0]))
+          + (zero_info[1] ? 0 : bm2(p = i[4:0], y0 = y[3], y1 = y[2], y2 = y[1]))
+
+Table construction
+------------------
+
+The lanes read five values per pattern from the working copy: ``w1``, ``w2``,
+``c``, ``ivar`` and ``lvar``. ``w1``, ``w2``, ``ivar`` and ``lvar`` are the entry's
+own fields. ``c`` is built from the effective means, and each mean is the sum of
+three parts, each owned by one loop: the ideal mean from the target (equalizer),
+the transition-shift correction (LTS loop) and the adapted residual (this unit).
+
+Transition-shift part
+~~~~~~~~~~~~~~~~~~~~~
+
+A transition shifted by ``delta`` (in T, positive is late) changes the samples
+around it by ``-s delta (g[n] + g[n+1])``, where ``s`` is +1 for a rising and -1
+for a falling transition, ``n`` counts bits from the first bit after the
+transition (``n`` = -1 to 2) and ``g[-1] = g[3] = 0``. This is the central
+difference of the target's transition response. It is the same as moving the NRZ
+level of each of the two bits next to the transition by ``-s delta``, so we apply
+the shifts to the symbols and then the target.
+
+Let ``E[q]`` be the signed shift of the transition into bit ``k-q``, between
+pattern bits ``p[q+1]`` and ``p[q]``, for ``q`` = 0 to 3. It is zero when the two
+bits are equal. Otherwise
+
+.. code-block:: text
+
+   s    = a[q]                          (+1 rising, -1 falling)
+   pol  = 1 - p[q]                      (0 rising, 1 falling)
+   E[q] = s * sum over r of W[r] est[4 pol + r - 1]       (LSB 1/2048 T)
+
+with weights ``W[r]`` in eighths over the run classes ``r`` = 1, 2, 3 and 4+.
+The run before the transition is counted from ``p[q+1]`` towards ``p[4]``. Let
+``r0`` be the number of bits equal to ``p[q+1]`` in that run within the pattern.
+If the run ends inside the pattern, or ``r0`` is 4, the class is known and
+``W[min(r0, 4)]`` = 8. If the run reaches ``p[4]`` with ``r0`` below 4, the
+pattern cannot tell the classes apart, and the weights are those of equiprobable
+older bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run seen
+     - W[1]
+     - W[2]
+     - W[3]
+     - W[4+]
+   * - 1, reaches ``p[4]`` (``q`` = 3)
+     - 4
+     - 2
+     - 1
+     - 1
+   * - 2, reaches ``p[4]`` (``q`` = 2)
+     - 0
+     - 4
+     - 2
+     - 2
+   * - 3, reaches ``p[4]`` (``q`` = 1)
+     - 0
+     - 0
+     - 4
+     - 4
+
+For example, pattern 0,0,0,1,1 (oldest first) has a rising transition into bit
+``k-1`` after at least three zeros, so ``E[1] = 4 est[2] + 4 est[3]``. The
+transitions into ``b[k+1]`` and into ``b[k-4]`` need a bit outside the pattern to
+exist at all, and are left out (``E[-1] = E[4] = 0``). The residual mean absorbs
+what is left.
+
+Effective means and whitened mean
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   v[q] = 2048 a[q] - E[q] - E[q-1]                       q = 0..4, LSB 1/2048
+   X[j] = 256 v[j] + g1 v[j+1] + g2 v[j+2]                j = 0..2, LSB 2^-19
+   M[j] = sat10(floor((X[j] + 4096) / 8192) + m_j(p))     LSB 1/64
+   C    = 128 M[0] - w1(p) M[1] - w2(p) M[2]              LSB 2^-13
+   c(p) = floor((C + 64) / 128)                           LSB 1/64
+
+``sat10`` saturates to -512 and 511. ``c`` cannot overflow 12 bits, because each
+mean is below 8 and each predictor tap at most 1 in magnitude. With ``est`` at
+zero, ``M[j]`` is the ideal target output ``a[j] + g1 a[j+1] + g2 a[j+2]`` plus
+the residual.
+
+The working table also keeps ``M[0]`` to ``M[2]`` of every pattern for the
+adaptation. The model builds the same table from the same inputs, and the unit
+test compares the metrics of every pattern against it.
+
+Working copies and updates
+--------------------------
+
+Each copy keeps its own inputs: the 32 entries, the target ``g1``, ``g2``, the
+eight class estimates and the bank's DDNP control word. A table builder turns
+the inputs of one copy into its working table. It takes four patterns a cycle
+through a five-stage pipeline, so a build occupies 13 cycles, and it writes a
+shadow table. The shadow then replaces the working table in a staggered way that
+follows the lane pipeline: ``w1`` and ``w2`` first, ``c`` one cycle later,
+``ivar`` three and ``lvar`` four cycles later. A request issued 13 or more cycles
+after the build started sees the new table in every field, and an earlier
+request sees the old table in every field. A request never sees a mix.
+
+Loading
+~~~~~~~
+
+A copy is loaded when a word with ``valid`` and ``bank_load`` set appears on
+``eq_det_ctl``, which is the word that enters the detector's framer. In that cycle
+the copy of the word's tag takes the entries and control word from
+``cfg_banks[tag].ddnp``, the target from ``cfg_banks[tag].eq.tgt`` and the
+estimates from ``cfg_banks[tag].lts.est``. Updates still pending for that bank are
+dropped. The build of the copy starts in the next cycle and aborts any build that
+is under way, which is retried later. Requests on that bank therefore see the
+loaded table when they are issued 14 or more cycles after the load word. The
+first data window of the sector cannot start earlier, because the preamble alone
+puts 24 words between the load word and data bit 0.
+
+The loaded copy is never in use at that point. A bank only becomes active again
+after its previous sectors have closed at the merge, and the unit's adaptation
+finishes a word within 6 cycles of it leaving the merge.
+
+Tagged updates
+~~~~~~~~~~~~~~
+
+``eq_ddnp_tgt`` and ``lts_ddnp_est`` are held as the latest pending update of each
+bank. Adaptation writes its bank's entries directly and marks the copy as
+changed. None of these reach the working table before a window boundary of the
+decision stream.
+
+A window boundary is the cycle after a decision word that is either the sector's
+close or the 16th data word (``valid`` set, ``empty`` clear) since the last
+boundary. At a boundary the pending target and estimates of each bank move into
+the copy's inputs, and every copy with a change is queued for a build. Queued
+builds run one at a time, lowest bank first. A copy that changes again during its
+build is queued again at the next boundary.
+
+Adaptation
+----------
+
+The unit adapts one bit of every data word of the decision stream. In word
+``w`` of a sector (counted from 0 at the sector's first data word), it takes lane
+``l = w mod 8``, which is bit ``k = 8w + l`` of the sector. The bits ``b[k-4]`` to
+``b[k]`` form the pattern, and the samples are the ``y`` returned with bits ``k``,
+``k-1`` and ``k-2``. The bit is skipped when ``k`` is below 4, or when the LLR of
+bit ``k``, ``k-1`` or ``k-2`` is zero, because such a bit may have been decided
+without its sample. Bits of an earlier word come from the previous word, which is
+cleared at every close.
+
+With ``M[j]`` from the working table of the word's bank and ``w1``, ``w2`` and
+``ivar`` from the copy's entry:
+
+.. code-block:: text
+
+   n[j] = 4 y[k-j] - M[j]                         LSB 1/64
+   e13  = 128 n[0] - w1 n[1] - w2 n[2]            LSB 2^-13
+   e6   = sat12(floor((e13 + 64) / 128))          LSB 1/64
+   q    = e6^2 ivar                               LSB 2^-15
+
+The updates are sign-sign steps of one LSB, gated by a pseudo-random draw:
+
+* Means, when ``MEAN_EN`` is set and the mean gate opens: ``m_j += sign(n[j])``
+  for ``j`` = 0, 1 and 2.
+* Predictors, when ``PRED_EN`` is set and the mean gate opens:
+  ``w_i += sign(e13) sign(n[i])`` for ``i`` = 1 and 2.
+* Inverse variance, when ``VAR_EN`` is set and the variance gate opens:
+  ``ivar += 1`` if ``q`` is below 14,906 and ``ivar -= 1`` if it is above.
+  ``lvar`` is then recomputed from the new ``ivar``.
+
+``sign`` is -1, 0 or +1. The means and taps saturate to their signed 8-bit range
+and ``ivar`` to 1 to 255. 14,906 is 0.4549 in units of ``2^-15``, the median of a
+squared unit Gaussian, so ``ivar`` settles at the inverse of the error variance
+for Gaussian noise while the step needs no divide.
+
+The gates come from a 32-bit Fibonacci LFSR with the taps 32, 22, 2 and 1, set to
+1 at reset and advanced once for every adapted bit, skipped bits included. The
+mean gate opens when the ``MEAN_SHIFT`` lowest bits of the LFSR are all zero, and
+the variance gate when the ``VAR_SHIFT`` bits from bit 16 up are all zero. A shift
+of 0 always opens the gate, so the rate is one update every ``8 * 2^shift`` bits.
+
+Log-variance
+~~~~~~~~~~~~
+
+The log-variance term is ``16 ln(256 / ivar)``, which is ``-16 ln(ivar)`` plus a
+constant common to every pattern. It is computed from the leading one and a table
+of eight values:
+
+.. code-block:: text
+
+   L    = position of the leading one of ivar (0 to 7)
+   f    = the three bits below the leading one, zero-filled
+   lvar = floor(((8 - L) * 355 - T[f] + 16) / 32)
+   T    = 0, 60, 114, 163, 208, 249, 287, 322        (round(512 ln(1 + f/8)))
+
+``ivar`` = 8 gives ``lvar`` = 55.
+
+Snapshot
+--------
+
+When the decision word that closes a sector has ``snap_en`` set, the unit writes
+the 32 entries of the word's bank to ``ddnp_cfg_snap`` once the adaptation of the
+sector's last word has been applied. ``ddnp_cfg_snap_hdr`` carries ``valid`` for
+one cycle, the sector number from ``ctl.seq`` and the bank. The reserved byte of
+each entry is zero.
+
+Pipeline and area
+-----------------
+
+Every multiply is registered on its own. The lane pipeline is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+     - read from the working copy
+   * - 1
+     - products ``w1 y1`` and ``w2 y2`` for all 64 terms
+     - ``w1``, ``w2``
+   * - 2
+     - four-operand sum, rounding and clamp to ``e``
+     - ``c``
+   * - 3
+     - ``e^2`` on the 7-bit magnitude
+     -
+   * - 4
+     - ``e^2 ivar``, 14 by 8 bits
+     - ``ivar``
+   * - 5
+     - rounding, ``lvar``, saturation and the radix-4 sum, into the output
+       register
+     - ``lvar``
+
+A lane has 64 radix-2 terms, 32 patterns for bit ``k`` and 32 for bit ``k+1``. We
+share what does not depend on the pattern or the bit:
+
+* The means and both predictor products of the means are folded into ``c`` once
+  per build of a copy, instead of in each lane for each request.
+* The products with ``y`` use radix-16 recoding of the 8-bit tap. The multiples
+  1 to 8 of ``y[0]``, ``y[1]`` and ``y[2]`` are formed once per step (three
+  adders per sample) and shared by the 32 patterns and by both bits, so each
+  product is two multiple selects and one add.
+* The table fields are read once per copy for all six lanes.
+
+The multiplies that remain per term are the 7-bit square and the 14 by 8 product
+with ``ivar``. For the six lanes that is 384 squarers, 384 multipliers of 14 by 8
+bits and 768 recoded products, with about 76 pipeline flops per term (29,000 in
+all). The three working copies, their inputs and the shadow table hold about
+15,000 flops. The builder has 32 multipliers of 10 by 14 and 8 by 10 bits.
