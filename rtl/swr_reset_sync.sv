@@ -1,22 +1,23 @@
 // Reset synchronizer with asynchronous assertion and synchronous release.
-module swr_reset_sync #(
-    parameter int unsigned STAGES = 2
-) (
+module swr_reset_sync (
     input  logic clk,
     input  logic rst_async_n,
     output logic rst_sync_n
 );
 
-  logic [STAGES-1:0] sync_q;
+  logic meta_q;
+  logic sync_q;
 
   always_ff @(posedge clk or negedge rst_async_n) begin
     if (!rst_async_n) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_sync_n = sync_q[STAGES-1];
+  assign rst_sync_n = sync_q;
 
 endmodule

@@ -1,10 +1,11 @@
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+from wrapper_ports import start as start_ports
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await start_ports(dut)
     dut.rst_async_n.value = 0
     await ClockCycles(dut.clk, 3)
 

@@ -1,0 +1,195 @@
+// Two-port RAM with one write port and one registered read port.
+module swr_ram_1r1w #(
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
+);
+
+  // MACRO SELECTION
+  // Arrays over MACRO_MIN_BITS go to the register file macros, tiled in width
+  // and depth. The shape with the least total macro area wins.
+  localparam int unsigned MACRO_MIN_BITS = 4097;
+  localparam int unsigned SHAPES = 3;
+
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    case (shape)
+      0: return 32;
+      1: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    case (shape)
+      0: return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic longint unsigned shape_area(input int unsigned shape);  // 0.001 um2
+    case (shape)
+      0: return 82413;
+      1: return 229324;
+      default: return 275188;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(input int unsigned size, input int unsigned step);
+    return (size + step - 1) / step;
+  endfunction
+
+  function automatic int unsigned best_shape();
+    longint unsigned best_area;
+    longint unsigned area;
+    int unsigned     best;
+    best      = 0;
+    best_area = '1;
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      area = shape_area(shape) * 64'(tiles(DEPTH, shape_depth(shape))) *
+          64'(tiles(WIDTH, shape_width(shape)));
+      if (area < best_area) begin
+        best_area = area;
+        best      = shape;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = (DEPTH * WIDTH) >= MACRO_MIN_BITS;
+
+  if (!USE_MACRO) begin : gen_flops
+
+    // FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
+    end
+
+  end else begin : gen_macro
+
+    localparam int unsigned SHAPE = best_shape();
+    localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
+    localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+
+    // ADDRESS SPLIT
+    logic [MACRO_ADDR_W-1:0] wr_local_addr;
+    logic [MACRO_ADDR_W-1:0] rd_local_addr;
+    logic [       ROW_W-1:0] wr_row;
+    logic [       ROW_W-1:0] rd_row;
+    logic [       ROW_W-1:0] rd_row_q;
+
+    if (ADDR_W > MACRO_ADDR_W) begin : gen_rows
+      assign wr_local_addr = wr_addr[MACRO_ADDR_W-1:0];
+      assign rd_local_addr = rd_addr[MACRO_ADDR_W-1:0];
+      assign wr_row = ROW_W'(wr_addr[ADDR_W-1:MACRO_ADDR_W]);
+      assign rd_row = ROW_W'(rd_addr[ADDR_W-1:MACRO_ADDR_W]);
+    end else begin : gen_one_row
+      assign wr_local_addr = MACRO_ADDR_W'(wr_addr);
+      assign rd_local_addr = MACRO_ADDR_W'(rd_addr);
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    // DATA PADDING
+    // Pad bits of the last column are written as zero with a zero mask.
+    logic [PADDED_W-1:0] wr_data_padded;
+    logic [PADDED_W-1:0] wr_mask_padded;
+    logic [PADDED_W-1:0] rd_data_padded [ROWS];
+
+    assign wr_data_padded = PADDED_W'(wr_data);
+    assign wr_mask_padded = PADDED_W'({WIDTH{1'b1}});
+    assign rd_data = rd_data_padded[rd_row_q][WIDTH-1:0];
+
+    // MACRO TILES
+    for (genvar row = 0; row < ROWS; row++) begin : gen_row
+      logic row_wr_en;
+      logic row_rd_en;
+
+      assign row_wr_en = wr_en && (wr_row == ROW_W'(row));
+      assign row_rd_en = rd_en && (rd_row == ROW_W'(row));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
+        logic [MACRO_WIDTH-1:0] tile_wr_data;
+        logic [MACRO_WIDTH-1:0] tile_wr_mask;
+        logic [MACRO_WIDTH-1:0] tile_rd_data;
+
+        assign tile_wr_data = wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign tile_wr_mask = wr_mask_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rd_data;
+
+        case (SHAPE)
+          0: begin : gen_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (row_rd_en),
+                .wen_in   (row_wr_en),
+                .raddr_in (rd_local_addr),
+                .waddr_in (wr_local_addr),
+                .wdata_in (tile_wr_data),
+                .wmask_in (tile_wr_mask),
+                .rdata_out(tile_rd_data)
+            );
+          end
+          1: begin : gen_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (row_rd_en),
+                .wen_in   (row_wr_en),
+                .raddr_in (rd_local_addr),
+                .waddr_in (wr_local_addr),
+                .wdata_in (tile_wr_data),
+                .wmask_in (tile_wr_mask),
+                .rdata_out(tile_rd_data)
+            );
+          end
+          default:
+          begin : gen_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (row_rd_en),
+                .wen_in   (row_wr_en),
+                .raddr_in (rd_local_addr),
+                .waddr_in (wr_local_addr),
+                .wdata_in (tile_wr_data),
+                .wmask_in (tile_wr_mask),
+                .rdata_out(tile_rd_data)
+            );
+          end
+        endcase
+      end
+    end
+
+  end
+
+endmodule

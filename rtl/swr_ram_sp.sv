@@ -1,0 +1,253 @@
+// Single-port RAM with a registered read, one access a cycle.
+module swr_ram_sp #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rd_en,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    output logic [ WIDTH-1:0] rd_data
+);
+
+  // MACRO SELECTION
+  // Arrays over MACRO_MIN_BITS go to the single-port macros, tiled in width
+  // and depth. The shape with the least total macro area wins.
+  localparam int unsigned MACRO_MIN_BITS = 4097;
+  localparam int unsigned SHAPES = 9;
+
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    case (shape)
+      0: return 64;
+      1: return 64;
+      2: return 64;
+      3: return 64;
+      4: return 128;
+      5: return 256;
+      6: return 256;
+      7: return 256;
+      default: return 2048;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    case (shape)
+      0: return 21;
+      1: return 25;
+      2: return 28;
+      3: return 256;
+      4: return 64;
+      5: return 32;
+      6: return 34;
+      7: return 256;
+      default: return 39;
+    endcase
+  endfunction
+
+  function automatic longint unsigned shape_area(input int unsigned shape);  // 0.001 um2
+    case (shape)
+      0: return 56435;
+      1: return 67185;
+      2: return 75247;
+      3: return 1517411;
+      4: return 343985;
+      5: return 343985;
+      6: return 365484;
+      7: return 2751883;
+      default: return 3353857;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(input int unsigned size, input int unsigned step);
+    return (size + step - 1) / step;
+  endfunction
+
+  function automatic int unsigned best_shape();
+    longint unsigned best_area;
+    longint unsigned area;
+    int unsigned     best;
+    best      = 0;
+    best_area = '1;
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      area = shape_area(shape) * 64'(tiles(DEPTH, shape_depth(shape))) *
+          64'(tiles(WIDTH, shape_width(shape)));
+      if (area < best_area) begin
+        best_area = area;
+        best      = shape;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = (DEPTH * WIDTH) >= MACRO_MIN_BITS;
+
+  if (!USE_MACRO) begin : gen_flops
+
+    // FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[addr];
+      end
+    end
+
+  end else begin : gen_macro
+
+    localparam int unsigned SHAPE = best_shape();
+    localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
+    localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+
+    // ADDRESS SPLIT
+    logic [MACRO_ADDR_W-1:0] local_addr;
+    logic [       ROW_W-1:0] row_select;
+    logic [       ROW_W-1:0] rd_row_q;
+
+    if (ADDR_W > MACRO_ADDR_W) begin : gen_rows
+      assign local_addr = addr[MACRO_ADDR_W-1:0];
+      assign row_select = ROW_W'(addr[ADDR_W-1:MACRO_ADDR_W]);
+    end else begin : gen_one_row
+      assign local_addr = MACRO_ADDR_W'(addr);
+      assign row_select = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= row_select;
+      end
+    end
+
+    // DATA PADDING
+    logic [PADDED_W-1:0] wr_data_padded;
+    logic [PADDED_W-1:0] rd_data_padded [ROWS];
+
+    assign wr_data_padded = PADDED_W'(wr_data);
+    assign rd_data = rd_data_padded[rd_row_q][WIDTH-1:0];
+
+    // MACRO TILES
+    for (genvar row = 0; row < ROWS; row++) begin : gen_row
+      logic row_ce;
+      logic row_we;
+
+      assign row_ce = (rd_en || wr_en) && (row_select == ROW_W'(row));
+      assign row_we = wr_en;
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
+        logic [MACRO_WIDTH-1:0] tile_wr_data;
+        logic [MACRO_WIDTH-1:0] tile_rd_data;
+
+        assign tile_wr_data = wr_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign rd_data_padded[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_rd_data;
+
+        case (SHAPE)
+          0: begin : gen_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          1: begin : gen_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          2: begin : gen_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          3: begin : gen_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          4: begin : gen_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          5: begin : gen_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          6: begin : gen_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          7: begin : gen_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+          default:
+          begin : gen_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (row_we),
+                .addr_in(local_addr),
+                .wd_in  (tile_wr_data),
+                .rd_out (tile_rd_data)
+            );
+          end
+        endcase
+      end
+    end
+
+  end
+
+endmodule
