@@ -164,6 +164,18 @@ def verilator_commands(suite, build_dir, coverage):
 
 
 # RESULTS
+def error_lines(log, limit=5):
+    """First error reports of the simulator, such as failed assertions."""
+    found = []
+    with open(log, errors="replace") as text:
+        for line in text:
+            if line.startswith("ERROR:") or "%Error" in line:
+                found.append("  " + line.strip())
+                if len(found) == limit:
+                    break
+    return found
+
+
 def read_results(path):
     tree = ElementTree.parse(path)
     passed, failed, names = 0, 0, []
@@ -229,6 +241,7 @@ def run_suite(root, name, sim, coverage, build_root, test_filter):
         result["problems"].append(f"timeout after {suite['timeout_s']} s, see {log}")
     elif code != 0:
         result["problems"].append(f"simulator exit {code}, see {log}")
+        result["problems"] += error_lines(log)
 
     results_file = build_dir / "results.xml"
     if not results_file.is_file():
