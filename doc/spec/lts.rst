@@ -1,0 +1,252 @@
+Transition-shift loop
+=====================
+
+``swr_lts`` estimates the laser-induced transition shift of eight transition
+classes from the detector's final decisions and the equalized samples returned
+with them. It corrects its own expected samples with the current estimates, so
+the integrator stops when an estimate is right. The estimates go as tagged
+updates to the DDNP unit, which builds them into the mean table, and to the
+equalizer, which uses them for the expected sample of its loop errors. They are
+readable at all times for write-precompensation calibration.
+
+Classes
+-------
+
+A transition into bit ``i`` is a change between ``b[i-1]`` and ``b[i]``. Its class
+is
+
+.. code-block:: text
+
+   c = 4 pol + min(run, 4) - 1
+
+where ``pol`` is 0 for a rising transition (0 to 1) and 1 for a falling one, and
+``run`` is the length of the run of equal bits that ends at ``b[i-1]``, counted
+over ``b[i-1]`` to ``b[i-4]``. The sign ``s`` is +1 for a rising and -1 for a
+falling transition. A positive estimate means the transition is late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - polarity
+     - rise
+     - rise
+     - rise
+     - rise
+     - fall
+     - fall
+     - fall
+     - fall
+   * - run
+     - 1
+     - 2
+     - 3
+     - 4+
+     - 1
+     - 2
+     - 3
+     - 4+
+
+A shift common to every class is a sampling-phase offset, which the timing loop
+owns, so it cannot be observed here. The estimates are relative to the
+preamble's transitions (run 2, both polarities), and the loop holds the mean of
+classes 1 and 5 at zero.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - clock and asynchronous reset, active low
+   * - ``cfg_banks``
+     - in
+     - ``swr_banks_t``
+     - the three parameter banks
+   * - ``eq_det_ctl``
+     - in
+     - ``swr_ctl_t``
+     - control of the equalized stream into the detector (``eq_det_word.ctl``)
+   * - ``eq_lts_tgt``
+     - in
+     - ``swr_tgt_upd_t``
+     - tagged target update, the same bus as ``eq_ddnp_tgt``
+   * - ``det_dec_word``
+     - in
+     - ``swr_dec_word_t``
+     - decisions, LLRs and the bits' equalized samples, in bit order
+   * - ``lts_ddnp_est``
+     - out
+     - ``swr_lts_upd_t``
+     - tagged estimates after each update, ``valid`` for one cycle, to the DDNP
+       unit and the equalizer
+   * - ``lts_cfg_est``
+     - out
+     - ``swr_lts_upd_t``
+     - the estimates of the last update and their bank, held, ``valid`` set from
+       the first update after reset
+   * - ``lts_cfg_snap_hdr``
+     - out
+     - ``swr_snap_hdr_t``
+     - save-buffer write, ``valid`` for one cycle
+   * - ``lts_cfg_snap``
+     - out
+     - ``swr_lts_snap_t``
+     - the estimates written, valid with the header
+
+Formats
+-------
+
+Values are integer codes. Rounding and shifts are as in the DDNP chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - code
+     - LSB
+   * - ``y``
+     - signed 8
+     - 1/16 target unit
+   * - ``g1``, ``g2``
+     - signed 10
+     - 1/256
+   * - ``est[c]``
+     - signed 8
+     - 1/256 T
+   * - ``acc[c]``
+     - signed 24
+     - 2^-24 T
+   * - ``v``
+     - signed 11
+     - 1/256
+   * - ``err``
+     - signed 12
+     - 1/64 target unit
+   * - ``z``
+     - signed 23
+     - 2^-14
+   * - ``S[c]``
+     - signed 32, saturated
+     - 2^-14
+
+Error and correlation
+---------------------
+
+A transition shifted by ``delta`` moves the NRZ level of each of the two bits next
+to it by ``-s delta``. This is the central difference of the target's transition
+response. Applying the target to the shifted levels gives the expected sample
+with the LTS correction. For every bit ``i`` of a sector:
+
+.. code-block:: text
+
+   a[i]   = 2 b[i] - 1
+   E[i]   = s est[c] for a transition into bit i of class c, else 0
+   v[i]   = 256 a[i] - E[i] - E[i+1]
+   X[i]   = 256 v[i] + g1 v[i-1] + g2 v[i-2]                    LSB 2^-16
+   err[i] = 4 y[i] - floor((X[i] + 512) / 1024)                   LSB 1/64
+
+The transition's derivative kernel is ``h = (g0, g0 + g1, g1 + g2, g2)`` over the
+bits ``i-1`` to ``i+2``, with ``g0`` = 256. For a transition into bit ``i`` of class
+``c`` and sign ``s``:
+
+.. code-block:: text
+
+   z[i]  = 256 err[i-1] + (256 + g1) err[i] + (g1 + g2) err[i+1] + g2 err[i+2]
+   S[c] += -s z[i]
+
+``-s z`` is the gradient of the squared error with respect to the class shift, so
+a positive ``S`` means the transition is later than the estimate.
+
+A transition into bit ``i`` is used when all of these hold:
+
+* it lies in data word 1 or later of its sector, so that the classes of every
+  transition in ``E[i-3]`` to ``E[i+3]`` come from the sector's own decisions,
+* the word after it has arrived in the same sector, which supplies bits up to
+  ``i+3``,
+* the LLRs of bits ``i-1`` to ``i+2`` are nonzero, because a zero LLR marks a bit
+  that may have been decided without its sample.
+
+The transitions of word ``W`` are evaluated when word ``W+1`` arrives, with the
+estimates and target in force in that cycle. The transitions of a sector's last
+data word are never used.
+
+Integration
+-----------
+
+The loop integrates once per window of the decision stream. A window boundary is
+the cycle after a decision word that is either the sector's close or the 16th
+data word (``valid`` set, ``empty`` clear) since the last boundary, the same rule
+as in the DDNP unit. ``S`` holds the transitions evaluated since the previous
+boundary. At a boundary, when ``EN`` is set:
+
+.. code-block:: text
+
+   acc[c] = sat24(acc[c] + floor(S[c] 1024 / 2^SHIFT))            every c
+   r      = floor((acc[1] + acc[5]) / 2)
+   acc[c] = sat24(acc[c] - r)                                      every c
+   est[c] = floor(acc[c] / 65536)
+
+and ``S`` is cleared. The second step holds the run-2 mean at zero within one LSB
+of ``acc``. The step is ``2^-SHIFT`` per unit of gradient. With a target of
+about (1, 0.8, 0.2) the time constant of a class is about ``2^SHIFT / 5.3``
+transitions of that class, so ``SHIFT`` = 11 settles the rarest class (run 4+,
+about 1/16 of all transitions) well within one 40,000-bit sector, with a jitter of
+about 0.005 T at an error of 0.3 target units RMS. When ``EN`` is clear the
+estimates stay as loaded and nothing is reported.
+
+After every update the loop sends ``lts_ddnp_est`` with the new estimates and the
+sector's bank, and ``lts_cfg_est`` takes the same values. The new estimates are
+used for the words that arrive 4 or more cycles after the boundary. Words that
+arrive earlier are evaluated with the previous estimates. The decision stream
+has no backpressure, so a unit test that needs exact values leaves 4 idle cycles
+after each boundary word.
+
+Loading and target updates
+--------------------------
+
+The loop follows the bank of the sector in the decision stream. On a decision
+word with ``valid`` and ``bank_load`` set it loads ``EN``, ``SHIFT`` and the
+estimates from ``cfg_banks[tag].lts`` (``acc[c] = 65536 est[c]``), clears ``S`` and
+starts on the new bank. This happens before the word's own bits are used.
+
+The target comes from a register per bank. Each is loaded from
+``cfg_banks[tag].eq.tgt`` when a word with ``valid`` and ``bank_load`` appears on
+``eq_det_ctl``, and takes every ``eq_lts_tgt`` update tagged with its bank. The
+target in use is copied from the register of the current bank at every window
+boundary and at a load. The equalizer must not send an update for a bank before
+the load word of that bank has left it, which holds because the update is made
+from the sector's own samples.
+
+Snapshot
+--------
+
+When the decision word that closes a sector has ``snap_en`` set, the loop writes
+its estimates to ``lts_cfg_snap`` after that boundary's update, with
+``lts_cfg_snap_hdr`` carrying ``valid`` for one cycle, ``ctl.seq`` and the bank.
+
+Expected sample for the equalizer
+---------------------------------
+
+The equalizer's timing and LMS errors use the same corrected expected sample,
+``floor((X[i] + 512) / 1024)`` in units of 1/64, computed from its tentative
+decisions with the estimates of the last ``lts_ddnp_est`` update for its bank.
+Without the correction the timing loop and the FIR would absorb part of every
+shift as phase or delay, and this loop would not see it. Note that ``v[i]`` needs
+the class of the transition into bit ``i+1``, so the correction of a bit is
+available one bit after its decision.
