@@ -1,0 +1,385 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import channel
+
+LANES = 8
+INTERP_TAPS = 6
+INTERP_PHASES = 64
+INTERP_FIRST = -2  # tap 0 reads sample floor(t) - 2
+
+
+# INTERPOLATOR PROTOTYPE
+
+
+def interp_prototype(offset, beta=3.0):
+    """Kaiser-windowed sinc over six samples, at offsets in samples from the instant."""
+    offset = np.asarray(offset, dtype=np.float64)
+    half = INTERP_TAPS / 2.0
+    inside = np.abs(offset) < half
+    window = np.where(inside, np.i0(beta * np.sqrt(np.clip(1.0 - (offset / half) ** 2, 0.0, 1.0))) / np.i0(beta), 0.0)
+    return np.sinc(offset) * window
+
+
+def interp_bank(phases=INTERP_PHASES, beta=3.0):
+    """Float taps [phase, tap] for fractions phase / phases, each row summing to one."""
+    fraction = np.arange(phases)[:, None] / phases
+    offset = np.arange(INTERP_TAPS)[None, :] + INTERP_FIRST - fraction
+    taps = interp_prototype(offset, beta)
+    return taps / taps.sum(axis=1, keepdims=True)
+
+
+# SETTINGS
+
+
+@dataclass
+class FltConfig:
+    # front end
+    gain: float = 1.0 / 20.0          # ADC codes to units of A
+    asym_alpha: float = 0.0
+    baseline: float = 0.0
+    gain_step: float = 2.0**-12
+    base_step: float = 2.0**-9
+    gain_en: bool = True
+    base_en: bool = True
+
+    # equalizer and target
+    fir: tuple = None
+    fir_cursor: int = 3              # tap i multiplies z[k + cursor - i]
+    fir_fixed: tuple = (3, 4)        # main tap and its later neighbour
+    target: tuple = (1.0, 1.0, 0.3)
+    lms_step: float = 2.0**-11
+    tgt_step: float = 2.0**-13
+    lms_en: bool = True
+    tgt_en: bool = True
+
+    # timing recovery
+    tau: float = 1.001
+    phases: int = INTERP_PHASES
+    acq_block: int = 40              # bits per phase measurement
+    acq_first: int = 8               # first instant of the first block
+    acq_spacing: int = 96            # instants between the block starts
+    acq_delay_words: int = 1         # measurement to correction, in words
+    acq_kp: float = 2.0**-3
+    acq_ki: float = 2.0**-11
+    trk_kp: float = 2.0**-9
+    trk_ki: float = 2.0**-19
+    trk_delay_words: int = 10        # error to NCO through the equalizer
+    preamble_len: int = channel.PREAMBLE_BITS
+    frozen: bool = False             # timing loop holds its phase and frequency
+
+    def taps(self):
+        if self.fir is None:
+            taps = np.zeros(10)
+            taps[self.fir_cursor] = 1.0
+            return taps
+        return np.array(self.fir, dtype=np.float64)
+
+
+@dataclass
+class FltResult:
+    instants: np.ndarray     # bit instants, in Ts
+    z: np.ndarray            # interpolated samples
+    y: np.ndarray            # equalized samples, aligned with z
+    ahat: np.ndarray         # tentative NRZ decisions
+    error: np.ndarray        # y minus the target on ahat
+    label: np.ndarray        # written bit nearest each instant
+    phase_error: np.ndarray  # instant minus that bit's centre, in T
+    gain: np.ndarray         # front-end gain per ADC word
+    baseline: np.ndarray
+    fir: np.ndarray
+    target: np.ndarray
+    events: dict = field(default_factory=dict)
+
+
+# PREAMBLE PHASE
+
+
+def preamble_phase(z, first_label):
+    """Phase of the 2T pattern in a block of samples, in T, in (-2, 2].
+
+    With samples at instants t_k = b_k + eps * T on bits labelled first_label + k
+    of the pattern 1, 1, 0, 0, the result is eps.
+    """
+    k = first_label + np.arange(len(z))
+    rotation = np.exp(-0.5j * np.pi * k)
+    angle = np.angle(np.sum(z * rotation))
+    return 2.0 * angle / np.pi + 0.5
+
+
+# FLOATING-POINT CHAIN
+
+
+class FloatChain:
+    def __init__(self, config=None):
+        self.config = config or FltConfig()
+        self.bank = interp_bank(self.config.phases)
+
+    def interpolate(self, x, instants):
+        base = np.floor(instants).astype(np.int64)
+        fraction = instants - base
+        phase = np.floor(fraction * self.config.phases + 0.5).astype(np.int64)
+        carry = phase == self.config.phases
+        base = base + carry
+        phase = np.where(carry, 0, phase)
+        index = base[:, None] + INTERP_FIRST + np.arange(INTERP_TAPS)[None, :]
+        samples = x[np.clip(index, 0, len(x) - 1)] * (index >= 0)
+        return np.sum(samples * self.bank[phase], axis=1)
+
+    def run(self, readback, bits_limit=None):
+        config = self.config
+        adc = np.asarray(readback.adc, dtype=np.float64)
+        words = len(adc) // LANES
+        x = np.zeros(len(adc))
+        filled = 0
+        gain, baseline = config.gain, config.baseline
+        gain_trace, base_trace = np.zeros(words), np.zeros(words)
+
+        fir = config.taps()
+        adapt_mask = np.ones(len(fir), dtype=bool)
+        adapt_mask[list(config.fir_fixed)] = False
+        target = np.array(config.target, dtype=np.float64)
+        cursor = config.fir_cursor
+
+        last_instant = (words - 3) * LANES - INTERP_TAPS
+        capacity = int(last_instant / (config.tau * 0.99)) + LANES
+        if bits_limit:
+            capacity = min(capacity, bits_limit + LANES)
+        instants = np.zeros(capacity)
+        z = np.zeros(capacity)
+        y = np.zeros(capacity)
+        ahat = np.zeros(capacity)
+        error = np.zeros(capacity)
+
+        step = config.tau
+        next_instant = 0.0
+        label_offset = 0
+        phase_pipe = []
+        acq_pipe = []
+        trk_pipe = []
+        events = {}
+        count = 0
+        equalized = 0
+        preamble_end = config.preamble_len
+        block_one = (config.acq_first, config.acq_first + config.acq_block)
+        block_two = (block_one[0] + config.acq_spacing, block_one[0] + config.acq_spacing + config.acq_block)
+        measured = {}
+
+        while count + LANES <= capacity:
+            times = next_instant + step * np.arange(LANES)
+            if times[-1] + 4 >= last_instant:
+                break
+
+            # front end up to the newest sample the interpolators read
+            need = min(int(np.floor(times[-1])) + 4, len(adc) - 1)
+            while filled <= need:
+                word = filled // LANES
+                raw = adc[filled:filled + LANES] - baseline
+                x[filled:filled + LANES] = gain * (raw + config.asym_alpha * raw * raw)
+                gain_trace[word], base_trace[word] = gain, baseline
+                filled += LANES
+
+            block = slice(count, count + LANES)
+            instants[block] = times
+            z[block] = self.interpolate(x, times)
+            count += LANES
+            next_instant = times[-1] + step
+
+            # equalizer, slicer and loop errors for every bit with its look-ahead in
+            while equalized + cursor < count:
+                k = equalized
+                span = k + cursor - np.arange(len(fir))
+                window = np.where(span >= 0, z[np.clip(span, 0, None)], 0.0)
+                value = float(fir @ window)
+                history = ahat[k - 1] if k >= 1 else 1.0, ahat[k - 2] if k >= 2 else 1.0
+                decision = 1.0 if value - target[1] * history[0] - target[2] * history[1] >= 0 else -1.0
+                expected = decision + target[1] * history[0] + target[2] * history[1]
+                y[k], ahat[k], error[k] = value, decision, value - expected
+                if config.lms_en:
+                    fir -= config.lms_step * error[k] * window * adapt_mask
+                if config.tgt_en:
+                    target[1:] += config.tgt_step * error[k] * np.array(history)
+                if config.gain_en:
+                    gain -= config.gain_step * error[k] * expected * gain
+                if config.base_en:
+                    baseline += config.base_step * error[k] / max(gain, 1e-3)
+                equalized += 1
+
+            if config.frozen:
+                continue
+
+            # acquisition on the interpolated preamble
+            for name, (start, stop) in (("one", block_one), ("two", block_two)):
+                if name not in measured and count >= stop:
+                    eps = preamble_phase(z[start:stop], start + label_offset)
+                    measured[name] = (eps, count, 0.5 * (start + stop) + label_offset)
+                    phase_pipe.append((count + config.acq_delay_words * LANES, name))
+
+            while phase_pipe and phase_pipe[0][0] <= count:
+                _, name = phase_pipe.pop(0)
+                eps, _, centre = measured[name]
+                if name == "one":
+                    # zero-phase start and relabel to the nearest bit
+                    whole = int(np.round(eps))
+                    fraction = eps - whole
+                    label_offset += whole
+                    next_instant -= fraction * step
+                    measured["one_applied"] = fraction * step
+                    events["zero_phase_bit"] = count + label_offset
+                else:
+                    eps_one, _, centre_one = measured["one"]
+                    whole = int(np.round(eps_one))
+                    drift = (eps - (eps_one - whole)) * step + measured["one_applied"]
+                    freq = drift / (centre - centre_one)
+                    now = count + label_offset
+                    step -= freq
+                    next_instant -= (eps * step + freq * (now - centre))
+                    events["freq_load_bit"] = now
+                    events["freq_estimate"] = freq
+
+            # loops: known-pattern acquisition, then Mueller-Muller tracking
+            first_label = label_offset + count - LANES
+            if first_label < preamble_end and "freq_load_bit" in events:
+                eps = preamble_phase(z[count - LANES:count], first_label)
+                acq_pipe.append(eps - np.round(eps))
+                if len(acq_pipe) > config.acq_delay_words:
+                    eps = acq_pipe.pop(0)
+                    next_instant -= config.acq_kp * eps * step
+                    step -= config.acq_ki * eps * step
+            elif first_label >= preamble_end and equalized > LANES + 1:
+                k = np.arange(equalized - LANES, equalized)
+                expect = ahat[k] + target[1] * ahat[k - 1] + target[2] * ahat[k - 2]
+                expect_prev = ahat[k - 1] + target[1] * ahat[k - 2] + target[2] * ahat[k - 3]
+                timing = np.sum(y[k - 1] * expect - y[k] * expect_prev)
+                trk_pipe.append(timing)
+                if len(trk_pipe) > config.trk_delay_words:
+                    delayed = trk_pipe.pop(0)
+                    next_instant -= config.trk_kp * delayed
+                    step -= config.trk_ki * delayed
+
+        instants = instants[:count]
+        label = np.round(readback.bit_at(instants)).astype(np.int64)
+        label = np.clip(label, 0, len(readback.bit_time) - 1)
+        phase_error = (instants - readback.bit_time[label]) / readback.tau_true
+        return FltResult(
+            instants=instants,
+            z=z[:count],
+            y=y[:count],
+            ahat=ahat[:count],
+            error=error[:count],
+            label=label,
+            phase_error=phase_error,
+            gain=gain_trace,
+            baseline=base_trace,
+            fir=fir,
+            target=target,
+            events=events,
+        )
+
+
+# TRAINING AND DETECTION
+
+
+def ideal_samples(readback, config=None):
+    """Front-end output interpolated at the true bit centres."""
+    config = config or FltConfig()
+    chain = FloatChain(config)
+    raw = np.asarray(readback.adc, dtype=np.float64) - config.baseline
+    x = config.gain * (raw + config.asym_alpha * raw * raw)
+    return chain.interpolate(x, readback.bit_time)
+
+
+def train_equalizer(z, bits, taps=10, cursor=3):
+    """Least-squares FIR and monic target (1, g1, g2) from samples on known bits."""
+    nrz = 2.0 * np.asarray(bits, dtype=np.float64) - 1.0
+    rows = np.arange(taps + 2, len(z) - taps)
+    span = rows[:, None] + cursor - np.arange(taps)[None, :]
+    design = np.hstack([z[span], -nrz[rows - 1][:, None], -nrz[rows - 2][:, None]])
+    solution, *_ = np.linalg.lstsq(design, nrz[rows], rcond=None)
+    fir, target = solution[:taps], np.concatenate([[1.0], solution[taps:]])
+    mse = np.mean((design @ solution - nrz[rows]) ** 2)
+    return fir, target, mse
+
+
+def start_state(bits):
+    """Detector state after the given bits, newest bit in bit 0."""
+    last = [int(b) for b in bits[-4:]]
+    return sum(bit << (3 - index) for index, bit in enumerate(last))
+
+
+def data_samples(result, readback, tail_bits=32):
+    """Equalized samples from two bits before data bit 0 to the last tail bit.
+
+    Instants are matched to written bits through the channel's true bit centres.
+    Bits with no instant, or with two, read as zero-information samples (zero).
+    """
+    first = readback.data.start - 2
+    count = readback.data.stop - readback.data.start + tail_bits + 2
+    samples = np.zeros(count)
+    hits = np.zeros(count, dtype=np.int64)
+    place = result.label - first
+    keep = (place >= 0) & (place < count) & (np.arange(len(place)) < len(result.y))
+    np.add.at(hits, place[keep], 1)
+    samples[place[keep]] = result.y[: len(place)][keep]
+    slips = int(np.sum(hits != 1))
+    return samples, slips
+
+
+def detect(result, readback, target=None):
+    from . import sova_float
+
+    target = result.target if target is None else target
+    samples, slips = data_samples(result, readback)
+    data_bits = readback.data.stop - readback.data.start
+    table = sova_float.DdnpTable.euclidean(target)
+    state = start_state(readback.bits[: readback.data.start])
+    hard, soft = sova_float.sova_sector(samples, table, data_bits, state)
+    errors = int(np.sum(hard != readback.data_bits))
+    return hard, soft, errors, slips
+
+
+# OPERATING POINT
+
+
+def calibrate(channel_config, seed=99, bits=20000, cursor=3):
+    """Bank settings trained on known bits at the true phase, as a per-zone calibration."""
+    config = channel.ChannelConfig(**{**channel_config.__dict__, "ppm": 0.0})
+    trained = channel.readback(config=config, rng=np.random.default_rng(seed), data_len=bits)
+    fir, target, _ = train_equalizer(ideal_samples(trained), trained.bits, cursor=cursor)
+    return FltConfig(fir=tuple(fir), target=tuple(target), fir_cursor=cursor, tau=channel_config.tau)
+
+
+def bit_error_rate(channel_config, total_bits=200000, sector_bits=40000, seed=1, flt_config=None):
+    """Detector BER of the floating-point chain over whole sectors, with slips counted as read."""
+    flt_config = flt_config or calibrate(channel_config)
+    rng = np.random.default_rng(seed)
+    errors = slips = bits = 0
+    while bits < total_bits:
+        sector = channel.readback(config=channel_config, rng=rng, data_len=min(sector_bits, total_bits - bits))
+        result = FloatChain(flt_config).run(sector)
+        _, _, sector_errors, sector_slips = detect(result, sector)
+        errors += sector_errors
+        slips += sector_slips
+        bits += sector.data.stop - sector.data.start
+    return errors / bits, errors, slips
+
+
+def snr_for_ber(target_ber=1e-3, low=14.0, high=22.0, steps=6, **kwargs):
+    """SNR in dB at which the BER crosses target_ber, by bisection on log BER."""
+    base = kwargs.pop("channel_config", channel.ChannelConfig())
+    points = []
+
+    def measure(snr):
+        config = channel.ChannelConfig(**{**base.__dict__, "snr_db": snr})
+        ber = bit_error_rate(config, **kwargs)[0]
+        points.append((snr, ber))
+        return ber
+
+    for _ in range(steps):
+        middle = 0.5 * (low + high)
+        if measure(middle) > target_ber:
+            low = middle
+        else:
+            high = middle
+    return 0.5 * (low + high), sorted(points)
