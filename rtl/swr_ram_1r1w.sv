@@ -122,11 +122,16 @@ module swr_ram_1r1w #(
     // Pad bits of the last column are written as zero with a zero mask.
     logic [PADDED_W-1:0] wr_data_padded;
     logic [PADDED_W-1:0] wr_mask_padded;
-    logic [PADDED_W-1:0] rd_data_padded [ROWS];
+    logic [PADDED_W-1:0] rd_data_padded [2**ROW_W];
 
     assign wr_data_padded = PADDED_W'(wr_data);
     assign wr_mask_padded = PADDED_W'({WIDTH{1'b1}});
     assign rd_data = rd_data_padded[rd_row_q][WIDTH-1:0];
+
+    // Rows past the last tile read as zero, so every select value is decoded.
+    for (genvar row = ROWS; row < 2 ** ROW_W; row++) begin : gen_unused_row
+      assign rd_data_padded[row] = '0;
+    end
 
     // MACRO TILES
     for (genvar row = 0; row < ROWS; row++) begin : gen_row
