@@ -1,0 +1,125 @@
+import itertools
+
+import numpy as np
+import pytest
+
+from swr_model import fe, fixed
+
+
+def bank(**fields):
+    value = fixed.BANK.zero()
+    value["fe"].update(gain_init=1024, base_shift=2, gain_shift=3)
+    value["fe"].update(fields)
+    return value
+
+
+def sector(seq=1, bank_index=0, bank_load=1, snap_en=1, bank_miss=0):
+    return dict(start=1, bank=bank_index, bank_load=bank_load, bank_miss=bank_miss, seq=seq, snap_en=snap_en)
+
+
+def fb_word(seq, err, ahat=0xFF, **ctl):
+    control = fixed.CTL.zero()
+    control.update(valid=1, seq=seq)
+    control.update(ctl)
+    return {"ctl": control, "ahat": ahat, "y": [0] * 8, "err": list(err)}
+
+
+def test_unity_gain_is_a_shift_to_quarter_lsb():
+    for sample in range(-32, 32):
+        assert fe.correct_sample(sample, 0, 1024, 0) == fixed.sat(4 * sample, 8)
+
+
+def test_datapath_against_real_arithmetic():
+    rng = np.random.default_rng(1)
+    for _ in range(3000):
+        sample = int(rng.integers(-32, 32))
+        baseline = int(rng.integers(-2048, 2048))
+        gain = int(rng.integers(0, 4096))
+        alpha = int(rng.integers(-128, 128))
+        d = fe.restore(sample, baseline)
+        real = (gain / 1024) * (d / 4 + (alpha / 4096) * (d / 4) ** 2) * 4
+        code = fe.correct_word([sample], baseline, gain, alpha)[0]
+        if -128 < real < 127:
+            assert abs(code - real) <= 1.01 + abs(alpha) / 4096 * (d / 4) ** 2 * 4 * 2 / 1024
+        assert -128 <= code <= 127
+
+
+def test_restore_rounds_half_up_and_saturates():
+    assert fe.restore(0, 8) == 0       # -8/16 rounds up to 0
+    assert fe.restore(0, 9) == -1
+    assert fe.restore(31, -2048) == 127
+    assert fe.restore(-32, 2047) == -128
+
+
+def run(model, steps):
+    """steps: list of dicts with cycle inputs; returns {cycle: word}."""
+    words = {}
+    for cycle, step in enumerate(steps):
+        word = model.cycle(
+            cycle,
+            step.get("valid", 1),
+            step.get("adc", [1] * 8),
+            step.get("rg", 1),
+            step.get("sg", 0),
+            step.get("sector"),
+        )
+        if word is not None:
+            words[cycle] = word
+    return words
+
+
+def test_sector_words():
+    model = fe.FrontEnd([bank(), bank(), bank()])
+    steps = [dict(rg=0), dict(sector=sector(seq=7, bank_index=1, bank_miss=1)), dict(), dict(valid=0),
+             dict(sg=1, valid=0), dict(sg=1), dict(sg=0, valid=0), dict(rg=0, valid=0), dict(rg=0), dict()]
+    words = run(model, steps)
+    assert sorted(words) == [1, 2, 4, 5, 6, 7]
+    first = words[1][0]
+    assert first["sos"] and first["bank_load"] and first["bank"] == 1 and first["seq"] == 7
+    assert first["status"]["bank_miss"] == 1
+    assert not words[2][0]["sos"] and not words[2][0]["bank_load"]
+    assert words[4][0]["empty"] and words[4][0]["servo"]
+    assert words[5][0]["servo"] and not words[5][0]["empty"]
+    assert words[6][0]["empty"] and not words[6][0]["servo"]
+    assert words[7][0]["abort"] and words[7][0]["empty"]
+    assert words[4][1] == [0] * 8
+    assert words[2][1] == [4] * 8
+
+
+def test_loop_update_timing():
+    model = fe.FrontEnd([bank(base_en=1, gain_en=1)] * 3)
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=3))
+    model.feedback(1, fb_word(3, [10] * 8, ahat=0xFF))
+    before = model.cycle(2, 1, [4] * 8, 1, 0)
+    after = model.cycle(3, 1, [4] * 8, 1, 0)
+    assert before[1] == [16] * 8
+    # baseline += (80 << 8) >> 2, gain -= (80 << 8) >> 3
+    assert model.acc_b == (80 << 8) >> 2
+    assert model.acc_g == (1024 << 12) - ((80 << 8) >> 3)
+    assert after[1] == fe.correct_word([4] * 8, model.baseline, model.gain, 0)
+
+
+def test_loop_filters():
+    model = fe.FrontEnd([bank(base_en=1, gain_en=1)] * 3)
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=3))
+    for cycle, word in enumerate(
+        [fb_word(2, [10] * 8), fb_word(3, [10] * 8, empty=1), fb_word(3, [10] * 8, servo=1),
+         fb_word(3, [10] * 8, erase=4), fb_word(3, [10] * 8, valid=0)], start=1):
+        model.feedback(cycle, word)
+    for cycle in range(1, 10):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    assert model.acc_b == 0 and model.acc_g == 1024 << 12
+
+
+def test_load_wins_and_snapshot():
+    model = fe.FrontEnd([bank(base_en=1, base_init=5), bank(base_en=1, base_init=-7)] + [bank()])
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=1, bank_index=0))
+    model.feedback(3, fb_word(1, [2] * 8, close=1, snap_en=1))
+    model.cycle(4, 1, [0] * 8, 0, 0)
+    model.cycle(5, 1, [0] * 8, 1, 0, sector(seq=2, bank_index=1))
+    model.cycle(6, 1, [0] * 8, 1, 0)
+    # the update at the load's edge is lost and the snapshot reports sector 1's state
+    assert model.acc_b == -7 << 8
+    assert model.snapshots == [
+        {"cycle": 6, "seq": 1, "bank": 0, "base": ((5 << 8) + ((16 << 8) >> 2)) >> 8, "gain": 1024}
+    ]
