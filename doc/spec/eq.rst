@@ -95,7 +95,7 @@ Word flow
 The FIR looks three bits ahead, so a word with samples waits in a holding
 register until the next word arrives and lends its first three samples. A
 control-only word or a word with ``close`` never waits. A word leaves the holding
-register, which we call its emit cycle E, as follows:
+register in its emit cycle E:
 
 * a waiting word is emitted in the cycle in which the next word arrives. Its
   look-ahead is that word's samples 0 to 2, or zero if that word is control-only
@@ -105,13 +105,29 @@ register, which we call its emit cycle E, as follows:
 
 Every arriving word enters the holding register, so at most one word is emitted
 per cycle and words leave in order. With one word per cycle a word is emitted in
-the cycle after it arrived, and ``eq_det_word`` carries it four cycles later,
-which is the unit's latency of 5 cycles.
+the cycle after it arrived, and ``eq_det_word`` carries it in cycle E+4, which is
+the unit's latency of 5 cycles.
+
+The expected sample of the last bit of a word needs the decision on the first
+bit of the next word. A second holding register after the slicer works in the
+same way on the words leaving the slicer, with the next word's first decision as
+the look-ahead. A word leaves it in its release cycle R, which is E+5 with one
+word per cycle, and ``eq_loop_fb`` carries the word in cycle R+3.
 
 The FIR history is the last six samples of the last emitted word with samples.
 It reads as zero for a word with ``sos`` set, and a control-only word leaves it
-unchanged. The decision history, the last six decisions, is cleared to bit 0 by
-a word with ``sos`` and advances only on words with samples.
+unchanged. The decision histories advance only on words with samples and read as
+bit 0 for a word with ``sos``.
+
+Per-bank state
+--------------
+
+The FIR taps are held once, because they are used at a single point (the emit
+cycle) and a bank load can switch them there. The target (g1, g2) and the eight
+class estimates ``D`` are used at several later stages, so they are held once per
+bank and every stage reads the copy of its word's own bank tag. A bank cannot be
+loaded again while words of its previous sector are still in the equalizer,
+because it must first drain and be rewritten by firmware.
 
 Filter
 ------
@@ -134,48 +150,39 @@ The slicer decides lane n from y and the two decisions before it:
 
 ``ahat_n = 1`` when ``16*y_n >= g1*s_(n-1) + g2*s_(n-2)``, else 0.
 
-The four thresholds of every lane are compared in parallel and the decisions of
-the eight lanes are then resolved in order, lane 0 from the last two decisions of
-the previous word with samples. The decisions and y are registered at the end of
-E+3 and go out on ``eq_det_word`` in cycle E+4, with ``ahat`` held for
-``eq_loop_fb``. A control-only word has all decisions zero and does not advance
-the history.
+The four thresholds of every lane are formed from the target copy of the word's
+bank in cycle E+2 and compared in parallel in E+3. The decisions of the eight
+lanes are then resolved in order, lane 0 from the last two decisions of the
+previous word with samples. The decisions and y are registered at the end of E+3
+and go out on ``eq_det_word`` in cycle E+4. A control-only word has all
+decisions zero.
 
 Expected sample and error
 -------------------------
 
-The expected sample is the target on the decisions plus the LTS correction:
+The expected sample is the target applied to the decisions, with the levels next
+to each transition moved by that transition's class estimate. This is the same
+expected sample that the LTS loop uses.
 
-``v_n = round(256*s_n + g1*s_(n-1) + g2*s_(n-2), 4) + L_n``, and
-``e_n = sat(y_n - v_n, 9)``.
+A transition into bit i is a change between ``ahat_(i-1)`` and ``ahat_i``. Its
+sign is ``s_i``, and its class is ``c = 4*pol + min(run, 4) - 1`` with ``pol = 0``
+for a rising (0 to 1) and 1 for a falling transition, and ``run`` the number of
+equal bits that end at bit i-1, counted over bits i-1 to i-4. With
+``E_i = s_i * D_c`` for a transition into bit i and 0 otherwise,
 
-A transition sits at bit m when ``ahat_m`` differs from ``ahat_(m-1)``. Its sign
-``b_m`` is +1 for a 0 to 1 transition and -1 for 1 to 0. Its run r is the number
-of equal bits that end at bit m-1, counted back to at most 4 (the bits
-``ahat_(m-1)`` ... ``ahat_(m-4)``). Its class index is ``k = 4*p + (r - 1)`` with
-``p = 1`` for a 0 to 1 transition, so class 7 is a rising transition after four
-or more zeros. The LTS loop uses the same classes.
+* ``v_i = 256*s_i - E_i - E_(i+1)`` (s11),
+* ``X_n = 256*v_n + g1*v_(n-1) + g2*v_(n-2)`` (s21, 2^-16 target unit),
+* ``e_n = sat(y_n - round(X_n, 12), 9)``.
 
-A transition that sits late by ``D_k`` moves the target's step response by about
-``D_k`` times its derivative, which for a monic 3-tap target we take as the
-target taps themselves. The correction table, rebuilt from the current estimates
-and target, is
+For lane 7, ``E_8`` comes from the next word's first decision, and it is zero
+when the word was released with no look-ahead. ``v_-1`` and ``v_-2`` are the
+values formed for the last two bits of the previous released word with samples,
+and -256 for a word with ``sos``.
 
-* ``T_k0 = round(256*D_k, 11)``,
-* ``T_k1 = round(g1*D_k, 11)``,
-* ``T_k2 = round(g2*D_k, 11)``,
-
-and the correction of lane n sums the three transitions nearest before it:
-
-``L_n = -(b_n*T_(k_n)0 + b_(n-1)*T_(k_(n-1))1 + b_(n-2)*T_(k_(n-2))2)``
-
-with ``b_m = 0`` where there is no transition. ``L_n`` and the target part of
-``v_n`` are registered at the end of E+4, and ``e`` at the end of E+5, so
-``eq_loop_fb`` carries the word in cycle E+6. A control-only word has ``e = 0``.
-
-The target ``g1``, ``g2`` used for a word's slicer and expected sample, and the
-estimates ``D`` used for its table, are the values in force in its emit cycle E.
-A later change does not reach a word that is already past E.
+In release cycle R the classes and ``v`` are formed with ``D`` of the word's
+bank, and registered with ``g1`` and ``g2`` of that bank. The two target
+products are registered at the end of R+1 and ``e`` at the end of R+2. A
+control-only word has ``e = 0``.
 
 Adaptation
 ----------
@@ -183,46 +190,51 @@ Adaptation
 A word adapts the taps and target when ``ctl.valid`` is set, ``ctl.empty``,
 ``ctl.servo``, ``ctl.preamble`` and every ``ctl.erase`` bit are clear, and its
 ``ctl.seq`` is the sequence number of the last word emitted with ``sos``, checked
-in cycle E+9. The preamble's periodic pattern would pull the taps toward a
+in cycle R+6. The preamble's periodic pattern would pull the taps toward a
 single frequency, so it is left out. LMS needs ``lms_en`` and the target needs
-``tgt_en``, both read in E+9.
+``tgt_en``, both read in R+6.
 
 Each adapted tap j (0, 1, 2, 5, 6, 7, 8, 9) has a 22-bit accumulator with
-``F_j = acc_j >>> 12``. Each target tap has a 20-bit accumulator with
+``F_j = acc_j >>> 12``. Each bank's target taps have 20-bit accumulators with
 ``g_i = acc_gi >>> 10``. The gradients of a word are
 
-* ``R_j = sum over n of e_n * z_(n, 3-j)`` (s20), the sample that met tap j for lane n,
+* ``G_j = sum over n of e_n * z_(n, 3-j)`` (s20), where ``z_(n, 3-j)`` is the
+  sample that met tap j for lane n,
 * ``S_i = sum over n of e_n * s_(n-i)`` (s12), for i = 1, 2.
 
-The products and signed errors are registered at the end of E+6, the sums of
-four lanes at E+7 and the totals at E+8. At the end of E+9
+The products and signed errors are registered at the end of R+3, the sums of
+lanes 0-3 and 4-7 at R+4 and the totals at R+5. At the end of R+6
 
-* ``acc_j = sat(acc_j - (R_j >>> lms_shift), 22)``,
-* ``acc_gi = sat(acc_gi + (S_i >>> tgt_shift), 20)``.
+* ``acc_j = sat(acc_j - (G_j >>> lms_shift), 22)``,
+* ``acc_gi = sat(acc_gi + (S_i >>> tgt_shift), 20)``, in the word's bank.
 
-A word emitted in cycle E' sees the result when ``E' >= E + 10``.
+A word emitted in cycle E' uses the new taps when ``E' >= R + 7``.
 
-Whenever an update changes ``g1`` or ``g2``, ``eq_ddnp_tgt`` is valid for one
-cycle (the cycle after the update) with the new target and the bank tag of the
-last sector emitted. An update ``lts_eq_est`` whose ``bank`` equals that tag sets
-``D`` at the end of its cycle.
+When an update changes ``g1`` or ``g2`` of a bank, ``eq_ddnp_tgt`` is valid in
+cycle R+7 with that bank's tag and new target. An ``lts_eq_est`` update sets ``D``
+of its bank at the end of its cycle.
 
 Parameters
 ----------
 
 When a word with ``bank_load`` is emitted, its own products already use
-``cfg_banks[bank].eq.fir``, and its slicer, expected sample and table use
-``cfg_banks[bank].eq.tgt`` and ``cfg_banks[bank].lts.est``. At the end of E the
-accumulators are loaded with ``acc_j = F_j << 12`` for every tap and
-``acc_gi = g_i << 10``, ``D`` is loaded, and ``lms_en``, ``tgt_en``,
-``lms_shift`` and ``tgt_shift`` are taken. A load takes priority over an update
-at the same clock edge. Taps 3 and 4 keep the loaded value until the next load.
-The state is not reloaded on a sector of the same bank.
+``cfg_banks[bank].eq.fir``. At the end of E
+
+* every tap accumulator is loaded with ``acc_j = F_j << 12``,
+* the bank's target accumulators with ``acc_gi = g_i << 10`` from
+  ``cfg_banks[bank].eq.tgt``,
+* the bank's estimates ``D`` from ``cfg_banks[bank].lts.est``,
+* ``lms_en``, ``tgt_en``, ``lms_shift`` and ``tgt_shift`` from
+  ``cfg_banks[bank].eq``.
+
+A load takes priority over an update at the same clock edge. Taps 3 and 4 keep
+the loaded value until the next load. Nothing is reloaded on a sector of the same
+bank, so the adapted state carries over.
 
 Snapshot
 --------
 
 When a word with ``close`` and ``snap_en`` is emitted in cycle E,
 ``eq_cfg_snap_hdr`` is valid in cycle E+1 with the word's ``seq`` and ``bank``,
-and ``eq_cfg_snap`` holds the ten taps and the target in force in E. Updates
-from the sector's last ten emitted words are not in the snapshot.
+and ``eq_cfg_snap`` holds the ten taps and the target of that bank in force in
+E. Updates from the sector's last few words are not in the snapshot.
