@@ -1,0 +1,144 @@
+import numpy as np
+import pytest
+
+from swr_model import eq, fixed
+
+
+def bank(fir=None, tgt=(128, 0), lts=None, **fields):
+    value = fixed.BANK.zero()
+    taps = fir if fir is not None else [0, 0, 0, 256, 0, 0, 0, 0, 0, 0]
+    value["eq"].update(fir=[t & 0x3FF for t in taps], tgt=[t & 0x3FF for t in (tgt[1], tgt[0])][::-1])
+    value["eq"]["tgt"] = [tgt[0] & 0x3FF, tgt[1] & 0x3FF]
+    value["eq"].update(fields)
+    if lts is not None:
+        value["lts"]["est"] = [e & 0xFF for e in lts]
+    return value
+
+
+def ctl(**fields):
+    value = fixed.CTL.zero()
+    value.update(valid=1)
+    value.update(fields)
+    return value
+
+
+def stream(sample_words, first=0, bank_index=0, gap=1, **first_fields):
+    words = []
+    for index, samples in enumerate(sample_words):
+        fields = dict(sos=1, bank_load=1, bank=bank_index, **first_fields) if index == 0 else dict(bank=bank_index)
+        words.append((first + gap * index, ctl(**fields), list(samples)))
+    return words
+
+
+def test_tgt_field_order():
+    value = bank(tgt=(100, -20))
+    assert eq.tap_value(value["eq"]["tgt"][0]) == 100
+    assert eq.tap_value(value["eq"]["tgt"][1]) == -20
+
+
+def test_schedule():
+    words = [(0, ctl(sos=1), [1] * 8), (1, ctl(), [2] * 8), (3, ctl(empty=1), [0] * 8),
+             (4, ctl(), [3] * 8), (5, ctl(close=1), [4] * 8), (9, ctl(sos=1), [5] * 8)]
+    schedule = eq.emit_schedule(words)
+    assert schedule[0] == (1, [2, 2, 2])
+    assert schedule[1] == (3, [0, 0, 0])
+    assert schedule[2] == (4, [0, 0, 0])
+    assert schedule[3] == (5, [4, 4, 4])
+    assert schedule[4] == (6, [0, 0, 0])
+    assert schedule[5] == (None, [0, 0, 0])
+
+
+def test_fir_against_convolution():
+    rng = np.random.default_rng(2)
+    taps = rng.integers(-512, 512, 10)
+    samples = rng.integers(-128, 128, 8 * 40)
+    model = eq.Equalizer([bank(fir=list(taps))] * 3)
+    out = model.run(stream(samples.reshape(-1, 8)))
+    y = np.concatenate([word["y"] for word in out])
+    full = np.convolve(samples, taps)  # full[k + 3] = sum F_j z[k + 3 - j]
+    expected = np.clip((full[3:3 + len(y)] + 128) >> 8, -128, 127)
+    assert np.array_equal(y, expected)
+
+
+def ideal_words(bits, g1, g2, history_bits=(0, 0)):
+    stream_bits = np.concatenate([history_bits, bits])
+    s = 2 * stream_bits - 1
+    y = (256 * s[2:] + g1 * s[1:-1] + g2 * s[:-2] + 8) >> 4
+    return y
+
+
+def test_noiseless_target_is_decided_without_error():
+    rng = np.random.default_rng(3)
+    bits = rng.integers(0, 2, 8 * 50)
+    g1, g2 = 140, 40
+    y = ideal_words(bits, g1, g2)
+    # tap 3 at 256 passes z as y, so z carries the target samples directly
+    model = eq.Equalizer([bank(tgt=(g1, g2))] * 3)
+    out = model.run(stream(y.reshape(-1, 8)))
+    decided = np.concatenate([[(word["ahat"] >> n) & 1 for n in range(8)] for word in out])
+    errors = np.concatenate([word["err"] for word in out])
+    assert np.array_equal(decided, bits[: len(decided)])
+    assert not np.any(errors)
+
+
+def test_classes_follow_the_equalizer_numbering():
+    bits = [0, 0, 0, 0, 0, 1]
+    assert eq.transition_class(bits, 5) == (1, 7)
+    assert eq.transition_class([1, 1, 0, 0, 1, 0], 5) == (-1, 0)
+    assert eq.transition_class([1, 0, 0, 1, 1, 0], 5) == (-1, 1)
+    assert eq.transition_class([0, 0, 0, 0, 0, 0], 5) == (0, None)
+
+
+def test_lts_correction_on_a_late_rising_transition():
+    bits = np.array([0] * 8 + [1] * 8 + [0] * 8 + [1] * 8 + [1] * 8)
+    y = ideal_words(bits, 0, 0)
+    estimates = [0] * 8
+    estimates[7] = 64  # rising after four or more zeros, a quarter bit late
+    model = eq.Equalizer([bank(tgt=(0, 0), lts=estimates)] * 3)
+    out = model.run(stream(y.reshape(-1, 8)))
+    errors = np.concatenate([word["err"] for word in out])
+    # expected sample drops by round(256*64, 11) = 8 on the bit of the transition
+    assert errors[8] == 8
+    assert errors[24] == 8
+    assert np.count_nonzero(errors) == 2
+
+
+def test_lms_update_lands_ten_cycles_after_emit():
+    rng = np.random.default_rng(4)
+    samples = rng.integers(-60, 60, (30, 8))
+    model = eq.Equalizer([bank(lms_en=1, lms_shift=4)] * 3)
+    out = model.run(stream(samples))
+    first_change = next(i for i, word in enumerate(out) if word["fir"] != out[0]["fir"])
+    assert out[first_change]["emit"] - out[0]["emit"] >= 10
+    assert out[first_change - 1]["emit"] - out[0]["emit"] < 10
+    assert all(word["fir"][3] == 256 and word["fir"][4] == 0 for word in out)
+
+
+def test_no_adaptation_on_preamble_servo_or_other_sector():
+    rng = np.random.default_rng(5)
+    words = stream(rng.integers(-60, 60, (30, 8)))
+    words = [(c, dict(w, preamble=1), s) for c, w, s in words]
+    model = eq.Equalizer([bank(lms_en=1, lms_shift=4, tgt_en=1, tgt_shift=2)] * 3)
+    out = model.run(words)
+    assert out[-1]["fir"] == out[0]["fir"] and out[-1]["tgt"] == out[0]["tgt"]
+
+
+def test_target_adapts_toward_the_data():
+    rng = np.random.default_rng(6)
+    bits = rng.integers(0, 2, 8 * 400)
+    y = ideal_words(bits, 160, 48)
+    model = eq.Equalizer([bank(tgt=(128, 0), tgt_en=1, tgt_shift=0)] * 3)
+    out = model.run(stream(y.reshape(-1, 8)))
+    # one target LSB per 2^14 bits of unit error, so 3,200 bits close about 18% of the gap
+    assert 131 <= out[-1]["tgt"][0] <= 136
+    assert 5 <= out[-1]["tgt"][1] <= 12
+    assert model.tgt_updates and model.tgt_updates[0]["bank"] == 0
+
+
+def test_snapshot_holds_the_values_in_force():
+    words = stream([[1] * 8] * 4) + [(10, ctl(close=1, snap_en=1, seq=0), [0] * 8)]
+    model = eq.Equalizer([bank()] * 3)
+    model.run(words)
+    assert model.snapshots == [
+        {"cycle": 12, "seq": 0, "bank": 0, "fir": [0, 0, 0, 256, 0, 0, 0, 0, 0, 0], "tgt": [128, 0]}
+    ]
