@@ -12,3 +12,7 @@ SIMRUN_ARGS := --sim $(SIM) -j $(NPROC)
 
 # MODEL TESTS
 PYTEST      := $(PYTHON) -m pytest
+
+# LINT AND ELABORATION
+LINT        := $(PYTHON) tools/lint.py --step lint
+ELAB        := $(PYTHON) tools/lint.py --step elab
