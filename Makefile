@@ -2,6 +2,7 @@ include tools/tools.mk
 
 SUITE ?=
 BUILD := build
+FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
 .PHONY: help test sim-test model-test lint elab formal coverage mutants synth pnr ci clean
 
@@ -31,8 +32,15 @@ model-test:
 	  echo "model-test: dv/model/tests not present, nothing to run"; \
 	fi
 
+# STATIC CHECKS
+lint:
+	$(LINT) $(FILELISTS)
+
+elab:
+	$(ELAB) $(FILELISTS)
+
 # STEPS STILL TO BE SET UP
-lint elab formal coverage mutants synth pnr:
+formal coverage mutants synth pnr:
 	@echo "error: make $@ is not set up yet" >&2; exit 1
 
 ci: lint test elab mutants

@@ -90,7 +90,7 @@ module swr_ram_1r1w #(
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
     // ADDRESS SPLIT
@@ -103,11 +103,15 @@ module swr_ram_1r1w #(
     if (ADDR_W > MACRO_ADDR_W) begin : gen_rows
       assign wr_local_addr = wr_addr[MACRO_ADDR_W-1:0];
       assign rd_local_addr = rd_addr[MACRO_ADDR_W-1:0];
-      assign wr_row = ROW_W'(wr_addr[ADDR_W-1:MACRO_ADDR_W]);
-      assign rd_row = ROW_W'(rd_addr[ADDR_W-1:MACRO_ADDR_W]);
+      assign wr_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign rd_row = rd_addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : gen_one_row
-      assign wr_local_addr = MACRO_ADDR_W'(wr_addr);
-      assign rd_local_addr = MACRO_ADDR_W'(rd_addr);
+      assign wr_local_addr[ADDR_W-1:0] = wr_addr;
+      assign rd_local_addr[ADDR_W-1:0] = rd_addr;
+      if (MACRO_ADDR_W > ADDR_W) begin : gen_address_pad
+        assign wr_local_addr[MACRO_ADDR_W-1:ADDR_W] = '0;
+        assign rd_local_addr[MACRO_ADDR_W-1:ADDR_W] = '0;
+      end
       assign wr_row = '0;
       assign rd_row = '0;
     end
@@ -124,8 +128,13 @@ module swr_ram_1r1w #(
     logic [PADDED_W-1:0] wr_mask_padded;
     logic [PADDED_W-1:0] rd_data_padded [2**ROW_W];
 
-    assign wr_data_padded = PADDED_W'(wr_data);
-    assign wr_mask_padded = PADDED_W'({WIDTH{1'b1}});
+    assign wr_data_padded[WIDTH-1:0] = wr_data;
+    assign wr_mask_padded[WIDTH-1:0] = '1;
+    if (PADDED_W > WIDTH) begin : gen_data_pad
+      assign wr_data_padded[PADDED_W-1:WIDTH] = '0;
+      assign wr_mask_padded[PADDED_W-1:WIDTH] = '0;
+    end
+
     assign rd_data = rd_data_padded[rd_row_q][WIDTH-1:0];
 
     // Rows past the last tile read as zero, so every select value is decoded.

@@ -108,7 +108,7 @@ module swr_ram_sp #(
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
     // ADDRESS SPLIT
@@ -118,9 +118,12 @@ module swr_ram_sp #(
 
     if (ADDR_W > MACRO_ADDR_W) begin : gen_rows
       assign local_addr = addr[MACRO_ADDR_W-1:0];
-      assign row_select = ROW_W'(addr[ADDR_W-1:MACRO_ADDR_W]);
+      assign row_select = addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : gen_one_row
-      assign local_addr = MACRO_ADDR_W'(addr);
+      assign local_addr[ADDR_W-1:0] = addr;
+      if (MACRO_ADDR_W > ADDR_W) begin : gen_address_pad
+        assign local_addr[MACRO_ADDR_W-1:ADDR_W] = '0;
+      end
       assign row_select = '0;
     end
 
@@ -134,7 +137,11 @@ module swr_ram_sp #(
     logic [PADDED_W-1:0] wr_data_padded;
     logic [PADDED_W-1:0] rd_data_padded [2**ROW_W];
 
-    assign wr_data_padded = PADDED_W'(wr_data);
+    assign wr_data_padded[WIDTH-1:0] = wr_data;
+    if (PADDED_W > WIDTH) begin : gen_data_pad
+      assign wr_data_padded[PADDED_W-1:WIDTH] = '0;
+    end
+
     assign rd_data = rd_data_padded[rd_row_q][WIDTH-1:0];
 
     // Rows past the last tile read as zero, so every select value is decoded.

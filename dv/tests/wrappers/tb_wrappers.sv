@@ -21,6 +21,12 @@ module tb_wrappers (
     input logic rf_exact_rd_en,
     input logic [6:0] rf_exact_rd_addr,
     output logic [63:0] rf_exact_rd_data,
+    input logic rf_wide_wr_en,
+    input logic [3:0] rf_wide_wr_addr,
+    input logic [399:0] rf_wide_wr_data,
+    input logic rf_wide_rd_en,
+    input logic [3:0] rf_wide_rd_addr,
+    output logic [399:0] rf_wide_rd_data,
     input logic sp_small_wr_en,
     input logic sp_small_rd_en,
     input logic [4:0] sp_small_addr,
@@ -31,6 +37,11 @@ module tb_wrappers (
     input logic [8:0] sp_tiled_addr,
     input logic [39:0] sp_tiled_wr_data,
     output logic [39:0] sp_tiled_rd_data,
+    input logic sp_wide_wr_en,
+    input logic sp_wide_rd_en,
+    input logic [4:0] sp_wide_addr,
+    input logic [199:0] sp_wide_wr_data,
+    output logic [199:0] sp_wide_rd_data,
     input logic sp_deep_wr_en,
     input logic sp_deep_rd_en,
     input logic [10:0] sp_deep_addr,
@@ -83,6 +94,19 @@ module tb_wrappers (
       .rd_data(rf_exact_rd_data)
   );
 
+  swr_ram_1r1w #(
+      .DEPTH(12),
+      .WIDTH(400)
+  ) u_rf_wide (
+      .clk    (clk),
+      .wr_en  (rf_wide_wr_en),
+      .wr_addr(rf_wide_wr_addr),
+      .wr_data(rf_wide_wr_data),
+      .rd_en  (rf_wide_rd_en),
+      .rd_addr(rf_wide_rd_addr),
+      .rd_data(rf_wide_rd_data)
+  );
+
   swr_ram_sp #(
       .DEPTH(32),
       .WIDTH(16)
@@ -105,6 +129,18 @@ module tb_wrappers (
       .addr   (sp_tiled_addr),
       .wr_data(sp_tiled_wr_data),
       .rd_data(sp_tiled_rd_data)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(32),
+      .WIDTH(200)
+  ) u_sp_wide (
+      .clk    (clk),
+      .rd_en  (sp_wide_rd_en),
+      .wr_en  (sp_wide_wr_en),
+      .addr   (sp_wide_addr),
+      .wr_data(sp_wide_wr_data),
+      .rd_data(sp_wide_rd_data)
   );
 
   swr_ram_sp #(

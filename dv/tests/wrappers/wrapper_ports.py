@@ -7,8 +7,10 @@ RAMS = [
     ("rf_small", True, 16, 12, None),
     ("rf_tiled", True, 160, 70, "gen_32x46"),
     ("rf_exact", True, 128, 64, "gen_128x64"),
+    ("rf_wide", True, 12, 400, "gen_32x46"),
     ("sp_small", False, 32, 16, None),
     ("sp_tiled", False, 300, 40, "gen_64x21"),
+    ("sp_wide", False, 32, 200, "gen_64x25"),
     ("sp_deep", False, 2048, 39, "gen_2048x39"),
 ]
 
