@@ -7,8 +7,7 @@ from swr_model import eq, fixed
 def bank(fir=None, tgt=(128, 0), lts=None, **fields):
     value = fixed.BANK.zero()
     taps = fir if fir is not None else [0, 0, 0, 256, 0, 0, 0, 0, 0, 0]
-    value["eq"].update(fir=[t & 0x3FF for t in taps], tgt=[t & 0x3FF for t in (tgt[1], tgt[0])][::-1])
-    value["eq"]["tgt"] = [tgt[0] & 0x3FF, tgt[1] & 0x3FF]
+    value["eq"].update(fir=[t & 0x3FF for t in taps], tgt=[tgt[0] & 0x3FF, tgt[1] & 0x3FF])
     value["eq"].update(fields)
     if lts is not None:
         value["lts"]["est"] = [e & 0xFF for e in lts]
@@ -32,20 +31,17 @@ def stream(sample_words, first=0, bank_index=0, gap=1, **first_fields):
 
 def test_tgt_field_order():
     value = bank(tgt=(100, -20))
-    assert eq.tap_value(value["eq"]["tgt"][0]) == 100
-    assert eq.tap_value(value["eq"]["tgt"][1]) == -20
+    # g1 sits in the lower field, which is element 0
+    word = fixed.PKG["swr_eq_par_t"].pack(value["eq"])
+    low = fixed.PKG["swr_eq_par_t"].field_range("tgt")[1]
+    assert eq.signed_field(word >> low, 10) == 100
+    assert eq.signed_field(word >> (low + 10), 10) == -20
 
 
 def test_schedule():
-    words = [(0, ctl(sos=1), [1] * 8), (1, ctl(), [2] * 8), (3, ctl(empty=1), [0] * 8),
-             (4, ctl(), [3] * 8), (5, ctl(close=1), [4] * 8), (9, ctl(sos=1), [5] * 8)]
-    schedule = eq.emit_schedule(words)
-    assert schedule[0] == (1, [2, 2, 2])
-    assert schedule[1] == (3, [0, 0, 0])
-    assert schedule[2] == (4, [0, 0, 0])
-    assert schedule[3] == (5, [4, 4, 4])
-    assert schedule[4] == (6, [0, 0, 0])
-    assert schedule[5] == (None, [0, 0, 0])
+    words = [(0, ctl(sos=1)), (1, ctl()), (3, ctl(empty=1)), (4, ctl()), (5, ctl(close=1)), (9, ctl(sos=1))]
+    schedule = eq.hold_schedule(words)
+    assert schedule == [(1, True), (3, False), (4, False), (5, True), (6, False), None]
 
 
 def test_fir_against_convolution():
@@ -54,7 +50,7 @@ def test_fir_against_convolution():
     samples = rng.integers(-128, 128, 8 * 40)
     model = eq.Equalizer([bank(fir=list(taps))] * 3)
     out = model.run(stream(samples.reshape(-1, 8)))
-    y = np.concatenate([word["y"] for word in out])
+    y = np.concatenate([word.y for word in out])
     full = np.convolve(samples, taps)  # full[k + 3] = sum F_j z[k + 3 - j]
     expected = np.clip((full[3:3 + len(y)] + 128) >> 8, -128, 127)
     assert np.array_equal(y, expected)
@@ -75,32 +71,33 @@ def test_noiseless_target_is_decided_without_error():
     # tap 3 at 256 passes z as y, so z carries the target samples directly
     model = eq.Equalizer([bank(tgt=(g1, g2))] * 3)
     out = model.run(stream(y.reshape(-1, 8)))
-    decided = np.concatenate([[(word["ahat"] >> n) & 1 for n in range(8)] for word in out])
-    errors = np.concatenate([word["err"] for word in out])
+    decided = np.concatenate([[(word.ahat >> n) & 1 for n in range(8)] for word in out])
+    errors = np.concatenate([word.err for word in out if word.release is not None])
     assert np.array_equal(decided, bits[: len(decided)])
+    assert len(errors) > 300
     assert not np.any(errors)
 
 
-def test_classes_follow_the_equalizer_numbering():
+def test_classes_follow_the_lts_numbering():
     bits = [0, 0, 0, 0, 0, 1]
-    assert eq.transition_class(bits, 5) == (1, 7)
-    assert eq.transition_class([1, 1, 0, 0, 1, 0], 5) == (-1, 0)
-    assert eq.transition_class([1, 0, 0, 1, 1, 0], 5) == (-1, 1)
+    assert eq.transition_class(bits, 5) == (1, 3)
+    assert eq.transition_class([1, 1, 0, 0, 1, 0], 5) == (-1, 4)
+    assert eq.transition_class([1, 0, 0, 1, 1, 0], 5) == (-1, 5)
+    assert eq.transition_class([1, 1, 1, 0, 0, 1], 5) == (1, 1)
     assert eq.transition_class([0, 0, 0, 0, 0, 0], 5) == (0, None)
 
 
 def test_lts_correction_on_a_late_rising_transition():
-    bits = np.array([0] * 8 + [1] * 8 + [0] * 8 + [1] * 8 + [1] * 8)
+    bits = np.array([0] * 8 + [1] * 8 + [0] * 8 + [1] * 8 + [1] * 16)
     y = ideal_words(bits, 0, 0)
     estimates = [0] * 8
-    estimates[7] = 64  # rising after four or more zeros, a quarter bit late
+    estimates[3] = 64  # rising after four or more zeros, a quarter bit late
     model = eq.Equalizer([bank(tgt=(0, 0), lts=estimates)] * 3)
     out = model.run(stream(y.reshape(-1, 8)))
-    errors = np.concatenate([word["err"] for word in out])
-    # expected sample drops by round(256*64, 11) = 8 on the bit of the transition
-    assert errors[8] == 8
-    assert errors[24] == 8
-    assert np.count_nonzero(errors) == 2
+    errors = np.concatenate([word.err for word in out])
+    # both levels next to the transition drop by 64/256, which is 4 in y units
+    assert list(np.flatnonzero(errors)) == [7, 8, 23, 24]
+    assert list(errors[[7, 8, 23, 24]]) == [4, 4, 4, 4]
 
 
 def test_lms_update_lands_ten_cycles_after_emit():
@@ -108,10 +105,10 @@ def test_lms_update_lands_ten_cycles_after_emit():
     samples = rng.integers(-60, 60, (30, 8))
     model = eq.Equalizer([bank(lms_en=1, lms_shift=4)] * 3)
     out = model.run(stream(samples))
-    first_change = next(i for i, word in enumerate(out) if word["fir"] != out[0]["fir"])
-    assert out[first_change]["emit"] - out[0]["emit"] >= 10
-    assert out[first_change - 1]["emit"] - out[0]["emit"] < 10
-    assert all(word["fir"][3] == 256 and word["fir"][4] == 0 for word in out)
+    first_change = next(i for i, word in enumerate(out) if word.fir != out[1].fir)
+    assert out[0].release == out[0].emit + 5
+    assert out[first_change].emit == out[0].release + 7
+    assert all(word.fir[3] == 256 and word.fir[4] == 0 for word in out)
 
 
 def test_no_adaptation_on_preamble_servo_or_other_sector():
@@ -120,7 +117,8 @@ def test_no_adaptation_on_preamble_servo_or_other_sector():
     words = [(c, dict(w, preamble=1), s) for c, w, s in words]
     model = eq.Equalizer([bank(lms_en=1, lms_shift=4, tgt_en=1, tgt_shift=2)] * 3)
     out = model.run(words)
-    assert out[-1]["fir"] == out[0]["fir"] and out[-1]["tgt"] == out[0]["tgt"]
+    assert out[-1].fir == out[1].fir
+    assert model.target(0) == [128, 0] and not model.tgt_updates
 
 
 def test_target_adapts_toward_the_data():
@@ -130,8 +128,9 @@ def test_target_adapts_toward_the_data():
     model = eq.Equalizer([bank(tgt=(128, 0), tgt_en=1, tgt_shift=0)] * 3)
     out = model.run(stream(y.reshape(-1, 8)))
     # one target LSB per 2^14 bits of unit error, so 3,200 bits close about 18% of the gap
-    assert 131 <= out[-1]["tgt"][0] <= 136
-    assert 5 <= out[-1]["tgt"][1] <= 12
+    g1, g2 = model.target(0)
+    assert 131 <= g1 <= 136
+    assert 5 <= g2 <= 12
     assert model.tgt_updates and model.tgt_updates[0]["bank"] == 0
 
 
