@@ -39,8 +39,12 @@ lint:
 elab:
 	$(ELAB) $(FILELISTS)
 
+# MUTANTS
+mutants:
+	$(PYTHON) mutants/run.py -j $(NPROC)
+
 # STEPS STILL TO BE SET UP
-formal coverage mutants synth pnr:
+formal coverage synth pnr:
 	@echo "error: make $@ is not set up yet" >&2; exit 1
 
 ci: lint test elab mutants
