@@ -161,15 +161,16 @@ are the register values in the cycle named.
    * - c+1
      - ``d = sat(round(64*a - B, 4), 8)``, with ``B`` of cycle c+1
    * - c+2
-     - ``Q = d*d`` (u15) and ``M = G*d`` (s21), with ``G`` of cycle c+2
+     - ``Q = d*d`` (u15) and ``M = G*d`` (s21), with ``G`` of cycle c+1
    * - c+3
      - ``P = H*Q`` (s27), with ``H`` of cycle c+3
    * - c+4
      - ``x = sat(round(64*M + P, 16), 8)``, forced to zero on a control-only word
 
-``H`` is the gain-weighted asymmetry, ``H = round(G*A, 8)`` (s13), registered
-every cycle from the ``G`` and ``A`` of the cycle before. A word therefore sees
-the same ``G`` in ``M`` and in ``P``. In real terms the output is
+``H`` is the gain-weighted asymmetry ``round(G*A, 8)`` (s13). The product and the
+rounding are registered one after the other, so ``H`` in cycle t comes from the
+``G`` and ``A`` of cycle t-2. ``M`` takes ``G`` from a copy delayed by one cycle,
+so a word sees the same ``G`` in ``M`` and in ``P``. In real terms the output is
 ``g * (d + alpha * d^2)`` with ``d`` in ADC LSB, ``g = G/1024`` and
 ``alpha = A/4096``.
 
@@ -202,8 +203,8 @@ accumulators take
 
 where ``>>>`` is an arithmetic shift (floor). ``B = acc_b >>> 8`` and
 ``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in
-cycle f+3. The first sample word that sees it is the ADC word of cycle f+1 for
-the gain and f+2 for the baseline.
+cycle f+3. The first ADC word that sees the change is the one at the input in
+cycle f+2, for both loops.
 
 A bank load sets ``acc_b = base_init << 8`` and ``acc_g = gain_init << 12``. It
 takes priority over a loop update at the same clock edge.
@@ -216,8 +217,9 @@ feedback bus. For a returned word in cycle f with ``ctl.valid``, ``ctl.close``
 and ``ctl.snap_en`` set, ``fe_cfg_snap_hdr`` is valid in cycle f+3 with the
 word's ``seq`` and ``bank``, and ``fe_cfg_snap`` holds ``B`` and ``G``:
 
-* as they stand in cycle f+3, if the word's ``seq`` is still the last sector
-  started in cycle f+2, so the close word's own update is included,
+* as they stand after the updates at the end of cycle f+2, not counting a bank
+  load at that edge, if the word's ``seq`` is still the last sector started in
+  cycle f+2. The close word's own update is then included.
 * otherwise, the values held at the last sector start. These are the state after
   the updates at that clock edge and before its bank load.
 
