@@ -192,10 +192,17 @@ def sova_sector(y, table, data_bits, start_state, zero_info=None, mode="two", sa
     if zero_info is not None:
         blank[: len(zero_info)] |= np.asarray(zero_info, bool)[:total]
     bm2 = table.branch_metrics(samples, blank)
+    return sova_windows(bm2, data_bits, start_state, mode, saturation, window_bits, warm_bits, tail_bits)
 
-    # The data and tail of every window, plus the warm-up where there is one
+
+def sova_windows(bm2, data_bits, start_state, mode="two", saturation=None,
+                 window_bits=WINDOW_BITS, warm_bits=WARM_BITS, tail_bits=TAIL_BITS):
+    """Windowed SOVA on radix-2 metrics bm2[data bit, pattern]; missing rows count as zero."""
     plan = window_plan(data_bits, window_bits, warm_bits, tail_bits)
-    bm2 = np.concatenate([bm2, np.zeros((window_bits + warm_bits, PATTERNS))])
+    need = (len(plan) - 1) * window_bits + window_bits + tail_bits
+    padded = np.zeros((max(need, bm2.shape[0]), PATTERNS))
+    padded[: bm2.shape[0]] = bm2
+    bm2 = padded
     hard = np.zeros(data_bits, np.uint8)
     soft = np.zeros(data_bits)
     groups = {}

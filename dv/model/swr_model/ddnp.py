@@ -1,0 +1,190 @@
+import numpy as np
+
+from .fixed import PKG, round_shift, sat, wrap
+
+PATTERNS = 32
+ENTRY = PKG["swr_ddnp_entry_t"]
+ERROR_MAX = 127
+BM2_MAX = 1023
+LOG_TABLE = (0, 60, 114, 163, 208, 249, 287, 322)
+IVAR_MEDIAN = 14906
+LFSR_TAPS = (32, 22, 2, 1)
+
+# Weights in eighths over run classes 1, 2, 3, 4+ when the run reaches the oldest bit
+OPEN_RUN_WEIGHTS = {1: (4, 2, 1, 1), 2: (0, 4, 2, 2), 3: (0, 0, 4, 4)}
+
+
+# BANK FIELDS
+
+
+def bank_entries(bank):
+    """The 32 entries of a bank dict as dicts, pattern 0 first."""
+    return [ENTRY.unpack(word) for word in bank["ddnp"]["table_bits"]]
+
+
+def bank_target(bank):
+    g1, g2 = bank["eq"]["tgt"]  # element 0 is the lower field
+    return wrap(g1, 10), wrap(g2, 10)
+
+
+def bank_estimates(bank):
+    return [wrap(value, 8) for value in bank["lts"]["est"]]
+
+
+def pattern_bit(pattern, age):
+    return (pattern >> age) & 1
+
+
+def log_variance(ivar):
+    ivar = int(ivar)
+    if ivar <= 0:
+        raise ValueError("ivar must be positive")
+    lead = ivar.bit_length() - 1
+    fraction = (ivar >> (lead - 3)) & 7 if lead >= 3 else (ivar << (3 - lead)) & 7
+    return ((8 - lead) * 355 - LOG_TABLE[fraction] + 16) >> 5
+
+
+# TABLE CONSTRUCTION
+
+
+def run_weights(pattern, q):
+    """Class weights (eighths, run 1..4+) of the transition into bit k-q."""
+    level = pattern_bit(pattern, q + 1)
+    run = 0
+    for age in range(q + 1, 5):
+        if pattern_bit(pattern, age) != level:
+            break
+        run += 1
+    else:
+        if run < 4:
+            return OPEN_RUN_WEIGHTS[run]
+    weights = [0, 0, 0, 0]
+    weights[min(run, 4) - 1] = 8
+    return tuple(weights)
+
+
+def shift_terms(pattern, est):
+    """Signed shifts E[0..3] of the pattern's transitions, LSB 1/2048 T."""
+    terms = []
+    for q in range(4):
+        if pattern_bit(pattern, q) == pattern_bit(pattern, q + 1):
+            terms.append(0)
+            continue
+        sign = 2 * pattern_bit(pattern, q) - 1
+        polarity = 1 - pattern_bit(pattern, q)
+        weights = run_weights(pattern, q)
+        terms.append(sign * sum(w * int(est[4 * polarity + r]) for r, w in enumerate(weights)))
+    return terms
+
+
+class Table:
+    """Working table of one copy: the five lane fields and the effective means."""
+
+    def __init__(self, entries, g1, g2, est):
+        self.entries = [dict(entry) for entry in entries]
+        self.g1, self.g2 = int(g1), int(g2)
+        self.est = [int(value) for value in est]
+        self.w1 = np.zeros(PATTERNS, np.int64)
+        self.w2 = np.zeros(PATTERNS, np.int64)
+        self.c = np.zeros(PATTERNS, np.int64)
+        self.ivar = np.zeros(PATTERNS, np.int64)
+        self.lvar = np.zeros(PATTERNS, np.int64)
+        self.means = np.zeros((3, PATTERNS), np.int64)
+        for pattern, entry in enumerate(self.entries):
+            self._build(pattern, entry)
+
+    def _build(self, pattern, entry):
+        shifts = shift_terms(pattern, self.est) + [0]
+        level = [2048 * (2 * pattern_bit(pattern, q) - 1) - shifts[q] - (shifts[q - 1] if q else 0) for q in range(5)]
+        residual = (entry["m0"], entry["m1"], entry["m2"])
+        for j in range(3):
+            x = 256 * level[j] + self.g1 * level[j + 1] + self.g2 * level[j + 2]
+            self.means[j, pattern] = sat(round_shift(x, 13) + residual[j], 10)
+        w1, w2 = entry["w1"], entry["w2"]
+        whitened = 128 * self.means[0, pattern] - w1 * self.means[1, pattern] - w2 * self.means[2, pattern]
+        self.w1[pattern] = w1
+        self.w2[pattern] = w2
+        self.c[pattern] = round_shift(int(whitened), 7)
+        self.ivar[pattern] = entry["ivar"]
+        self.lvar[pattern] = entry["lvar"]
+
+    @classmethod
+    def from_bank(cls, bank):
+        g1, g2 = bank_target(bank)
+        return cls(bank_entries(bank), g1, g2, bank_estimates(bank))
+
+    # BRANCH METRICS
+
+    def bm2(self, y0, y1, y2):
+        """Radix-2 metrics of all 32 patterns, or [..., 32] for sample arrays."""
+        y0 = np.asarray(y0, np.int64)[..., None]
+        y1 = np.asarray(y1, np.int64)[..., None]
+        y2 = np.asarray(y2, np.int64)[..., None]
+        error = 128 * y0 - self.w1 * y1 - self.w2 * y2 - 32 * self.c
+        error = np.clip(round_shift(error, 7), -ERROR_MAX, ERROR_MAX)
+        return np.minimum(BM2_MAX, round_shift(error * error * self.ivar, 7) + self.lvar)
+
+    def bm4(self, y, zero_info=0):
+        """The 64 radix-4 metrics of one request, index {state, bit k, bit k+1}."""
+        first = self.bm2(y[2], y[1], y[0]) if not zero_info & 1 else np.zeros(PATTERNS, np.int64)
+        second = self.bm2(y[3], y[2], y[1]) if not zero_info & 2 else np.zeros(PATTERNS, np.int64)
+        index = np.arange(64)
+        return first[index >> 1] + second[index & 31]
+
+
+def default_entry(ivar=8, lvar=None):
+    return {"rsvd": 0, "lvar": log_variance(ivar) if lvar is None else lvar, "ivar": ivar,
+            "m2": 0, "m1": 0, "m0": 0, "w2": 0, "w1": 0}
+
+
+def pack_entries(entries):
+    return [ENTRY.pack(entry) for entry in entries]
+
+
+# ADAPTATION
+
+
+class Lfsr:
+    """32-bit Fibonacci LFSR, taps 32, 22, 2 and 1, shifting toward the high bits."""
+
+    def __init__(self, state=1):
+        self.state = state
+
+    def step(self):
+        feedback = 0
+        for tap in LFSR_TAPS:
+            feedback ^= (self.state >> (tap - 1)) & 1
+        self.state = ((self.state << 1) | feedback) & 0xFFFFFFFF
+
+    def low_zero(self, count, first=0):
+        return (self.state >> first) & ((1 << count) - 1) == 0
+
+
+def _sign(value):
+    return (value > 0) - (value < 0)
+
+
+def adapt_bit(entry, means, pattern, samples, control, lfsr):
+    """Apply one adaptation to an entry dict in place.
+
+    means are M[0..2] of the pattern from the working table, samples y[k], y[k-1],
+    y[k-2]. The caller steps the LFSR after the call.
+    """
+    noise = [4 * int(samples[j]) - int(means[j]) for j in range(3)]
+    e13 = 128 * noise[0] - entry["w1"] * noise[1] - entry["w2"] * noise[2]
+    e6 = sat(round_shift(e13, 7), 12)
+    energy = e6 * e6 * entry["ivar"]
+    mean_gate = lfsr.low_zero(control["mean_shift"])
+    var_gate = lfsr.low_zero(control["var_shift"], 16)
+    if control["mean_en"] and mean_gate:
+        for j, name in enumerate(("m0", "m1", "m2")):
+            entry[name] = sat(entry[name] + _sign(noise[j]), 8)
+    if control["pred_en"] and mean_gate:
+        entry["w1"] = sat(entry["w1"] + _sign(e13) * _sign(noise[1]), 8)
+        entry["w2"] = sat(entry["w2"] + _sign(e13) * _sign(noise[2]), 8)
+    if control["var_en"] and var_gate:
+        if energy < IVAR_MEDIAN:
+            entry["ivar"] = min(255, entry["ivar"] + 1)
+        elif energy > IVAR_MEDIAN:
+            entry["ivar"] = max(1, entry["ivar"] - 1)
+        entry["lvar"] = log_variance(entry["ivar"])
