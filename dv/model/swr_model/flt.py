@@ -383,3 +383,21 @@ def snr_for_ber(target_ber=1e-3, low=14.0, high=22.0, steps=6, **kwargs):
         else:
             high = middle
     return 0.5 * (low + high), sorted(points)
+
+
+def acquisition_error(snr_db, ppm, trials=200, seed=100, bit=160, flt_config=None):
+    """Phase error at a preamble bit over random initial phases, in T, one value per trial.
+
+    The timing loop is the only loop running, and the sign of the offset
+    alternates between trials when ``ppm`` is given as a single value.
+    """
+    flt_config = flt_config or FltConfig(lms_en=False, tgt_en=False, gain_en=False, base_en=False)
+    errors = np.zeros(trials)
+    for trial in range(trials):
+        rng = np.random.default_rng(seed + trial)
+        offset = ppm if trial % 2 else -ppm
+        config = channel.ChannelConfig(snr_db=snr_db, ppm=offset)
+        sector = channel.readback(config=config, rng=rng, data_len=64)
+        result = FloatChain(flt_config).run(sector)
+        errors[trial] = result.phase_error[np.argmin(np.abs(result.label - bit))]
+    return errors
