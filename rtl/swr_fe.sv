@@ -26,8 +26,8 @@ module swr_fe
   localparam int unsigned GainProdW = 21;
   localparam int unsigned WeightW = 13;
   localparam int unsigned AsymProdW = 27;
-  localparam int unsigned HalfSumW = SWR_E_W + 2;
-  localparam int unsigned SumW = SWR_E_W + 3;
+  localparam int unsigned HalfSumW = SWR_E_W + 3;
+  localparam int unsigned SumW = SWR_E_W + 4;
   localparam int unsigned StepW = SumW + 8;
 
   typedef logic signed [SWR_X_W-1:0] sample_t;

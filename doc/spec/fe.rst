@@ -192,14 +192,14 @@ newer one. With lane i's error ``e_i`` (s9) and ``s_i = +1`` where ``ahat[i]`` i
 set and ``-1`` where it is clear, the sums are
 
 * ``SE = e_0 + ... + e_7`` (s12), for the baseline,
-* ``SA = s_0*e_0 + ... + s_7*e_7`` (s12), for the gain.
+* ``SA = s_0*e_0 + ... + s_7*e_7`` (s13), for the gain.
 
 Each sum is formed as two sums of four lanes, registered at the end of cycle f,
 and their total, registered at the end of f+1. At the end of f+2 the
 accumulators take
 
-* ``acc_b = sat(acc_b + ((SE <<< 8) >>> base_shift), 20)``,
-* ``acc_g = min(max(acc_g - ((SA <<< 8) >>> gain_shift), 0), 2^24 - 1)``,
+* ``acc_b = sat(acc_b + ((SE << 8) >>> base_shift), 20)``,
+* ``acc_g = min(max(acc_g - ((SA << 8) >>> gain_shift), 0), 2^24 - 1)``,
 
 where ``>>>`` is an arithmetic shift (floor). ``B = acc_b >>> 8`` and
 ``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in

@@ -295,3 +295,23 @@ async def reset_in_traffic(dut):
     cycles = [fmt.cycle(1, 0, 1, (5,) * LANES, bank=2)] + random_traffic(rng, fmt, 600)
     words, _, _ = await check(dut, cycles, params)
     assert words[0][0] == 5 and words[0][1]["sos"] == 1
+
+
+@cocotb.test()
+async def extreme_errors(dut):
+    """Full-scale errors of one sign on every lane reach the widest loop sums."""
+    params = [FeParams(base_en=1, gain_en=1, base_shift=0, gain_shift=0, gain_init=4095,
+                       base_init=2047)] * 3
+    await reset(dut, params)
+    fmt = Formatter(random.Random(8), params)
+    cycles = []
+    for t in range(80):
+        fb = None
+        if fmt.sector is not None:
+            ctl = CTL.zero()
+            ctl.update(valid=1, seq=fmt.sector["seq"], bank=0)
+            err, ahat = ([-256] * LANES, 0x00) if t < 40 else ([255] * LANES, 0xFF)
+            fb = dict(ctl=ctl, ahat=ahat, err=err)
+        cycles.append(fmt.cycle(1, 0, 1, (31,) * LANES, fb=fb, bank=0))
+    _, _, model = await check(dut, cycles, params)
+    assert min(model.gain) == 0 and min(model.base) == -2048
