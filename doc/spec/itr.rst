@@ -1,0 +1,435 @@
+Timing recovery
+===============
+
+Timing recovery resamples the front end's sample stream onto the bit grid. An
+NCO places the bit instants, eight interpolators compute the samples at the
+oldest eight pending instants of each sample word, and a packer forms 8-bit words
+for the equalizer. A second-order loop with a Mueller-Muller detector keeps the
+instants on the bit centres. On the preamble the unit acquires phase and
+frequency from its own samples, and after the preamble it tracks on the error
+that the equalizer returns. The unit also finds the sync mark in the returned
+tentative decisions and places the preamble, data-end and close markers.
+
+With every loop gain at zero the unit runs at the bank's tau from a zero phase,
+and its output depends only on the input words. The rules below are written so
+that a model reproduces it exactly in that mode.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - clock and asynchronous reset, active low
+   * - ``fe_itr_word``
+     - in
+     - ``swr_x_word_t``
+     - corrected samples on the sample grid
+   * - ``eq_loop_fb``
+     - in
+     - ``swr_fb_word_t``
+     - returned y, tentative decisions and error
+   * - ``cfg_banks``
+     - in
+     - ``swr_banks_t``
+     - the three parameter banks
+   * - ``itr_eq_word``
+     - out
+     - ``swr_z_word_t``
+     - bit-grid samples, at most one word a cycle
+   * - ``itr_det_sync``
+     - out
+     - ``swr_sync_pos_t``
+     - data-start position, valid for one cycle
+   * - ``itr_fmt_sync_found``
+     - out
+     - ``logic``
+     - one-cycle pulse, in the cycle of ``itr_det_sync.valid``
+   * - ``itr_cfg_snap_hdr``
+     - out
+     - ``swr_snap_hdr_t``
+     - save-buffer write, one cycle
+   * - ``itr_cfg_snap``
+     - out
+     - ``swr_itr_snap_t``
+     - loop integrator for that write
+
+Every value below is a two's complement integer unless it is called unsigned.
+``>>>`` is an arithmetic shift right (floor), ``sat(v, w)`` clips to the signed
+range of ``w`` bits, and ``rha(v)`` rounds a real number half away from zero.
+Cycle numbers count clock edges. "At the end of cycle c" means the register is
+written at the edge that closes cycle c.
+
+Parameters
+----------
+
+A word with ``sos`` and ``bank_load`` loads the parameter registers from
+``cfg_banks[bank]`` at the end of its input cycle. Nothing is reloaded on a
+sector without ``bank_load``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - use
+   * - ``itr.tau``
+     - nominal T/Ts, unsigned, 2^-30 (``tau30``). Must lie in [1.0, 2.0).
+   * - ``itr.acq_kp_shift``, ``itr.acq_ki_shift``
+     - preamble loop gains. A nonzero ``acq_kp_shift`` also enables the
+       feed-forward load.
+   * - ``itr.trk_kp_shift``, ``itr.trk_ki_shift``
+     - tracking loop gains
+   * - ``itr.sync_pattern``, ``itr.sync_len``, ``itr.sync_max_err``,
+       ``itr.sync_window``
+     - sync-mark search, ``sync_len`` from 1 to 32
+   * - ``det.data_words``
+     - data length L = 8 * ``data_words`` bits, from 16 to 5,120 words
+
+A shift of zero switches its loop path off. The loops are frozen when all four
+shifts are zero.
+
+Interpolation table
+-------------------
+
+The table has 64 phases of 6 taps. Phase p stands for the fraction
+``mu_p = (p + 0.5) / 64``, and tap i (0 to 5) multiplies the sample at offset
+``i - 2`` from the instant's base sample. We start from a Kaiser-windowed sinc
+with beta = 3 and a half width of 3 samples,
+
+``k(x) = sinc(x) * I0(3 * sqrt(1 - (x/3)^2)) / I0(3)`` for ``|x| < 3``, else 0,
+
+with ``sinc(x) = sin(pi x) / (pi x)`` and I0 the modified Bessel function of
+order zero. For phase p:
+
+1. ``h_i = k(i - 2 - mu_p)`` for i = 0 to 5, computed in double precision.
+2. ``h_i = h_i / (h_0 + ... + h_5)``, so the row sums to one.
+3. ``c_i = rha(1024 * h_i)``, a signed 12-bit code (2^-10).
+4. The tap with the largest ``h_i`` (tap 2 for p < 32, tap 3 otherwise) gets
+   ``1024 - (c_0 + ... + c_5)`` added, so that every row sums to exactly 1024.
+
+No product ``1024 * h_i`` lies within 10^-6 of a rounding boundary, so any
+double-precision implementation gives the same codes. The table is generated
+into ``rtl/swr_itr_taps.sv`` by ``rtl/gen/swr_itr_taps.py``.
+
+Samples and history
+-------------------
+
+Only sample words of the sector enter the datapath: words with ``valid`` set,
+``empty`` clear and ``servo`` clear, from the sector's ``sos`` word on, while the
+sector is open. The sample history holds the three newest of these words, W-2,
+W-1 and W (W newest), with their erasure flags. Index n of the history runs from
+-8 to 15, where index 0 is sample 0 of W-1. At a zero-phase start the history is
+cleared to zero, so the first instants read zero samples before the sector's
+first sample.
+
+NCO
+---
+
+Positions are in units of 2^-24 sample (NCO units), relative to sample 0 of
+W-1. The NCO state is
+
+* ``P``, the position of the oldest pending instant, s30,
+* ``D``, the phase correction waiting for the next decision, s30,
+* ``freq``, the loop integrator, s32 in 2^-30 sample per bit, saturated to
+  [-2^23, 2^23 - 1],
+* ``tau_n = (tau30 + freq) >>> 6``, the step in NCO units, and ``J_j = j * tau_n``
+  for j = 0 to 8.
+
+A word on ``fe_itr_word`` in cycle c enters the history at the end of c, and
+the decision for W-1 is made in cycle c+1. For
+j = 0 to 8,
+
+``t_j = P + D + J_j``.
+
+Instant j is due when ``t_j < 8 * 2^24``. With ``n`` the number of due instants,
+``count = min(n, 8)`` instants are computed, j = 0 to count-1. Instant j has the
+base sample ``b_j = t_j >>> 24`` (-1 to 7) and the phase
+``p_j = (t_j >>> 18) & 63``. At the end of the decision cycle
+
+* ``P = t_count - 8 * 2^24``,
+* ``D`` takes the corrections that arrive in that cycle, or zero,
+* ``tau_n`` and ``J_j`` are written as defined above, from the ``freq`` held in
+  that cycle and the ``tau_n`` held in that cycle respectively.
+
+``tau_n`` and ``J_j`` change only at decisions, so a change of ``freq`` reaches
+``J_j`` at the second decision after it and is used from the third. A due
+instant that is not computed (n = 9) carries over: ``P`` is then negative and the
+instant is computed at the next decision from W-2 of that decision's history. If
+``P < -2^24`` after a decision, the carry has grown beyond one instant. That is
+an ITR overrun (see Close).
+
+A zero-phase start sets ``P = 0``, ``D = 0``, ``freq = 0``, ``tau_n = tau30 >>> 6``,
+``J_j = j * tau_n``, and clears the history and the bit counters. It takes place
+on the sector's ``sos`` word and on the first sample word after a servo gate in
+the preamble (see Servo gate). The first decision is then made when the second
+sample word arrives.
+
+Interpolators
+-------------
+
+Interpolator j computes instant j of a decision from the history of that
+decision:
+
+``acc_j = c_0(p_j) * x(b_j - 2) + ... + c_5(p_j) * x(b_j + 3)`` (s21),
+
+``z_j = sat((acc_j + 512) >>> 10, 8)``.
+
+The erasure flag of instant j is the OR of the flags of samples ``b_j`` and
+``b_j + 1``. For a decision in cycle d the samples and codes are selected in
+d+1, the products registered at the end of d+2, the sums of taps 0-2 and 3-5 at
+the end of d+3, and z at the end of d+4.
+
+Packer
+------
+
+The packer holds up to 15 bits. In cycle d+5 the computed instants of the
+decision of cycle d are appended in order, and if 8 or more bits are held, the
+oldest 8 form a word, lane 0 oldest. Each formed word enters a three-entry output
+queue, which puts one word a cycle on ``itr_eq_word``. A word formed in cycle
+d+5 is on the port in cycle d+6 when the queue is empty, which it always is
+outside the close rules below. From a sample word at the input to its last bit
+on the port the latency is 8 cycles, counting the look-ahead word.
+
+Bits of a sector are numbered from 0 in the order they enter the packer. Word w
+(0-based, counting only words with samples) holds bits 8w to 8w+7. A sector's
+first word on ``itr_eq_word`` is a control-only word with ``sos`` and the
+sector's ``bank_load``. It goes through the decision pipeline like a decision,
+so for an ``sos`` word at the input in cycle c it enters the queue in cycle c+6,
+behind every word of the previous sector. The ``sos`` word's own samples, if it has any, are the sector's first
+sample word.
+
+Output control
+--------------
+
+Every word of a sector carries the sector's ``bank``, ``seq``, ``snap_en``, and
+a status that holds ``bank_miss`` and every status bit set so far by timing
+recovery. The status is complete on the close word. ``servo`` and ``abort`` are
+clear on every output word, and ``erase`` holds the instants' erasure flags
+(zero for padding and control-only words).
+
+* ``preamble`` is set on every word with samples that is on ``itr_eq_word`` no
+  later than the cycle in which ``itr_det_sync.valid`` is set, and clear after
+  it. It is clear on control-only words. The sync decision trails the
+  word that holds data bit 0 by about 13 words at one word a cycle, so those
+  data words are still marked.
+* ``dend`` is set on the word that holds data bit L-1, with its lane in
+  ``lane``.
+* ``close`` is set on exactly one word of the sector (see Close).
+
+Acquisition
+-----------
+
+Acquisition works on the unit's own interpolated samples and the known 2T
+preamble. Bit k below is the k-th instant computed since the last zero-phase
+start. The reference vector is ``c_k = r_k + j*i_k`` with
+``r = (+1, +1, -1, -1)`` and ``i = (+1, -1, -1, +1)``, indexed by ``k mod 4``.
+
+**Blocks.** Block A covers bits 4 to 35 and block B bits 64 to 95. Each block
+gives ``R = sum r_k * z_k`` and ``I = sum i_k * z_k`` (s14). The sums are formed
+as two sums of four lanes at the end of d+5 and accumulated at the end of d+6.
+Bits 0 to 3 are left out because they read the cleared history.
+
+**Fold.** The first of these conditions that holds gives the pattern alignment
+q and the folded vector (x0, y0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - q
+     - (x0, y0)
+   * - ``R >= |I|``
+     - 0
+     - (R, I)
+   * - ``I >= |R|``
+     - 1
+     - (I, -R)
+   * - ``-R >= |I|``
+     - 2
+     - (-R, -I)
+   * - otherwise
+     - 3
+     - (-I, R)
+
+The expected preamble level of bit k is then ``a_k = r_((k + q) mod 4)``. Block
+B is rotated with block A's q to give (xB, yB).
+
+**Phase of block A.** A vectoring CORDIC of 10 iterations (i = 0 to 9) starts
+from ``x = x0 << 4``, ``y = y0 << 4`` (s21), ``th = 0`` (s18, 2^-16 T) and a unit
+vector ``ux = 9949``, ``uy = 0`` (s16). With ``s = +1`` when ``y >= 0`` and -1
+otherwise, each iteration takes
+
+* ``x' = x + s * (y >>> i)``, ``y' = y - s * (x >>> i)``,
+* ``ux' = ux + s * (uy >>> i)``, ``uy' = uy - s * (ux >>> i)``,
+* ``th' = th + s * A_i``, with ``A_i = rha(2^16 * (2/pi) * atan(2^-i))``.
+
+The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
+81. ``thA = th`` is the phase of block A in T, positive when the instants are
+late. ``m4``, the value of x after iterations 0 to 3, measures the amplitude, and
+(ux, uy) ends at about ``2^14 * (cos thA, -sin thA)``.
+
+**Coefficients.** Feed-forward needs ``m4 >= 2^13``. With L the position of the
+leading one of ``m4``, ``idx = (m4 >> (L - 5)) & 31`` and
+``RT = rha(2^21 / (32 + idx + 0.5))`` (u16):
+
+* ``CF = (tau30 >> 14) * 18274`` (u33). 18274 is ``rha(2^20 * K4 * (2/pi) / 60)``
+  with ``K4 = 1.642484`` the CORDIC gain of four iterations, and 60 bits is the
+  distance between the block centres.
+* ``cf = (CF * RT) >> (L + 16)`` (u20).
+* ``wx = (uy * cf) >>> 8`` and ``wy = (ux * cf) >>> 8`` (s26).
+* ``wxp = (wx * 281) >>> 7`` and ``wyp = (wy * 281) >>> 7`` (s28). 281/128 is
+  (60 + 80.5)/64, which extrapolates from the centre of block B (bit 79.5) to
+  bit 160 and converts to NCO units.
+* ``tht = (thA * (tau30 >> 14)) >>> 8`` (s28), the phase of block A in NCO
+  units.
+
+**Frequency and phase.** When block B is complete,
+
+* ``fest = (xB * wx + yB * wy) >>> 8``, the drift in 2^-30 sample per bit,
+* ``step = tht + ((xB * wxp + yB * wyp) >>> 8)``, the phase at bit 160.
+
+For the decision d that computed bit 95, the four products are registered at
+the end of d+7, and ``fest`` and ``step`` are formed in d+8 and held.
+
+**Load.** The load takes place at the end of the first cycle after which the
+next decision's first bit is 153 or later. That cycle is never before d+8,
+because a decision holds at most 8 bits. At that edge ``freq = sat(-fest, 24)``
+and ``D = D - step``. The load decision then holds bit 160 or an earlier bit,
+and the new frequency is used from the third decision after the load (see NCO).
+The load is skipped when ``acq_kp_shift`` is zero or ``m4 < 2^13``. Block A's
+alignment is kept in every case.
+
+The block centres are 60 bits apart rather than about 100 because the result
+must reach the NCO before the decision that holds bit 160, and block B's result
+takes nine cycles from its last decision. At one decision a cycle, bit 95 is
+decided in the decision that holds bits 88 to 95 and the load decision holds
+bits 160 to 167.
+
+Loop
+----
+
+The Mueller-Muller timing error of bit k is positive when the instants are late.
+
+* In the preamble, from the load decision's first bit up to bit 191, on the
+  unit's own samples: ``e_k = z_(k-1) * a_k - z_k * a_(k-1)``.
+* After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
+  v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
+
+For the preamble error, a decision's terms are added at the end of d+5 (two
+groups of four lanes) and d+6 (``m``, s13). For the returned error, the products
+of a word on ``eq_loop_fb`` in cycle f are registered at the end of f+1, the
+sums of lanes 0-3 and 4-7 at f+2, and ``m`` (s24) at f+3. At the end of d+7 or
+f+4, with the acquisition shifts in the preamble and the tracking shifts after
+it,
+
+* ``D = D - ((m <<< GP) >>> kp_shift)`` when ``kp_shift`` is nonzero,
+* ``freq = sat(freq - ((m <<< GI) >>> ki_shift), 24)`` when ``ki_shift`` is
+  nonzero,
+
+with GP = 14, GI = 16 in the preamble and GP = 9, GI = 10 after it. When D is
+updated in a decision cycle, the decision uses the old D and the update is kept
+for the next one. The feed-forward load and a loop update at the same edge add.
+
+A returned word is used when ``ctl.valid`` is set, ``ctl.empty`` and every
+``ctl.erase`` bit are clear, its ``ctl.seq`` is the open sector's, and the
+sector has not closed. Returned words are counted from the returned ``sos`` word
+of the sector, so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. The returned
+error runs from bit PB+1, where PB is the bit index of preamble bit 192 after the
+last zero-phase start. Lane 0 of a word pairs with lane 7 of the previous used
+word. The loop delay is 8 cycles in the preamble and about 21 after it.
+
+Sync mark
+---------
+
+The search runs on the returned decisions of bits PB to PB + ``sync_window`` - 1.
+The pattern's bit ``sync_len`` - 1 is sent first and bit 0 last. For a bit k,
+the last ``sync_len`` decisions ending at k are compared with the pattern, and k
+matches when they differ in at most ``sync_max_err`` places and
+``k >= PB + sync_len - 1``. The first matching k gives data bit 0 at
+``k0 = k + 1``.
+
+For a returned word in cycle f the mismatch counts of all eight lanes are
+registered at the end of f+1 and the match flags and the first matching lane at
+the end of f+2. ``itr_det_sync`` is then valid in cycle f+3 with
+``word = k0 >> 3``, ``lane = k0 & 7`` and the sector's ``seq``, and
+``itr_fmt_sync_found`` pulses in the same cycle. If bit PB + ``sync_window`` - 1
+passes without a match, the sector closes with ``no_sync`` (see Close). A
+sector has at most one sync decision.
+
+The data-end and close words must be formed after the sync decision. With the
+equalizer's loop delay this holds for the shortest data length (128 bits) with
+three words of margin at one word a cycle.
+
+Servo gate
+----------
+
+A servo word before the sync decision suspends the sector. Sample words with
+``servo`` set are dropped and the pending decision is abandoned. Bits already
+decided still leave the packer. The first sample word after the gate falls makes
+a zero-phase start, and block A, block B, the load, PB and the sync search start
+again from it. Words formed during the suspension keep ``preamble`` set.
+
+A servo word after the sync decision closes the sector with ``abort_sg``.
+
+Close
+-----
+
+Every sector has exactly one close, the first of these to reach the packer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - close word
+     - status bit
+   * - bit k0 + L + 31 (the last tail bit) enters the packer
+     - the word that holds it
+     - none
+   * - ``abort`` word
+     - last word of the flush
+     - ``abort_rg``
+   * - servo word after the sync decision
+     - last word of the flush
+     - ``abort_sg``
+   * - overrun at a decision
+     - last word of the flush
+     - ``itr_overrun``
+   * - bit PB + ``sync_window`` - 1 searched without a match
+     - a control-only word
+     - ``no_sync``
+
+A flush decides W-1 with a zero look-ahead word in place of W, or nothing if no
+sample word is pending, and on overrun it is the overrunning decision itself.
+In its packer cycle the held bits form a full word if there are 8, then the rest
+form a word padded with zero samples in the upper lanes, and the last word
+formed carries the close. If no bit is held, the close is a control-only word. A
+flush therefore puts up to two words into the queue in one cycle.
+
+A no-sync close is placed in the queue in cycle f+3 of the returned word that
+ended the search, after the word formed in that cycle if there is one. Decided
+bits that have not yet entered the packer are dropped.
+
+After the close, every input word of the sector up to the next ``sos`` is
+dropped, ``abort`` and servo words included, and returned words are ignored. A
+sector start while a sector is open is not expected (the front end always sends
+the ``abort`` word first) and is flagged by the checker.
+
+Snapshot
+--------
+
+When the close word of a sector with ``snap_en`` leaves on ``itr_eq_word`` in
+cycle o, ``itr_cfg_snap_hdr`` is valid in cycle o+1 with the sector's ``seq`` and
+``bank``, and ``itr_cfg_snap.freq`` holds ``freq`` as it stood at the end of o.
+
+Reset
+-----
+
+Reset clears every register. The unit leaves reset with no open sector and an
+empty queue, and drops words until the first ``sos``.
