@@ -150,7 +150,8 @@ def build_sector(plan, rng):
         plan.sync = None
     else:
         data_word = start // 8
-        index = min(offset + data_word + plan.sync_delay, len(words) - 1)
+        last_word = len(words) - (2 if plan.abort_after is not None else 1)
+        index = min(offset + data_word + plan.sync_delay, last_word)
         plan.sync = (data_word, start % 8, index)
     return plan
 

@@ -1,0 +1,428 @@
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from swr_model import ddnp, det
+from swr_model import det_stream as ds
+from swr_model.fixed import BANKS, BM_REQ, BM_SET, CLOSE, CTL, DEC_WORD, P, PKG, SYNC_POS, Y_WORD, wrap
+
+TARGET = (154, 38)            # g1 = 0.60, g2 = 0.15
+ENGINES = P["SWR_ENGINES"]
+DRAIN_CYCLES = 700            # longest window life after its last sample, with margin
+SNAP_HDR = PKG["swr_snap_hdr_t"]
+DDNP_SNAP = PKG["swr_ddnp_snap_t"]
+
+
+def sigma_for(snr_db):
+    return 10.0 ** (-snr_db / 20.0)
+
+
+# BENCH
+
+
+class Bench:
+    def __init__(self, dut, banks):
+        self.dut = dut
+        self.banks = banks
+        self.cycle = 0
+        self.words = []
+        self.closes = []
+        self.requests = {engine: [] for engine in range(ENGINES)}
+        self.sets = {}
+        self.request_cycles = set()
+        self.snaps = []
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.cfg_banks.value = BANKS.pack(self.banks)
+        dut.eq_det_word.value = 0
+        dut.itr_det_sync.value = 0
+        dut.eq_ddnp_tgt.value = 0
+        dut.lts_ddnp_est.value = 0
+        await ClockCycles(dut.clk, 4)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.cycle = 0
+
+    def sample(self):
+        """Record the outputs of the current cycle."""
+        dut = self.dut
+        word = DEC_WORD.unpack(read(dut.det_dec_word, "det_dec_word", self.cycle))
+        if word["ctl"]["valid"]:
+            word["cycle"] = self.cycle
+            self.words.append(word)
+        close = CLOSE.unpack(read(dut.det_cfg_close, "det_cfg_close", self.cycle))
+        if close["valid"]:
+            close["cycle"] = self.cycle
+            self.closes.append(close)
+        requests = read(dut.bm_req, "bm_req", self.cycle)
+        for engine in range(ENGINES):
+            request = BM_REQ.unpack(requests >> (engine * BM_REQ.width))
+            if request["valid"]:
+                request["cycle"] = self.cycle
+                self.requests[engine].append(request)
+                self.request_cycles.add(self.cycle)
+        if self.cycle - det.BM_LATENCY in self.request_cycles:
+            self.sets[self.cycle] = read(self.dut.bm_set, "bm_set", self.cycle)
+        header = SNAP_HDR.unpack(read(dut.ddnp_cfg_snap_hdr, "ddnp_cfg_snap_hdr", self.cycle))
+        if header["valid"]:
+            self.snaps.append((self.cycle, header, DDNP_SNAP.unpack(read(dut.ddnp_cfg_snap, "ddnp_cfg_snap",
+                                                                          self.cycle))))
+
+    async def run(self, cycles, expected_words, drain=DRAIN_CYCLES):
+        """Drive (word, sync) per cycle and stop when every expected word is out."""
+        dut = self.dut
+        for word, sync in cycles:
+            self.sample()
+            dut.eq_det_word.value = Y_WORD.pack(word) if word is not None else 0
+            dut.itr_det_sync.value = SYNC_POS.pack(sync) if sync is not None else 0
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+        dut.eq_det_word.value = 0
+        dut.itr_det_sync.value = 0
+
+        # cycle watchdog
+        for _ in range(drain):
+            self.sample()
+            if len(self.words) >= expected_words and self.cycle > self.last_expected:
+                break
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+        else:
+            raise AssertionError(f"watchdog: {len(self.words)} of {expected_words} decision words after "
+                                 f"{drain} drain cycles")
+        for _ in range(8):
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.sample()
+
+    last_expected = 0
+
+
+def read(handle, name, cycle):
+    value = handle.value
+    if not value.is_resolvable:
+        raise AssertionError(f"{name} is not 0 or 1 in cycle {cycle}: {value}")
+    return int(value)
+
+
+# MODEL AND COMPARISON
+
+
+def model_of(banks, cycles):
+    model = det.DetModel(banks)
+    for cycle, (word, sync) in enumerate(cycles):
+        model.step(cycle, word, sync)
+    return model
+
+
+def compare_words(observed, expected, log):
+    """Content and order of the decision stream; returns the list of faults."""
+    faults = []
+    for index, (seen, want) in enumerate(zip(observed, expected)):
+        seen_ctl = CTL.pack(seen["ctl"])
+        want_ctl = CTL.pack(want["ctl"])
+        seen_llr = [wrap(v, 6) for v in seen["llr"]]
+        seen_y = [wrap(v, 8) for v in seen["y"]]
+        seen_hard = [(seen["hard"] >> lane) & 1 for lane in range(8)]
+        problems = []
+        if seen_ctl != want_ctl:
+            problems.append(f"ctl {CTL.unpack(seen_ctl)} expected {CTL.unpack(want_ctl)}")
+        if seen_hard != want["hard"]:
+            problems.append(f"hard {seen_hard} expected {want['hard']}")
+        if seen_llr != want["llr"]:
+            problems.append(f"llr {seen_llr} expected {want['llr']}")
+        if seen_y != want["y"]:
+            problems.append(f"y {seen_y} expected {want['y']}")
+        if problems:
+            faults.append(f"word {index} (seq {want['ctl']['seq']}, window {want['window']}, "
+                          f"cycle {seen['cycle']}): " + "; ".join(problems))
+    if len(observed) != len(expected):
+        faults.append(f"{len(observed)} decision words, expected {len(expected)}")
+    for fault in faults[:12]:
+        log.error(fault)
+    return faults
+
+
+def compare_closes(observed, expected, log):
+    faults = []
+    for seen, want in zip(observed, expected):
+        if (seen["bank"], seen["seq"]) != (want["bank"], want["seq"]):
+            faults.append(f"close bank {seen['bank']} seq {seen['seq']}, expected {want['bank']} {want['seq']}")
+    if len(observed) != len(expected):
+        faults.append(f"{len(observed)} closes, expected {len(expected)}")
+    for fault in faults[:6]:
+        log.error(fault)
+    return faults
+
+
+def compare_requests(bench, expected, log):
+    """Branch-metric requests of every engine, content in order."""
+    faults = []
+    for engine in range(ENGINES):
+        seen_list = bench.requests[engine]
+        want_list = expected[engine]
+        for index, (seen, want) in enumerate(zip(seen_list, want_list)):
+            seen_y = [wrap(v, 8) for v in seen["y"]]
+            if (seen["bank"], seen_y, seen["zero_info"]) != (want["bank"], want["y"], want["zero_info"]):
+                faults.append(f"engine {engine} request {index} (window {want['window']} step {want['step']}, "
+                              f"cycle {seen['cycle']}): bank {seen['bank']} y {seen_y} zero_info "
+                              f"{seen['zero_info']}, expected {want['bank']} {want['y']} {want['zero_info']}")
+        if len(seen_list) != len(want_list):
+            faults.append(f"engine {engine}: {len(seen_list)} requests, expected {len(want_list)}")
+    for fault in faults[:8]:
+        log.error(fault)
+    return faults
+
+
+def compare_metrics(bench, model, log):
+    """Every observed request against the metric set that follows it."""
+    faults = []
+    tables = {}
+    for engine in range(ENGINES):
+        for request in bench.requests[engine]:
+            bank = request["bank"]
+            if bank not in tables:
+                tables[bank] = ddnp.Table.from_bank(bench.banks[bank])
+            y = [wrap(v, 8) for v in request["y"]]
+            want = tables[bank].bm4(y, request["zero_info"])
+            cycle = request["cycle"] + det.BM_LATENCY
+            if cycle not in bench.sets:
+                faults.append(f"engine {engine}: no metric set sampled in cycle {cycle}")
+                continue
+            seen = BM_SET.unpack(bench.sets[cycle] >> (engine * BM_SET.width))
+            if list(seen) != [int(v) for v in want]:
+                first = next(i for i in range(64) if seen[i] != want[i])
+                faults.append(f"engine {engine} cycle {cycle}: metric {first} is {seen[first]}, expected "
+                              f"{int(want[first])} (bank {bank}, y {y}, zero_info {request['zero_info']})")
+    for fault in faults[:8]:
+        log.error(fault)
+    return faults
+
+
+def compare_timing(bench, expected_words, expected_closes, expected_requests, log):
+    faults = []
+    for index, (seen, want) in enumerate(zip(bench.words, expected_words)):
+        if want["cycle"] is not None and seen["cycle"] != want["cycle"]:
+            faults.append(f"word {index} (seq {want['ctl']['seq']}, window {want['window']}) in cycle "
+                          f"{seen['cycle']}, expected {want['cycle']}")
+    for seen, want in zip(bench.closes, expected_closes):
+        if want["cycle"] is not None and seen["cycle"] != want["cycle"]:
+            faults.append(f"close of seq {want['seq']} in cycle {seen['cycle']}, expected {want['cycle']}")
+    for engine in range(ENGINES):
+        for seen, want in zip(bench.requests[engine], expected_requests[engine]):
+            if seen["cycle"] != want["cycle"]:
+                faults.append(f"engine {engine} window {want['window']} step {want['step']} request in cycle "
+                              f"{seen['cycle']}, expected {want['cycle']}")
+                break
+    for fault in faults[:10]:
+        log.error(fault)
+    return faults
+
+
+async def check_run(dut, banks, plans, rng, timing=False, **options):
+    cycles = ds.schedule(plans, rng, **options)
+    model = model_of(banks, cycles)
+    expected_words, expected_closes, expected_requests, schedule = model.finish()
+    bench = Bench(dut, banks)
+    bench.last_expected = max([w["cycle"] for w in expected_words if w["cycle"] is not None], default=0)
+    await bench.reset()
+    await bench.run(cycles, len(expected_words))
+    faults = compare_words(bench.words, expected_words, dut._log)
+    faults += compare_closes(bench.closes, expected_closes, dut._log)
+    faults += compare_requests(bench, expected_requests, dut._log)
+    faults += compare_metrics(bench, model, dut._log)
+    timing_faults = compare_timing(bench, expected_words, expected_closes, expected_requests, dut._log)
+    if timing:
+        faults += timing_faults
+    elif timing_faults:
+        dut._log.warning(f"{len(timing_faults)} cycle differences from the model, checked in the latency test")
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+    return bench, expected_words, schedule, cycles
+
+
+def plain_banks(data_words, shifts=(0, 0, 0), rng=None, spread=0.5):
+    banks = []
+    for bank in range(3):
+        entries = ds.random_entries(rng, spread) if rng is not None else None
+        banks.append(ds.make_bank(data_words[bank] if isinstance(data_words, tuple) else data_words,
+                                  shifts[bank], TARGET, entries=entries))
+    return banks
+
+
+# TESTS
+
+
+@cocotb.test()
+async def noiseless_sector_error_free(dut):
+    rng = np.random.default_rng(101)
+    banks = plain_banks(320)
+    plan = ds.build_sector(ds.SectorPlan(320, bank=0, seq=1, bank_load=1, target=TARGET), rng)
+    bench, _, _, _ = await check_run(dut, banks, [plan], rng)
+    start = plan.preamble_bits + ds.SYNC_LENGTH
+    data = [w for w in bench.words if not w["ctl"]["close"]]
+    hard = np.array([(w["hard"] >> lane) & 1 for w in data for lane in range(8)])
+    llr = np.array([wrap(v, 6) for w in data for v in w["llr"]])
+    assert np.array_equal(hard, plan.bits[start:start + 8 * 320]), "noiseless sector has bit errors"
+    assert np.all(llr != 0), "noiseless sector has a zero LLR"
+
+
+@cocotb.test()
+async def random_data_several_snr(dut):
+    rng = np.random.default_rng(202)
+    banks = plain_banks(96, shifts=(0, 2, 3), rng=rng)
+    plans = []
+    for seq, snr in enumerate((12.0, 15.0, 18.0, 22.0, 26.0)):
+        bank = seq % 3
+        plans.append(ds.build_sector(ds.SectorPlan(96, bank=bank, seq=seq, bank_load=1, target=TARGET,
+                                                   sigma=sigma_for(snr), preamble_bits=192 + seq), rng))
+    await check_run(dut, banks, plans, rng)
+
+
+@cocotb.test()
+async def short_last_windows(dut):
+    rng = np.random.default_rng(303)
+    plans = []
+    banks = plain_banks((17, 23, 33), rng=rng)
+    for seq, bank in enumerate((0, 1, 2, 0, 1)):
+        plans.append(ds.build_sector(ds.SectorPlan((17, 23, 33)[bank], bank=bank, seq=seq, bank_load=1,
+                                                   target=TARGET, sigma=sigma_for(17.0),
+                                                   preamble_bits=195 + seq), rng))
+    await check_run(dut, banks, plans, rng)
+
+
+@cocotb.test()
+async def minimum_and_single_window_sectors(dut):
+    rng = np.random.default_rng(304)
+    banks = plain_banks((16, 32, 31))
+    plans = [ds.build_sector(ds.SectorPlan((16, 32, 31)[seq % 3], bank=seq % 3, seq=seq, bank_load=1,
+                                           target=TARGET, sigma=sigma_for(20.0)), rng) for seq in range(6)]
+    await check_run(dut, banks, plans, rng, gap=(2, 6))
+
+
+@cocotb.test()
+async def aborted_sectors(dut):
+    rng = np.random.default_rng(404)
+    banks = plain_banks(64, rng=rng)
+    aborts = (300, 130, 95, 94, 127, 128, 1, 500, 540)
+    plans = []
+    for seq, delivered in enumerate(aborts):
+        plans.append(ds.build_sector(ds.SectorPlan(64, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                                   sigma=sigma_for(18.0), abort_after=delivered,
+                                                   preamble_bits=192 + (seq % 8)), rng))
+    await check_run(dut, banks, plans, rng)
+
+
+@cocotb.test()
+async def sectors_without_data(dut):
+    rng = np.random.default_rng(505)
+    banks = plain_banks(32)
+    plans = [
+        ds.build_sector(ds.SectorPlan(32, seq=0, bank_load=1, target=TARGET, no_sync=True), rng),
+        ds.build_sector(ds.SectorPlan(32, seq=1, target=TARGET, sigma=sigma_for(20.0)), rng),
+        ds.build_sector(ds.SectorPlan(32, seq=2, target=TARGET, no_sync=True, empty_sos=True), rng),
+        ds.build_sector(ds.SectorPlan(32, seq=3, target=TARGET, no_sync=True), rng),
+        ds.build_sector(ds.SectorPlan(32, seq=4, target=TARGET, sigma=sigma_for(20.0)), rng),
+    ]
+    await check_run(dut, banks, plans, rng, gap=(3, 10))
+
+
+@cocotb.test()
+async def adc_bubbles(dut):
+    rng = np.random.default_rng(606)
+    banks = plain_banks(80, shifts=(1, 1, 1), rng=rng)
+    plans = [ds.build_sector(ds.SectorPlan(80, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                           sigma=sigma_for(16.0), empty_sos=bool(seq % 2),
+                                           preamble_bits=193 + 2 * seq), rng) for seq in range(3)]
+    await check_run(dut, banks, plans, rng, bubble_rate=0.25, empty_rate=0.05)
+
+
+@cocotb.test()
+async def back_to_back_banks(dut):
+    rng = np.random.default_rng(707)
+    banks = [
+        ds.make_bank(40, 0, TARGET, entries=ds.random_entries(rng, 0.5)),
+        ds.make_bank(24, 2, (120, 60), sync_pattern=0x35B1, entries=ds.random_entries(rng, 0.5)),
+        ds.make_bank(57, 1, (180, 20), sync_pattern=0xA5A6, entries=ds.random_entries(rng, 0.5)),
+    ]
+    targets = {0: TARGET, 1: (120, 60), 2: (180, 20)}
+    patterns = {0: ds.SYNC_PATTERN, 1: 0x35B1, 2: 0xA5A6}
+    plans = []
+    previous = None
+    for seq, bank in enumerate((0, 1, 2, 2, 0, 1, 0)):
+        plans.append(ds.build_sector(ds.SectorPlan(
+            int(banks[bank]["det"]["data_words"]), bank=bank, seq=seq, bank_load=int(bank != previous),
+            snap_en=1, target=targets[bank], sync_pattern=patterns[bank], sigma=sigma_for(19.0),
+            preamble_bits=192 + (3 * seq) % 8), rng))
+        previous = bank
+    bench, _, _, _ = await check_run(dut, banks, plans, rng, gap=(0, 2))
+
+    # with adaptation off, every snapshot holds the bank's own entries
+    assert len(bench.snaps) == len(plans), f"{len(bench.snaps)} snapshots for {len(plans)} sectors"
+    for (cycle, header, snap), plan in zip(bench.snaps, plans):
+        assert (header["seq"], header["bank"]) == (plan.seq, plan.bank), f"snapshot header {header}"
+        entries = [ddnp.ENTRY.unpack(v) for v in snap["table_bits"]]
+        want = ddnp.bank_entries(banks[plan.bank])
+        assert entries == want, f"snapshot of seq {plan.seq} differs from bank {plan.bank}"
+
+
+@cocotb.test()
+async def sync_position_timing(dut):
+    rng = np.random.default_rng(808)
+    banks = plain_banks(48)
+    plans = [ds.build_sector(ds.SectorPlan(48, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                           sigma=sigma_for(20.0), sync_delay=delay,
+                                           preamble_bits=192 + seq), rng)
+             for seq, delay in enumerate((0, 10, 5, 1, 10, 0, 7, 3))]
+    await check_run(dut, banks, plans, rng)
+
+
+@cocotb.test()
+async def erasures(dut):
+    rng = np.random.default_rng(909)
+    banks = plain_banks(64, rng=rng)
+    plans = [ds.build_sector(ds.SectorPlan(64, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                           sigma=sigma_for(18.0), erase_rate=0.05, status=0x40), rng)
+             for seq in range(2)]
+    await check_run(dut, banks, plans, rng)
+
+
+@cocotb.test()
+async def latency(dut):
+    rng = np.random.default_rng(1001)
+    banks = plain_banks(128)
+    plans = [ds.build_sector(ds.SectorPlan(128, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                           sigma=sigma_for(20.0), preamble_bits=192 + lane), rng)
+             for seq, lane in enumerate(range(8))]
+    bench, expected, schedule, cycles = await check_run(dut, banks, plans, rng, timing=True, gap=(4, 12))
+
+    # input cycle of every non-empty word, by sector and word number
+    arrival = {}
+    sector = -1
+    number = 0
+    for cycle, (word, _) in enumerate(cycles):
+        if word is None or not word["ctl"].get("valid"):
+            continue
+        if word["ctl"].get("sos"):
+            sector += 1
+            number = 0
+        if not word["ctl"].get("empty"):
+            arrival[(sector, number)] = cycle
+            number += 1
+
+    figures = []
+    out_by_window = {}
+    for seen, want in zip(bench.words, expected):
+        out_by_window.setdefault(want["window"], seen["cycle"])
+    for window in schedule:
+        plan = plans[window.sector]
+        first_bit = plan.preamble_bits + ds.SYNC_LENGTH + 128 * window.number
+        source = arrival[(window.sector, first_bit // 8)]
+        if window.number:
+            figures.append(out_by_window[window.index] - source)
+    dut._log.info(f"latency from eq_det_word to det_dec_word of bit 0 of windows with a warm-up: "
+                  f"min {min(figures)}, max {max(figures)} cycles over {len(figures)} windows")
+    assert max(figures) <= 283, "latency above the detector's line"
