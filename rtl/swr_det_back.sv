@@ -1,0 +1,257 @@
+// Backward unit of one engine: traceback, reliability sweep and the reorder buffer.
+module swr_det_back
+  import swr_pkg::*;
+  import swr_det_pkg::*;
+(
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    // jobs from the forward passes
+    input  det_job_t                                         engine_back_job,
+    // decision memory read port
+    output logic                                             back_mem_rd_en,
+    output logic     [DET_MEM_ADDR_W-1:0]                    back_mem_rd_addr,
+    input  det_row_t                                         mem_back_rd_data,
+    // merge side
+    output logic     [               1:0]                    back_merge_ready,
+    output logic     [               1:0][  DET_NBITS_W-1:0] back_merge_nbits,
+    input  logic     [               1:0]                    merge_back_release,
+    input  logic                                             merge_back_rd_half,
+    input  logic     [               3:0]                    merge_back_rd_word,
+    output logic     [     SWR_LANES-1:0][DET_REORDER_W-1:0] back_merge_rd_data,
+    output logic                                             back_job_overrun
+);
+
+  localparam int unsigned LAST_STEP = DET_STEPS - 1;
+
+  // JOB QUEUE
+  // The two slots' passes end at least 96 cycles apart in normal operation, so
+  // a second entry only covers a first window ending close behind another.
+  det_job_t queue_q[2];
+  logic [1:0] queue_valid_q;
+  logic head_q;
+  logic start;
+  det_job_t head_job;
+
+  assign head_job = queue_q[head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+      head_q        <= 1'b0;
+      queue_q[0]    <= '0;
+      queue_q[1]    <= '0;
+    end else begin
+      if (engine_back_job.valid) begin
+        queue_q[head_q^queue_valid_q[head_q]] <= engine_back_job;
+        queue_valid_q[head_q^queue_valid_q[head_q]] <= 1'b1;
+      end
+      if (start) begin
+        queue_valid_q[head_q] <= 1'b0;
+        head_q <= !head_q;
+      end
+    end
+  end
+
+  assign back_job_overrun = engine_back_job.valid && (queue_valid_q == 2'b11);
+
+  // ROW READS
+  logic reading_q;
+  logic [DET_STEP_W-1:0] read_step_q;
+  det_job_t read_job_q;
+  logic read_last;
+
+  assign read_last = reading_q && (read_step_q == DET_STEP_W'(DET_ROW_STEP));
+  assign start = queue_valid_q[head_q] && (!reading_q || read_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q   <= 1'b0;
+      read_step_q <= '0;
+      read_job_q  <= '0;
+    end else begin
+      if (start) begin
+        reading_q   <= 1'b1;
+        read_step_q <= DET_STEP_W'(LAST_STEP);
+        read_job_q  <= head_job;
+      end else if (read_last) begin
+        reading_q <= 1'b0;
+      end else if (reading_q) begin
+        read_step_q <= read_step_q - 1'b1;
+      end
+    end
+  end
+
+  logic [DET_STEP_W-1:0] issue_step;
+  det_job_t issue_job;
+
+  // The queue tracks validity on its own
+  logic unused_job_valid;
+  assign unused_job_valid = issue_job.valid;
+
+  assign issue_step       = start ? DET_STEP_W'(LAST_STEP) : read_step_q;
+  assign issue_job        = start ? head_job : read_job_q;
+  assign back_mem_rd_en   = start || (reading_q && !read_last);
+  assign back_mem_rd_addr = det_row_addr(issue_job.slot, issue_job.descending, issue_step);
+
+  // SWEEP
+  logic proc_valid_q;
+  logic proc_first_q;
+  logic [DET_STEP_W-1:0] proc_step_q;
+  logic proc_slot_q;
+  logic [3:0] proc_end_q;
+  logic [DET_NBITS_W-1:0] proc_nbits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proc_valid_q <= 1'b0;
+      proc_first_q <= 1'b0;
+      proc_step_q  <= '0;
+      proc_slot_q  <= 1'b0;
+      proc_end_q   <= '0;
+      proc_nbits_q <= '0;
+    end else begin
+      proc_valid_q <= back_mem_rd_en;
+      if (back_mem_rd_en) begin
+        proc_first_q <= start;
+        proc_step_q  <= issue_step;
+        proc_slot_q  <= issue_job.slot;
+        proc_end_q   <= issue_job.end_state;
+        proc_nbits_q <= issue_job.nbits;
+      end
+    end
+  end
+
+  logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_q;
+  logic [3:0] ml_q;
+  logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_in;
+  logic [3:0] ml_in;
+  logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_d;
+  logic [3:0] ml_d;
+
+  always_comb begin
+    det_field_t ml_field;
+    logic [3:0] older_state;
+    logic [3:0] newer_state;
+
+    rel_in = proc_first_q ? {SWR_STATES{det_rel_t'(DET_REL_MAX)}} : rel_q;
+    ml_in  = proc_first_q ? proc_end_q : ml_q;
+
+    // Move along the stored winners
+    for (int state = 0; state < SWR_STATES; state++) begin
+      rel_d[state] = det_rel_t'(DET_REL_MAX);
+      for (int low = 0; low < 4; low++) begin
+        logic [3:0] from;
+        from = 4'((state % 4) * 4 + low);
+        if ((mem_back_rd_data[from].winner == 2'(state / 4)) && (rel_in[from] < rel_d[state])) begin
+          rel_d[state] = rel_in[from];
+        end
+      end
+    end
+
+    // Inject both losers of the ML state
+    ml_field = mem_back_rd_data[ml_in];
+    older_state = {~ml_field.winner[1], ml_field.older_bit, ml_in[3:2]};
+    newer_state = {ml_field.newer_bit, ~ml_field.winner[0], ml_in[3:2]};
+    if (ml_field.older_diff < rel_d[older_state]) begin
+      rel_d[older_state] = ml_field.older_diff;
+    end
+    if (ml_field.newer_diff < rel_d[newer_state]) begin
+      rel_d[newer_state] = ml_field.newer_diff;
+    end
+
+    // Trace and clear
+    ml_d = {ml_field.winner, ml_in[3:2]};
+    rel_d[ml_d] = det_rel_t'(DET_REL_MAX);
+  end
+
+  always_ff @(posedge clk) begin
+    if (proc_valid_q) begin
+      rel_q <= rel_d;
+      ml_q  <= ml_d;
+    end
+  end
+
+  // OUTPUT STAGE
+  logic out_valid_q;
+  logic [DET_STEP_W-1:0] out_step_q;
+  logic out_slot_q;
+  logic [DET_NBITS_W-1:0] out_nbits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_step_q  <= '0;
+      out_slot_q  <= 1'b0;
+      out_nbits_q <= '0;
+    end else begin
+      out_valid_q <= proc_valid_q;
+      if (proc_valid_q) begin
+        out_step_q  <= proc_step_q;
+        out_slot_q  <= proc_slot_q;
+        out_nbits_q <= proc_nbits_q;
+      end
+    end
+  end
+
+  logic [1:0][DET_REL_W-1:0] bit_rel;
+
+  always_comb begin
+    for (int age = 0; age < 2; age++) begin
+      bit_rel[age] = det_rel_t'(DET_REL_MAX);
+      for (int state = 0; state < SWR_STATES; state++) begin
+        if ((4'(state) >> (3 - age)) % 2 != (ml_q >> (3 - age)) % 2) begin
+          if (rel_q[state] < bit_rel[age]) begin
+            bit_rel[age] = rel_q[state];
+          end
+        end
+      end
+    end
+  end
+
+  // REORDER BUFFER
+  // Row n gives window bits 2n - 36 and 2n - 35 from bits 3 and 2 of the ML state.
+  logic out_data;
+  logic out_done;
+  logic [6:0] out_bit;
+
+  assign out_data = out_valid_q && (out_step_q <= DET_STEP_W'(DET_LAST_DATA_ROW));
+  assign out_done = out_valid_q && (out_step_q == DET_STEP_W'(DET_ROW_STEP));
+  assign out_bit  = 7'({out_step_q, 1'b0} - 8'd36);
+
+  logic [1:0][SWR_WIN_BITS-1:0][DET_REORDER_W-1:0] reorder_q;
+
+  always_ff @(posedge clk) begin
+    if (out_data) begin
+      reorder_q[out_slot_q][out_bit]      <= {ml_q[3], bit_rel[0]};
+      reorder_q[out_slot_q][out_bit+7'd1] <= {ml_q[2], bit_rel[1]};
+    end
+  end
+
+  logic [1:0] ready_q;
+  logic [1:0][DET_NBITS_W-1:0] nbits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+      nbits_q <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        if (merge_back_release[half]) begin
+          ready_q[half] <= 1'b0;
+        end
+        if (out_done && (out_slot_q == 1'(half))) begin
+          ready_q[half] <= 1'b1;
+          nbits_q[half] <= out_nbits_q;
+        end
+      end
+    end
+  end
+
+  assign back_merge_ready = ready_q;
+  assign back_merge_nbits = nbits_q;
+
+  for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_read
+    assign back_merge_rd_data[lane] = reorder_q[merge_back_rd_half][{merge_back_rd_word, 3'(lane)}];
+  end
+
+endmodule

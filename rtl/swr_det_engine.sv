@@ -1,0 +1,334 @@
+// Detector engine: two window slots on one radix-4 ACS, decision memory and backward unit.
+module swr_det_engine
+  import swr_pkg::*;
+  import swr_det_pkg::*;
+(
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            parity,
+    // launch from the scheduler, index 0 for slot A
+    input  logic        [          1:0]                                     sched_launch,
+    input  det_win_t                                                        sched_win,
+    output logic        [          1:0]                                     engine_busy,
+    // slot buffers and progress from the framer
+    input  logic        [          1:0][      DET_POS-1:0]                  framer_slot_mask,
+    input  logic        [  DET_POS-1:0][      SWR_Y_W-1:0]                  framer_slot_data,
+    input  logic        [          1:0][              1:0][  DET_POS_W-1:0] framer_fill,
+    input  logic        [          1:0][              1:0]                  framer_closed,
+    input  logic        [          1:0][              1:0][DET_NBITS_W-1:0] framer_nbits,
+    // branch-metric lane
+    output swr_bm_req_t                                                     det_ddnp_bm_req,
+    input  swr_bm_set_t                                                     ddnp_det_bm,
+    // merge side
+    output logic        [          1:0]                                     back_merge_ready,
+    output logic        [          1:0][  DET_NBITS_W-1:0]                  back_merge_nbits,
+    input  logic        [          1:0]                                     merge_back_release,
+    input  logic                                                            merge_back_rd_half,
+    input  logic        [          3:0]                                     merge_back_rd_word,
+    output logic        [SWR_LANES-1:0][DET_REORDER_W-1:0]                  back_merge_rd_data,
+    output logic                                                            back_job_overrun
+);
+
+  localparam int unsigned LAST_STEP = DET_STEPS - 1;
+  localparam int unsigned TAG_STAGES = SWR_BM_LAT + 1;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      slot;
+    logic                      last;
+    logic                      row_en;
+    logic [3:0]                shift;
+    logic [DET_MEM_ADDR_W-1:0] addr;
+  } tag_t;
+
+  // SLOT STATE
+  logic [1:0] issuing_q;
+  logic [1:0] busy_q;
+  logic [1:0][DET_STEP_W-1:0] step_q;
+  det_win_t win_q[2];
+  logic [1:0] descending_q;
+  det_pm_set_t pm_q[2];
+
+  // SLOT BUFFERS
+  logic [1:0][DET_STEP_W-1:0] read_step;
+  logic [1:0][3:0][SWR_Y_W-1:0] slot_y;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+    swr_det_slotbuf u_slotbuf (
+        .clk             (clk),
+        .framer_slot_mask(framer_slot_mask[slot]),
+        .framer_slot_data(framer_slot_data),
+        .engine_slot_step(read_step[slot]),
+        .slot_engine_y   (slot_y[slot])
+    );
+  end
+
+  // ISSUE
+  logic issue_slot;
+  logic launch_now;
+  logic [SWR_BANK_W-1:0] issue_bank;
+  logic [3:0] issue_shift;
+  logic issue_phase;
+  logic [DET_STEP_W-1:0] issue_step;
+  logic issue_active;
+  logic issue_descending;
+  logic [DET_POS_W-1:0] issue_fill;
+  logic issue_closed;
+  logic issue;
+  logic [8:0] need;
+
+  assign issue_slot = parity;
+  assign launch_now = sched_launch[issue_slot];
+  assign issue_bank = launch_now ? sched_win.bank : win_q[issue_slot].bank;
+  assign issue_shift = launch_now ? sched_win.llr_shift : win_q[issue_slot].llr_shift;
+  assign issue_phase = launch_now ? sched_win.phase : win_q[issue_slot].phase;
+  assign issue_step       = launch_now ? (sched_win.first ? DET_STEP_W'(DET_FIRST_STEP) : '0) :
+      step_q[issue_slot];
+  assign issue_active = launch_now || issuing_q[issue_slot];
+  assign issue_descending = launch_now ? !descending_q[issue_slot] : descending_q[issue_slot];
+  assign issue_fill = framer_fill[issue_slot][issue_phase];
+  assign issue_closed = framer_closed[issue_slot][issue_phase];
+  assign need = {1'b0, issue_step, 1'b0} + 9'd4;
+  assign issue = issue_active && (issue_closed || ({1'b0, issue_fill} >= need));
+
+  assign read_step[0] = issue_step;
+  assign read_step[1] = issue_step;
+
+  // Request with the samples that have arrived, zero-information for the rest
+  swr_bm_req_t request_d;
+
+  always_comb begin
+    request_d       = '0;
+    request_d.valid = issue;
+    request_d.bank  = issue_bank;
+    for (int index = 0; index < 4; index++) begin
+      if (9'({issue_step, 1'b0}) + 9'(index) < {1'b0, issue_fill}) begin
+        request_d.y[index] = slot_y[issue_slot][index];
+      end
+    end
+    for (int index = 0; index < 2; index++) begin
+      request_d.zero_info[index] = issue_closed &&
+          ({1'b0, issue_fill} <= 9'({issue_step, 1'b0}) + 9'd2 + 9'(index));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ddnp_bm_req <= '0;
+    end else begin
+      det_ddnp_bm_req <= request_d;
+    end
+  end
+
+  // TAG PIPELINE
+  tag_t tag_d;
+  tag_t tag_q[TAG_STAGES];
+  tag_t add_tag_q;
+  logic select_row_q;
+  logic [3:0] select_shift_q;
+  logic [DET_MEM_ADDR_W-1:0] select_addr_q;
+  logic row_valid_q;
+  logic [DET_MEM_ADDR_W-1:0] row_addr_q;
+
+  always_comb begin
+    tag_d        = '0;
+    tag_d.valid  = issue;
+    tag_d.slot   = issue_slot;
+    tag_d.last   = issue_step == DET_STEP_W'(LAST_STEP);
+    tag_d.row_en = issue_step >= DET_STEP_W'(DET_ROW_STEP);
+    tag_d.shift  = issue_shift;
+    tag_d.addr   = det_row_addr(issue_slot, issue_descending, issue_step);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < TAG_STAGES; stage++) begin
+        tag_q[stage] <= '0;
+      end
+      add_tag_q    <= '0;
+      select_row_q   <= 1'b0;
+      select_shift_q <= '0;
+      select_addr_q  <= '0;
+      row_valid_q  <= 1'b0;
+      row_addr_q   <= '0;
+    end else begin
+      tag_q[0] <= tag_d;
+      for (int stage = 1; stage < TAG_STAGES; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+      add_tag_q      <= tag_q[TAG_STAGES-1];
+      select_row_q   <= add_tag_q.valid && add_tag_q.row_en;
+      select_shift_q <= add_tag_q.shift;
+      select_addr_q  <= add_tag_q.addr;
+      row_valid_q    <= select_row_q;
+      row_addr_q     <= select_addr_q;
+    end
+  end
+
+  // ACS
+  det_pm_set_t select_pm;
+  det_row_t row;
+
+  swr_det_acs u_acs (
+      .clk             (clk),
+      .add_en          (tag_q[TAG_STAGES-1].valid),
+      .engine_acs_pm   (pm_q[tag_q[TAG_STAGES-1].slot]),
+      .ddnp_det_bm     (ddnp_det_bm),
+      .select_en       (add_tag_q.valid),
+      .acs_engine_pm   (select_pm),
+      .diff_en         (select_row_q),
+      .engine_acs_shift(select_shift_q),
+      .acs_engine_row  (row)
+  );
+
+  // Start metrics of a launched window
+  det_pm_set_t start_pm;
+
+  always_comb begin
+    for (int state = 0; state < SWR_STATES; state++) begin
+      start_pm[state] = (sched_win.first && (4'(state) != sched_win.start_state)) ?
+          det_pm_t'(DET_PENALTY) : '0;
+    end
+  end
+
+  // SLOT REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issuing_q    <= '0;
+      busy_q       <= '0;
+      step_q       <= '0;
+      win_q[0]     <= '0;
+      win_q[1]     <= '0;
+      descending_q <= '0;
+      pm_q[0]      <= '0;
+      pm_q[1]      <= '0;
+    end else begin
+      if (launch_now) begin
+        issuing_q[issue_slot]    <= 1'b1;
+        busy_q[issue_slot]       <= 1'b1;
+        win_q[issue_slot]        <= sched_win;
+        descending_q[issue_slot] <= issue_descending;
+        step_q[issue_slot]       <= issue_step;
+        pm_q[issue_slot]         <= start_pm;
+      end
+      if (issue) begin
+        step_q[issue_slot] <= issue_step + 1'b1;
+        if (tag_d.last) begin
+          issuing_q[issue_slot] <= 1'b0;
+        end
+      end
+      if (add_tag_q.valid) begin
+        pm_q[add_tag_q.slot] <= select_pm;
+        if (add_tag_q.last) begin
+          busy_q[add_tag_q.slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign engine_busy = busy_q;
+
+  // BEST END STATE
+  // Two stages of four-way modulo minimum, the lowest state winning ties.
+  logic end_valid_q;
+  logic end_slot_q;
+  logic best_valid_q;
+  logic [3:0][DET_PM_W-1:0] best_pm_q;
+  logic [3:0][3:0] best_state_q;
+  det_job_t best_job_q;
+  det_job_t job_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q <= 1'b0;
+      end_slot_q  <= 1'b0;
+    end else begin
+      end_valid_q <= add_tag_q.valid && add_tag_q.last;
+      if (add_tag_q.valid && add_tag_q.last) begin
+        end_slot_q <= add_tag_q.slot;
+      end
+    end
+  end
+
+  function automatic logic [3:0] best_of_four(input logic [3:0][DET_PM_W-1:0] value);
+    logic [1:0] low;
+    logic [1:0] high;
+    low  = det_pm_less(value[1], value[0]) ? 2'd1 : 2'd0;
+    high = det_pm_less(value[3], value[2]) ? 2'd3 : 2'd2;
+    return {2'b00, det_pm_less(value[high], value[low]) ? high : low};
+  endfunction
+
+  logic [3:0][DET_PM_W-1:0] group_pm;
+  logic [3:0][3:0] group_state;
+
+  always_comb begin
+    det_pm_set_t end_pm;
+    end_pm = pm_q[end_slot_q];
+    for (int group = 0; group < 4; group++) begin
+      logic [1:0] pick;
+      pick = best_of_four(end_pm[group*4+:4]) [1:0];
+      group_pm[group] = end_pm[group*4+32'(pick)];
+      group_state[group] = {2'(group), pick};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_q <= 1'b0;
+      best_pm_q    <= '0;
+      best_state_q <= '0;
+      best_job_q   <= '0;
+      job_q        <= '0;
+    end else begin
+      best_valid_q <= end_valid_q;
+      if (end_valid_q) begin
+        best_pm_q             <= group_pm;
+        best_state_q          <= group_state;
+        best_job_q.slot       <= end_slot_q;
+        best_job_q.descending <= descending_q[end_slot_q];
+        best_job_q.nbits      <= framer_nbits[end_slot_q][win_q[end_slot_q].phase];
+      end
+      job_q       <= best_job_q;
+      job_q.valid <= best_valid_q;
+      if (best_valid_q) begin
+        job_q.end_state <= best_state_q[best_of_four(best_pm_q) [1:0]];
+      end
+    end
+  end
+
+  // DECISION MEMORY
+  logic mem_rd_en;
+  logic [DET_MEM_ADDR_W-1:0] mem_rd_addr;
+  logic [DET_ROW_W-1:0] mem_rd_data;
+
+  swr_ram_1r1w #(
+      .DEPTH(DET_MEM_ROWS),
+      .WIDTH(DET_ROW_W)
+  ) u_decisions (
+      .clk    (clk),
+      .wr_en  (row_valid_q),
+      .wr_addr(row_addr_q),
+      .wr_data(row),
+      .rd_en  (mem_rd_en),
+      .rd_addr(mem_rd_addr),
+      .rd_data(mem_rd_data)
+  );
+
+  // BACKWARD UNIT
+  swr_det_back u_back (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .engine_back_job   (job_q),
+      .back_mem_rd_en    (mem_rd_en),
+      .back_mem_rd_addr  (mem_rd_addr),
+      .mem_back_rd_data  (mem_rd_data),
+      .back_merge_ready  (back_merge_ready),
+      .back_merge_nbits  (back_merge_nbits),
+      .merge_back_release(merge_back_release),
+      .merge_back_rd_half(merge_back_rd_half),
+      .merge_back_rd_word(merge_back_rd_word),
+      .back_merge_rd_data(back_merge_rd_data),
+      .back_job_overrun  (back_job_overrun)
+  );
+
+endmodule

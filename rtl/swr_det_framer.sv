@@ -1,0 +1,534 @@
+// Window framer: sector tracking, data-start alignment, slot buffer writes and window opening.
+module swr_det_framer
+  import swr_pkg::*;
+  import swr_det_pkg::*;
+(
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    input  swr_banks_t                                                         cfg_banks,
+    input  swr_y_word_t                                                        eq_det_word,
+    input  swr_sync_pos_t                                                      itr_det_sync,
+    // slot buffers
+    output logic          [       DET_SLOTS-1:0][DET_POS-1:0]                  framer_slot_mask,
+    output logic          [         DET_POS-1:0][SWR_Y_W-1:0]                  framer_slot_data,
+    // per slot and window phase
+    output logic          [       DET_SLOTS-1:0][        1:0][  DET_POS_W-1:0] framer_fill,
+    output logic          [       DET_SLOTS-1:0][        1:0]                  framer_closed,
+    output logic          [       DET_SLOTS-1:0][        1:0][DET_NBITS_W-1:0] framer_nbits,
+    // window and close items
+    output logic                                                               framer_item_valid,
+    output det_item_t                                                          framer_item,
+    // sample delay
+    output logic                                                               framer_delay_wr_en,
+    output logic          [DET_DELAY_ADDR_W-1:0]                               framer_delay_wr_addr,
+    output logic          [     DET_DELAY_W-1:0]                               framer_delay_wr_data
+);
+
+  localparam int unsigned HISTORY = 16;
+  localparam int unsigned HISTORY_W = 4;
+  localparam int unsigned VIEW_ROWS = 16;  // slot buffer rows that a sync can fill
+  localparam int unsigned REL_W = 12;
+  localparam int unsigned LEFT_W = 18;
+  localparam int unsigned WIN_W = 9;
+  localparam int signed WARM_OFFSET = 34;  // slot position of data bit 0 in window 0, plus 2
+  localparam int signed NEXT_OFFSET = 94;  // the next window starts 128 bits later
+  localparam int signed WINDOW_END = 160;  // window complete when 160 bits past its start
+
+  typedef logic signed [REL_W-1:0] rel_t;
+  typedef logic signed [LEFT_W-1:0] left_t;
+
+  function automatic logic [DET_POS_W-1:0] clamp_fill(input left_t value);
+    if (value <= 0) begin
+      return '0;
+    end else if (value >= left_t'(DET_POS)) begin
+      return DET_POS_W'(DET_POS);
+    end
+    return DET_POS_W'(value);
+  endfunction
+
+  function automatic logic [DET_NBITS_W-1:0] clamp_bits(input left_t value);
+    if (value <= 0) begin
+      return '0;
+    end else if (value >= left_t'(SWR_WIN_BITS)) begin
+      return DET_NBITS_W'(SWR_WIN_BITS);
+    end
+    return DET_NBITS_W'(value);
+  endfunction
+
+  // INPUT REGISTERS
+  swr_ctl_t word_ctl_q;
+  logic [SWR_LANES-1:0][SWR_Y_W-1:0] word_smp_q;
+  swr_sync_pos_t sync_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_ctl_q <= '0;
+      sync_q     <= '0;
+    end else begin
+      word_ctl_q <= eq_det_word.ctl.valid ? eq_det_word.ctl : '0;
+      sync_q     <= itr_det_sync;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eq_det_word.ctl.valid) begin
+      word_smp_q <= eq_det_word.smp;
+    end
+  end
+
+  // STATE
+  logic                                                                    in_sector_q;
+  logic                                                                    synced_q;
+  logic     [      SWR_WCNT_W-1:0]                                         raw_count_q;
+  swr_ctl_t                                                                sector_q;
+  logic     [SWR_DATA_WORDS_W-1:0]                                         data_words_q;
+  logic     [                 3:0]                                         llr_shift_q;
+  logic     [                 3:0]                                         start_state_q;
+  logic     [      SWR_LANE_W-1:0]                                         lane_q;
+  logic     [      SWR_LANE_W-1:0]                                         split_q;
+  logic     [DET_DELAY_ADDR_W-1:0]                                         delay_start_q;
+  rel_t                                                                    rel_q;
+  left_t                                                                   data_left_q;
+  logic     [           WIN_W-1:0]                                         windows_left_q;
+  logic                                                                    cur_open_q;
+  logic     [      DET_SLOT_W-1:0]                                         cur_slot_q;
+  logic                                                                    cur_phase_q;
+  logic                                                                    next_open_q;
+  logic     [      DET_SLOT_W-1:0]                                         next_slot_q;
+  logic                                                                    next_phase_q;
+  logic     [      DET_SLOT_W-1:0]                                         alloc_slot_q;
+  logic                                                                    alloc_phase_q;
+  logic     [DET_DELAY_ADDR_W-1:0]                                         delay_ptr_q;
+  logic     [       DET_SLOTS-1:0][                  1:0][  DET_POS_W-1:0] fill_q;
+  logic     [       DET_SLOTS-1:0][                  1:0]                  closed_q;
+  logic     [       DET_SLOTS-1:0][                  1:0][DET_NBITS_W-1:0] nbits_q;
+  logic     [         HISTORY-1:0][SWR_LANES*SWR_Y_W-1:0]                  history_q;
+
+  // WORD EVENTS
+  logic                                                                    sos;
+  logic                                                                    sector_live;
+  logic                                                                    has_samples;
+  logic                                                                    synced_before;
+  logic                                                                    sync_now;
+  logic                                                                    closing;
+  logic     [      SWR_WCNT_W-1:0]                                         raw_number;
+  logic     [      SWR_WCNT_W-1:0]                                         raw_after;
+  swr_ctl_t                                                                sector_now;
+  logic     [       HISTORY_W-1:0]                                         history_index;
+
+  assign sos = word_ctl_q.valid && word_ctl_q.sos;
+  assign sector_live = sos || in_sector_q;
+  assign has_samples = word_ctl_q.valid && !word_ctl_q.empty && sector_live;
+  assign synced_before = synced_q && !sos;
+  assign sector_now = sos ? word_ctl_q : sector_q;
+  assign sync_now = sync_q.valid && sector_live && !synced_before && (sync_q.seq == sector_now.seq);
+  assign closing = word_ctl_q.valid && word_ctl_q.close && sector_live;
+  assign raw_number = sos ? '0 : raw_count_q;
+  assign raw_after = raw_number + SWR_WCNT_W'(has_samples);
+  assign history_index = raw_number[HISTORY_W-1:0];
+
+  // PARAMETER LOAD
+  logic [SWR_DATA_WORDS_W-1:0] data_words_now;
+  logic [3:0] llr_shift_now;
+  logic [3:0] start_state_now;
+
+  always_comb begin
+    data_words_now  = data_words_q;
+    llr_shift_now   = llr_shift_q;
+    start_state_now = start_state_q;
+    if (word_ctl_q.valid && word_ctl_q.bank_load) begin
+      data_words_now  = cfg_banks[word_ctl_q.bank].det.data_words;
+      llr_shift_now   = cfg_banks[word_ctl_q.bank].det.llr_shift;
+      start_state_now = cfg_banks[word_ctl_q.bank].itr.sync_pattern[3:0];
+    end
+  end
+
+  // SAMPLE DELAY WRITE
+  logic [DET_DELAY_ADDR_W-1:0] delay_ptr_after;
+
+  always_comb begin
+    delay_ptr_after = delay_ptr_q;
+    if (has_samples) begin
+      delay_ptr_after = (32'(delay_ptr_q) == DET_DELAY_WORDS - 1) ? '0 : delay_ptr_q + 1'b1;
+    end
+  end
+
+  assign framer_delay_wr_en   = has_samples;
+  assign framer_delay_wr_addr = delay_ptr_q;
+  for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_delay_lane
+    assign framer_delay_wr_data[lane*(SWR_Y_W+1)+:SWR_Y_W+1] = {
+      word_ctl_q.erase[lane], word_smp_q[lane]
+    };
+  end
+
+  // SYNC ALIGNMENT
+  // Words since the data-start word, as a small signed count. The sync must come
+  // within 11 words of the data start, so the wrap of the word counter never shows.
+  logic [SWR_WCNT_W-1:0] since_start;
+  logic signed [5:0] since_start_small;
+  logic [SWR_LANE_W-1:0] sync_split;
+  logic sync_late_lane;
+  rel_t sync_rel;
+  logic [DET_DELAY_ADDR_W-1:0] sync_delay_start;
+  logic signed [DET_DELAY_ADDR_W+1:0] delay_back;
+  logic [WIN_W-1:0] sync_windows;
+
+  always_comb begin
+    since_start = raw_after - sync_q.word;
+    if ($signed(since_start) > 15) begin
+      since_start_small = 6'sd15;
+    end else if ($signed(since_start) < -16) begin
+      since_start_small = -6'sd16;
+    end else begin
+      since_start_small = 6'(since_start);
+    end
+    sync_split = SWR_LANE_W'(3'd2 - sync_q.lane);
+    sync_late_lane = sync_q.lane > 3'd2;
+    sync_rel = rel_t'(since_start_small) * rel_t'(8) - rel_t'(sync_q.lane);
+    delay_back = $signed({2'b00, delay_ptr_after}) - (DET_DELAY_ADDR_W + 2)'(since_start_small);
+    if (delay_back < 0) begin
+      delay_back = delay_back + (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);
+    end else if (delay_back >= (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS)) begin
+      delay_back = delay_back - (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);
+    end
+    sync_delay_start = DET_DELAY_ADDR_W'(delay_back);
+    sync_windows = WIN_W'((32'(data_words_q) + 15) >> 4);
+  end
+
+  // HISTORY VIEW
+  // On the sync cycle the rows of window 0 come from the history, with this
+  // cycle's word taking its place in it.
+  logic [HISTORY-1:0][SWR_LANES*SWR_Y_W-1:0] view;
+  logic [VIEW_ROWS-1:0][SWR_LANES-1:0][SWR_Y_W-1:0] view_row;
+  logic [VIEW_ROWS-1:0][SWR_LANES-1:0] view_mask;
+
+  always_comb begin
+    view = history_q;
+    if (has_samples) begin
+      view[history_index] = word_smp_q;
+    end
+  end
+
+  // Lanes below the split take the older of a row's two words
+  logic [SWR_LANES-1:0] sync_low_lanes;
+  logic [SWR_LANES-1:0] live_low_lanes;
+
+  assign sync_low_lanes = SWR_LANES'((9'd1 << sync_split) - 1'b1);
+  assign live_low_lanes = SWR_LANES'((9'd1 << split_q) - 1'b1);
+
+  for (genvar row = 0; row < VIEW_ROWS; row++) begin : gen_view_row
+    logic [SWR_WCNT_W-1:0] newer_raw;
+    logic [SWR_WCNT_W-1:0] older_raw;
+    logic [SWR_WCNT_W-1:0] newer_age;
+    logic [SWR_WCNT_W-1:0] older_age;
+    logic newer_valid;
+    logic older_valid;
+    logic [SWR_LANES-1:0][SWR_Y_W-1:0] newer_word;
+    logic [SWR_LANES-1:0][SWR_Y_W-1:0] older_word;
+
+    assign newer_raw   = sync_q.word + SWR_WCNT_W'(row) - SWR_WCNT_W'(4) +
+        SWR_WCNT_W'(sync_late_lane);
+    assign older_raw = newer_raw - 1'b1;
+    assign newer_age = raw_after - 1'b1 - newer_raw;
+    assign older_age = raw_after - 1'b1 - older_raw;
+    assign newer_valid = newer_age < SWR_WCNT_W'(HISTORY);
+    assign older_valid = older_age < SWR_WCNT_W'(HISTORY);
+    assign newer_word = view[newer_raw[HISTORY_W-1:0]];
+    assign older_word = view[older_raw[HISTORY_W-1:0]];
+
+    for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_view_lane
+      logic [SWR_LANE_W-1:0] source;
+      assign source = SWR_LANE_W'(lane) - sync_split;
+      assign view_row[row][lane] = sync_low_lanes[lane] ? older_word[source] : newer_word[source];
+      assign view_mask[row][lane] = sync_low_lanes[lane] ? older_valid : newer_valid;
+    end
+  end
+
+  // LIVE WORD
+  logic [SWR_LANES-1:0][SWR_Y_W-1:0] rotated;
+
+  for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_rotate
+    logic [SWR_LANE_W-1:0] source;
+    assign source = SWR_LANE_W'(lane) - split_q;
+    assign rotated[lane] = word_smp_q[source];
+  end
+
+  rel_t live_rel;
+  rel_t cur_first;
+  rel_t cur_row;
+  rel_t next_row;
+  logic live;
+  logic next_opens;
+
+  assign live = synced_before && has_samples && cur_open_q;
+  assign live_rel = rel_q + rel_t'(8);
+  assign cur_first = rel_q + rel_t'(WARM_OFFSET);
+  assign cur_row = cur_first >>> 3;
+  assign next_row = cur_row - rel_t'(16);
+  assign next_opens = live && !next_open_q && (windows_left_q != '0) &&
+      (live_rel > rel_t'(NEXT_OFFSET));
+
+  // Slot and phase of the next window, whether it opened before or opens now
+  logic [DET_SLOT_W-1:0] next_slot_now;
+  logic next_phase_now;
+
+  assign next_slot_now  = next_open_q ? next_slot_q : alloc_slot_q;
+  assign next_phase_now = next_open_q ? next_phase_q : alloc_phase_q;
+
+  // Window masks over the slot positions
+  logic [DET_POS-1:0] cur_mask;
+  logic [DET_POS-1:0] next_mask;
+
+  for (genvar position = 0; position < DET_POS; position++) begin : gen_live_mask
+    localparam int signed ROW = position / SWR_LANES;
+    localparam int unsigned LANE = position % SWR_LANES;
+    logic low_lane;
+    assign low_lane = live_low_lanes[LANE];
+    assign cur_mask[position] = live && (low_lane ? (cur_row + 1 == rel_t'(ROW)) :
+        (cur_row == rel_t'(ROW)));
+    assign next_mask[position] = live && (next_open_q || next_opens) &&
+        (low_lane ? (next_row + 1 == rel_t'(ROW)) : (next_row == rel_t'(ROW)));
+  end
+
+  // SLOT WRITE BUS
+  for (genvar position = 0; position < DET_POS; position++) begin : gen_slot_data
+    if (position < VIEW_ROWS * SWR_LANES) begin : gen_view_data
+      assign framer_slot_data[position] = sync_now ?
+          view_row[position/SWR_LANES][position%SWR_LANES] : rotated[position%SWR_LANES];
+    end else begin : gen_live_data
+      assign framer_slot_data[position] = rotated[position%SWR_LANES];
+    end
+  end
+
+  logic [DET_POS-1:0] sync_mask;
+
+  for (genvar position = 0; position < DET_POS; position++) begin : gen_sync_mask
+    if (position < VIEW_ROWS * SWR_LANES) begin : gen_view_mask
+      assign sync_mask[position] = view_mask[position/SWR_LANES][position%SWR_LANES];
+    end else begin : gen_no_mask
+      assign sync_mask[position] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < DET_SLOTS; slot++) begin
+      framer_slot_mask[slot] = '0;
+      if (sync_now && (sync_windows != '0) && (alloc_slot_q == DET_SLOT_W'(slot))) begin
+        framer_slot_mask[slot] = sync_mask;
+      end
+      if (cur_slot_q == DET_SLOT_W'(slot)) begin
+        framer_slot_mask[slot] = framer_slot_mask[slot] | cur_mask;
+      end
+      if (next_slot_now == DET_SLOT_W'(slot)) begin
+        framer_slot_mask[slot] = framer_slot_mask[slot] | next_mask;
+      end
+    end
+  end
+
+  // WINDOW PROGRESS
+  left_t live_data;
+  logic [DET_POS_W-1:0] cur_fill;
+  logic [DET_POS_W-1:0] next_fill;
+  logic [DET_NBITS_W-1:0] cur_bits;
+  logic [DET_NBITS_W-1:0] next_bits;
+  logic [DET_POS_W-1:0] sync_fill;
+  logic [DET_NBITS_W-1:0] sync_bits;
+  logic advance;
+
+  always_comb begin
+    live_data = (left_t'(live_rel) < data_left_q) ? left_t'(live_rel) : data_left_q;
+    cur_fill = clamp_fill(left_t'(live_rel) + left_t'(WARM_OFFSET));
+    next_fill = clamp_fill(left_t'(live_rel) - left_t'(NEXT_OFFSET));
+    cur_bits = clamp_bits(live_data);
+    next_bits = clamp_bits(live_data - left_t'(SWR_WIN_BITS));
+    sync_fill = clamp_fill(left_t'(sync_rel) + left_t'(WARM_OFFSET));
+    sync_bits = clamp_bits((left_t'(sync_rel) < left_t'({data_words_q, 3'b000})) ?
+                           left_t'(sync_rel) : left_t'({data_words_q, 3'b000}));
+    advance = live && (live_rel >= rel_t'(WINDOW_END));
+  end
+
+  // ITEMS
+  det_win_t open_win;
+
+  always_comb begin
+    open_win               = '0;
+    open_win.bank          = sector_now.bank;
+    open_win.llr_shift     = llr_shift_q;
+    open_win.first         = sync_now;
+    open_win.start_state   = start_state_q;
+    open_win.phase         = alloc_phase_q;
+
+    framer_item            = '0;
+    framer_item.has_window = (sync_now && (sync_windows != '0)) || next_opens;
+    framer_item.slot       = alloc_slot_q;
+    framer_item.win        = open_win;
+    framer_item.sector     = sector_now;
+    framer_item.delay_addr = sync_now ? sync_delay_start : delay_start_q;
+    framer_item.lane       = sync_now ? sync_q.lane : lane_q;
+    framer_item.has_close  = closing;
+    framer_item.close      = word_ctl_q;
+  end
+
+  assign framer_item_valid = framer_item.has_window || framer_item.has_close;
+
+  // NEXT WINDOW STATE
+  logic cur_open_d;
+  logic [DET_SLOT_W-1:0] cur_slot_d;
+  logic cur_phase_d;
+  logic next_open_d;
+
+  always_comb begin
+    cur_open_d  = cur_open_q;
+    cur_slot_d  = cur_slot_q;
+    cur_phase_d = cur_phase_q;
+    next_open_d = next_open_q || next_opens;
+    if (sos) begin
+      cur_open_d  = 1'b0;
+      next_open_d = 1'b0;
+    end
+    if (sync_now) begin
+      cur_open_d  = sync_windows != '0;
+      cur_slot_d  = alloc_slot_q;
+      cur_phase_d = alloc_phase_q;
+      next_open_d = 1'b0;
+    end else if (advance) begin
+      cur_open_d  = windows_left_q != '0;
+      cur_slot_d  = next_slot_q;
+      cur_phase_d = next_phase_q;
+      next_open_d = 1'b0;
+    end
+    if (closing) begin
+      cur_open_d  = 1'b0;
+      next_open_d = 1'b0;
+    end
+  end
+
+  // SECTOR REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sector_q    <= 1'b0;
+      synced_q       <= 1'b0;
+      raw_count_q    <= '0;
+      sector_q       <= '0;
+      data_words_q   <= '0;
+      llr_shift_q    <= '0;
+      start_state_q  <= '0;
+      lane_q         <= '0;
+      split_q        <= '0;
+      delay_start_q  <= '0;
+      rel_q          <= '0;
+      data_left_q    <= '0;
+      windows_left_q <= '0;
+      cur_open_q     <= 1'b0;
+      cur_slot_q     <= '0;
+      cur_phase_q    <= 1'b0;
+      next_open_q    <= 1'b0;
+      next_slot_q    <= '0;
+      next_phase_q   <= 1'b0;
+      alloc_slot_q   <= '0;
+      alloc_phase_q  <= 1'b0;
+      delay_ptr_q    <= '0;
+    end else begin
+      data_words_q  <= data_words_now;
+      llr_shift_q   <= llr_shift_now;
+      start_state_q <= start_state_now;
+      delay_ptr_q   <= delay_ptr_after;
+      cur_open_q    <= cur_open_d;
+      cur_slot_q    <= cur_slot_d;
+      cur_phase_q   <= cur_phase_d;
+      next_open_q   <= next_open_d;
+
+      if (sos) begin
+        in_sector_q <= 1'b1;
+        sector_q    <= word_ctl_q;
+      end
+      if (closing) begin
+        in_sector_q <= 1'b0;
+      end
+
+      if (sector_live) begin
+        raw_count_q <= raw_after;
+        synced_q    <= synced_before || sync_now;
+      end
+
+      if (sync_now) begin
+        lane_q         <= sync_q.lane;
+        split_q        <= sync_split;
+        delay_start_q  <= sync_delay_start;
+        rel_q          <= sync_rel;
+        data_left_q    <= left_t'({data_words_q, 3'b000});
+        windows_left_q <= (sync_windows != '0) ? sync_windows - 1'b1 : '0;
+      end else if (live) begin
+        rel_q <= advance ? live_rel - rel_t'(SWR_WIN_BITS) : live_rel;
+        if (advance) begin
+          data_left_q    <= data_left_q - left_t'(SWR_WIN_BITS);
+          windows_left_q <= (windows_left_q != '0) ? windows_left_q - 1'b1 : '0;
+        end
+      end
+
+      if (framer_item.has_window) begin
+        alloc_slot_q <= (32'(alloc_slot_q) == DET_SLOTS - 1) ? '0 : alloc_slot_q + 1'b1;
+        if (32'(alloc_slot_q) == DET_SLOTS - 1) begin
+          alloc_phase_q <= !alloc_phase_q;
+        end
+      end
+      if (next_opens) begin
+        next_slot_q  <= alloc_slot_q;
+        next_phase_q <= alloc_phase_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (has_samples) begin
+      history_q[history_index] <= word_smp_q;
+    end
+  end
+
+  // SLOT PROGRESS REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q   <= '0;
+      closed_q <= '0;
+      nbits_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < DET_SLOTS; slot++) begin
+        for (int phase = 0; phase < 2; phase++) begin
+          if (sync_now && (sync_windows != '0) && (alloc_slot_q == DET_SLOT_W'(slot)) &&
+              (alloc_phase_q == 1'(phase))) begin
+            fill_q[slot][phase]   <= sync_fill;
+            nbits_q[slot][phase]  <= sync_bits;
+            closed_q[slot][phase] <= closing;
+          end
+          if (live && (cur_slot_q == DET_SLOT_W'(slot)) && (cur_phase_q == 1'(phase))) begin
+            fill_q[slot][phase]  <= cur_fill;
+            nbits_q[slot][phase] <= cur_bits;
+            if (closing) begin
+              closed_q[slot][phase] <= 1'b1;
+            end
+          end
+          if (live && (next_open_q || next_opens) && (next_slot_now == DET_SLOT_W'(slot)) &&
+              (next_phase_now == 1'(phase))) begin
+            fill_q[slot][phase]   <= next_fill;
+            nbits_q[slot][phase]  <= next_bits;
+            closed_q[slot][phase] <= closing;
+          end
+          if (closing && !live && !sync_now) begin
+            if (cur_open_q && (cur_slot_q == DET_SLOT_W'(slot)) && (cur_phase_q == 1'(phase))) begin
+              closed_q[slot][phase] <= 1'b1;
+            end
+            if (next_open_q && (next_slot_q == DET_SLOT_W'(slot)) &&
+                (next_phase_q == 1'(phase))) begin
+              closed_q[slot][phase] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign framer_fill   = fill_q;
+  assign framer_closed = closed_q;
+  assign framer_nbits  = nbits_q;
+
+endmodule

@@ -1,0 +1,79 @@
+// Window scheduler: launches windows in index order on their slot's parity once the slot is free.
+module swr_det_sched
+  import swr_pkg::*;
+  import swr_det_pkg::*;
+#(
+    parameter int unsigned SLOTS   = DET_SLOTS,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned DEPTH_W = 2
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  parity,
+    input  logic                  framer_item_valid,
+    input  det_item_t             framer_item,
+    input  logic      [SLOTS-1:0] engine_busy,
+    output logic      [SLOTS-1:0] sched_launch,
+    output det_win_t              sched_win,
+    output logic                  sched_merge_valid,
+    output det_item_t             sched_merge_item,
+    output logic                  sched_full
+);
+
+  // ITEM QUEUE
+  det_item_t queue_q[DEPTH];
+  logic [DEPTH_W-1:0] write_ptr_q;
+  logic [DEPTH_W-1:0] read_ptr_q;
+  logic [DEPTH_W:0] count_q;
+  logic push;
+  logic pop;
+
+  assign sched_full = count_q == (DEPTH_W + 1)'(DEPTH);
+  assign push = framer_item_valid && !sched_full;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[write_ptr_q] <= framer_item;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= (32'(write_ptr_q) == DEPTH - 1) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= (32'(read_ptr_q) == DEPTH - 1) ? '0 : read_ptr_q + 1'b1;
+      end
+      count_q <= count_q + (DEPTH_W + 1)'(push) - (DEPTH_W + 1)'(pop);
+    end
+  end
+
+  // LAUNCH
+  det_item_t head;
+  logic head_valid;
+  logic head_parity;
+  logic slot_free;
+
+  assign head_valid  = count_q != '0;
+  assign head        = queue_q[read_ptr_q];
+  assign head_parity = 32'(head.slot) >= SLOTS / 2;
+  assign slot_free   = !engine_busy[head.slot];
+  assign pop         = head_valid && (!head.has_window || ((head_parity == parity) && slot_free));
+
+  always_comb begin
+    sched_launch = '0;
+    if (pop && head.has_window) begin
+      sched_launch[head.slot] = 1'b1;
+    end
+  end
+
+  assign sched_win         = head.win;
+  assign sched_merge_valid = pop;
+  assign sched_merge_item  = head;
+
+endmodule

@@ -1,0 +1,42 @@
+// Sample buffer of one window slot, positions -2 to 191 of the window.
+module swr_det_slotbuf
+  import swr_pkg::*;
+  import swr_det_pkg::*;
+(
+    input  logic                               clk,
+    input  logic [   DET_POS-1:0]              framer_slot_mask,
+    input  logic [   DET_POS-1:0][SWR_Y_W-1:0] framer_slot_data,
+    input  logic [DET_STEP_W-1:0]              engine_slot_step,
+    output logic [           3:0][SWR_Y_W-1:0] slot_engine_y
+);
+
+  localparam int unsigned PAIRS = DET_POS / 2;
+
+  // STORAGE
+  // Sample data needs no reset, because a step only reads positions that the
+  // framer has written for the slot's current window.
+  logic [DET_POS-1:0][SWR_Y_W-1:0] sample_q;
+
+  for (genvar position = 0; position < DET_POS; position++) begin : gen_position
+    always_ff @(posedge clk) begin
+      if (framer_slot_mask[position]) begin
+        sample_q[position] <= framer_slot_data[position];
+      end
+    end
+  end
+
+  // STEP READ
+  logic [PAIRS-1:0][2*SWR_Y_W-1:0] pair;
+  logic [2*SWR_Y_W-1:0] older_pair;
+  logic [2*SWR_Y_W-1:0] newer_pair;
+
+  for (genvar index = 0; index < PAIRS; index++) begin : gen_pair
+    assign pair[index] = {sample_q[2*index+1], sample_q[2*index]};
+  end
+
+  assign older_pair = pair[engine_slot_step];
+  assign newer_pair = (32'(engine_slot_step) + 1 < PAIRS) ? pair[engine_slot_step+1] : '0;
+
+  assign slot_engine_y = {newer_pair, older_pair};
+
+endmodule
