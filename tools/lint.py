@@ -46,7 +46,6 @@ def option_waivers(path):
 
 # STEPS
 def run(command, label):
-    print(f"[{label}] " + " ".join(str(c) for c in command), flush=True)
     if shutil.which(str(command[0])) is None:
         print(f"[{label}] error: {command[0]} not found")
         return False, ""
@@ -57,6 +56,8 @@ def run(command, label):
         print(f"[{label}] error: timed out after {TIMEOUT_S} s")
         return False, ""
     output = done.stdout + done.stderr
+    if done.returncode != 0:
+        print(f"[{label}] " + " ".join(str(c) for c in command), flush=True)
     return done.returncode == 0, output
 
 

@@ -16,3 +16,7 @@ PYTEST      := $(PYTHON) -m pytest
 # LINT AND ELABORATION
 LINT        := $(PYTHON) tools/lint.py --step lint
 ELAB        := $(PYTHON) tools/lint.py --step elab
+
+# COVERAGE AND PROOFS
+COVERAGE    := $(PYTHON) tools/coverage.py -j $(NPROC)
+FORMAL      := $(PYTHON) tools/formal.py -j $(NPROC)
