@@ -43,8 +43,15 @@ elab:
 mutants:
 	$(PYTHON) mutants/run.py -j $(NPROC)
 
+# COVERAGE AND PROOFS
+coverage:
+	$(COVERAGE) $(SUITE)
+
+formal:
+	$(FORMAL)
+
 # STEPS STILL TO BE SET UP
-formal coverage synth pnr:
+synth pnr:
 	@echo "error: make $@ is not set up yet" >&2; exit 1
 
 ci: lint test elab mutants
