@@ -1,0 +1,174 @@
+from dataclasses import dataclass, field
+
+from .fixed import sat, wrap
+
+CLASSES = 8
+WORDS_PER_WINDOW = 16
+ESTIMATE_DELAY = 4       # cycles from a boundary to the first word that uses its update
+ACC_BITS = 24
+SUM_BITS = 32
+
+
+def transition_class(bits, index):
+    """(class, sign) of the transition into bits[index], or None when the bit repeats.
+
+    bits is a list of the sector's decisions; the run is counted over
+    bits[index-1] down to bits[index-4].
+    """
+    if index < 1 or bits[index] == bits[index - 1]:
+        return None
+    level = bits[index - 1]
+    run = 0
+    for back in range(index - 1, max(index - 5, -1), -1):
+        if bits[back] != level:
+            break
+        run += 1
+    polarity = 0 if bits[index] else 1
+    return 4 * polarity + min(run, 4) - 1, 1 if bits[index] else -1
+
+
+def expected_error(bits, samples, index, est, g1, g2, classes=None):
+    """err[index] = 4 y - floor((X + 512) / 1024), LSB 1/64.
+
+    classes, when given, holds transition_class() of every bit.
+    """
+    def shift(i):
+        if i < 1 or i >= len(bits):
+            return 0
+        found = classes[i] if classes is not None else transition_class(bits, i)
+        return 0 if found is None else found[1] * est[found[0]]
+
+    def level(i):
+        if i < 0:
+            return 0
+        return 256 * (2 * bits[i] - 1) - shift(i) - shift(i + 1)
+
+    x = 256 * level(index) + g1 * level(index - 1) + g2 * level(index - 2)
+    return 4 * samples[index] - ((x + 512) >> 10)
+
+
+@dataclass
+class Update:
+    cycle: int
+    bank: int
+    est: list
+
+
+@dataclass
+class LtsState:
+    enable: int = 0
+    shift: int = 0
+    bank: int = 0
+    acc: list = field(default_factory=lambda: [0] * CLASSES)
+    sums: list = field(default_factory=lambda: [0] * CLASSES)
+    est: list = field(default_factory=lambda: [0] * CLASSES)
+
+
+class LtsModel:
+    """Transaction-level model of swr_lts on the decision stream.
+
+    Call ctl() for every word on eq_det_ctl, target() for every eq_lts_tgt update
+    and decision() for every word on det_dec_word, each with its cycle and in
+    cycle order.
+    """
+
+    def __init__(self, banks):
+        self.banks = banks
+        self.targets = [(0, 0)] * len(banks)
+        self.state = LtsState()
+        self.target_in_use = (0, 0)
+        self.pending = []          # (boundary cycle, est, target) not yet in force
+        self.in_force = ([0] * CLASSES, (0, 0))
+        self.updates = []
+        self.snaps = []
+        self.bits = []
+        self.classes = []
+        self.samples = []
+        self.llrs = []
+        self.word_cycles = []
+        self.data_words_since_boundary = 0
+
+    # INPUTS
+
+    def ctl(self, cycle, ctl):
+        if ctl.get("valid") and ctl.get("bank_load"):
+            tgt = self.banks[ctl["bank"]]["eq"]["tgt"]
+            self.targets[ctl["bank"]] = (wrap(tgt[0], 10), wrap(tgt[1], 10))
+
+    def target(self, cycle, update):
+        if update.get("valid"):
+            self.targets[update["bank"]] = (wrap(update["tgt"][0], 10), wrap(update["tgt"][1], 10))
+
+    def decision(self, cycle, word):
+        ctl = word["ctl"]
+        if not ctl.get("valid"):
+            return
+        self._settle(cycle)
+        state = self.state
+        if ctl.get("bank_load"):
+            par = self.banks[ctl["bank"]]["lts"]
+            state.enable = int(par["en"])
+            state.shift = int(par["shift"])
+            state.bank = int(ctl["bank"])
+            state.est = [wrap(v, 8) for v in par["est"]]
+            state.acc = [65536 * v for v in state.est]
+            state.sums = [0] * CLASSES
+            self.target_in_use = self.targets[state.bank]
+            self.pending = []
+            self.in_force = (list(state.est), self.target_in_use)
+        if ctl.get("sos"):
+            self.bits, self.classes, self.samples, self.llrs, self.word_cycles = [], [], [], [], []
+        if not ctl.get("empty"):
+            self.bits += [(int(word["hard"]) >> lane) & 1 if isinstance(word["hard"], int) else int(word["hard"][lane])
+                          for lane in range(8)]
+            for index in range(len(self.bits) - 8, len(self.bits)):
+                self.classes.append(transition_class(self.bits, index))
+            self.samples += [wrap(int(v), 8) for v in word["y"]]
+            self.llrs += [wrap(int(v), 6) for v in word["llr"]]
+            self.word_cycles.append(cycle)
+            count = len(self.word_cycles)
+            if count >= 3:
+                self._evaluate(count - 2)
+            self.data_words_since_boundary += 1
+        if ctl.get("close") or self.data_words_since_boundary == WORDS_PER_WINDOW:
+            self._boundary(cycle + 1, ctl)
+
+    # LOOP
+
+    def _settle(self, cycle):
+        while self.pending and cycle - self.pending[0][0] >= ESTIMATE_DELAY:
+            _, est, target = self.pending.pop(0)
+            self.in_force = (est, target)
+
+    def _evaluate(self, word):
+        """Transitions of data word `word` (from 1), now that word + 1 has arrived."""
+        if word < 1:
+            return
+        est, (g1, g2) = self.in_force
+        bits, samples, llrs = self.bits, self.samples, self.llrs
+        for index in range(8 * word, 8 * word + 8):
+            found = self.classes[index]
+            if found is None:
+                continue
+            if any(llrs[i] == 0 for i in range(index - 1, index + 3)):
+                continue
+            errors = [expected_error(bits, samples, index + offset, est, g1, g2, self.classes)
+                      for offset in (-1, 0, 1, 2)]
+            z = 256 * errors[0] + (256 + g1) * errors[1] + (g1 + g2) * errors[2] + g2 * errors[3]
+            klass, sign = found
+            self.state.sums[klass] = sat(self.state.sums[klass] - sign * z, SUM_BITS)
+
+    def _boundary(self, cycle, ctl):
+        state = self.state
+        self.data_words_since_boundary = 0
+        if state.enable:
+            acc = [sat(a + ((s * 1024) >> state.shift), ACC_BITS) for a, s in zip(state.acc, state.sums)]
+            middle = (acc[1] + acc[5]) >> 1
+            state.acc = [sat(a - middle, ACC_BITS) for a in acc]
+            state.est = [a >> 16 for a in state.acc]
+            self.updates.append(Update(cycle, state.bank, list(state.est)))
+        state.sums = [0] * CLASSES
+        self.target_in_use = self.targets[state.bank]
+        self.pending.append((cycle, list(state.est), self.target_in_use))
+        if ctl.get("close") and ctl.get("snap_en"):
+            self.snaps.append((ctl["seq"], ctl["bank"], list(state.est)))
