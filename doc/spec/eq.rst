@@ -200,7 +200,7 @@ Each adapted tap j (0, 1, 2, 5, 6, 7, 8, 9) has a 22-bit accumulator with
 
 * ``G_j = sum over n of e_n * z_(n, 3-j)`` (s20), where ``z_(n, 3-j)`` is the
   sample that met tap j for lane n,
-* ``S_i = sum over n of e_n * s_(n-i)`` (s12), for i = 1, 2.
+* ``S_i = sum over n of e_n * s_(n-i)`` (s13), for i = 1, 2.
 
 The products and signed errors are registered at the end of R+3, the sums of
 lanes 0-3 and 4-7 at R+4 and the totals at R+5. At the end of R+6
@@ -227,7 +227,8 @@ When a word with ``bank_load`` is emitted, its own products already use
 * ``lms_en``, ``tgt_en``, ``lms_shift`` and ``tgt_shift`` from
   ``cfg_banks[bank].eq``.
 
-A load takes priority over an update at the same clock edge. Taps 3 and 4 keep
+No tap or target update is made at the clock edge of a load, whichever bank the
+update belongs to. Taps 3 and 4 keep
 the loaded value until the next load. Nothing is reloaded on a sector of the same
 bank, so the adapted state carries over.
 

@@ -17,7 +17,20 @@ module tb_fe_eq
     output logic [     $bits(swr_ctl_t)-1:0] out_ctl,
     output logic [    SWR_LANES*SWR_X_W-1:0] out_smp,
     output logic [$bits(swr_snap_hdr_t)-1:0] snap_hdr,
-    output logic [ $bits(swr_fe_snap_t)-1:0] snap
+    output logic [ $bits(swr_fe_snap_t)-1:0] snap,
+    input  logic [  $bits(swr_eq_par_t)-1:0] eq_par0,
+    input  logic [  $bits(swr_eq_par_t)-1:0] eq_par1,
+    input  logic [  $bits(swr_eq_par_t)-1:0] eq_par2,
+    input  logic [ $bits(swr_lts_par_t)-1:0] lts_par0,
+    input  logic [ $bits(swr_lts_par_t)-1:0] lts_par1,
+    input  logic [ $bits(swr_lts_par_t)-1:0] lts_par2,
+    input  logic [  $bits(swr_z_word_t)-1:0] eq_in,
+    input  logic [ $bits(swr_lts_upd_t)-1:0] eq_lts,
+    output logic [  $bits(swr_y_word_t)-1:0] eq_det,
+    output logic [ $bits(swr_fb_word_t)-1:0] eq_fb,
+    output logic [ $bits(swr_tgt_upd_t)-1:0] eq_tgt,
+    output logic [$bits(swr_snap_hdr_t)-1:0] eq_snap_hdr,
+    output logic [ $bits(swr_eq_snap_t)-1:0] eq_snap
 );
 
   swr_banks_t  banks;
@@ -28,6 +41,12 @@ module tb_fe_eq
     banks[0].fe = fe_par0;
     banks[1].fe = fe_par1;
     banks[2].fe = fe_par2;
+    banks[0].eq = eq_par0;
+    banks[1].eq = eq_par1;
+    banks[2].eq = eq_par2;
+    banks[0].lts = lts_par0;
+    banks[1].lts = lts_par1;
+    banks[2].lts = lts_par2;
   end
 
   swr_fe u_dut (
@@ -48,5 +67,18 @@ module tb_fe_eq
 
   assign out_ctl = word.ctl;
   assign out_smp = word.smp;
+
+  swr_eq u_eq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .itr_eq_word    (eq_in),
+      .cfg_banks      (banks),
+      .lts_eq_est     (eq_lts),
+      .eq_det_word    (eq_det),
+      .eq_loop_fb     (eq_fb),
+      .eq_ddnp_tgt    (eq_tgt),
+      .eq_cfg_snap_hdr(eq_snap_hdr),
+      .eq_cfg_snap    (eq_snap)
+  );
 
 endmodule

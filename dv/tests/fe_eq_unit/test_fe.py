@@ -46,6 +46,8 @@ async def reset(dut, params):
     dut.fe_par0.value = pack_par(params[0])
     dut.fe_par1.value = pack_par(params[1])
     dut.fe_par2.value = pack_par(params[2])
+    for name in ("eq_par0", "eq_par1", "eq_par2", "lts_par0", "lts_par1", "lts_par2", "eq_in", "eq_lts"):
+        getattr(dut, name).value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1

@@ -1,0 +1,14 @@
+bind swr_eq swr_eq_chk u_eq_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .itr_eq_word    (itr_eq_word),
+    .emit           (emit),
+    .emit_ctl       (emit_ctl),
+    .hold_valid_q   (hold_valid_q),
+    .hold_flush_q   (hold_flush_q),
+    .release_now    (release_now),
+    .eq_det_word    (eq_det_word),
+    .eq_loop_fb     (eq_loop_fb),
+    .eq_ddnp_tgt    (eq_ddnp_tgt),
+    .eq_cfg_snap_hdr(eq_cfg_snap_hdr)
+);

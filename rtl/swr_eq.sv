@@ -1,0 +1,465 @@
+// Equalizer: FIR, decision-feedback slicer and loop errors on the bit grid.
+module swr_eq
+  import swr_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  swr_z_word_t   itr_eq_word,
+    input  swr_banks_t    cfg_banks,
+    input  swr_lts_upd_t  lts_eq_est,
+    output swr_y_word_t   eq_det_word,
+    output swr_fb_word_t  eq_loop_fb,
+    output swr_tgt_upd_t  eq_ddnp_tgt,
+    output swr_snap_hdr_t eq_cfg_snap_hdr,
+    output swr_eq_snap_t  eq_cfg_snap
+);
+
+  localparam int unsigned Ahead = 3;
+  localparam int unsigned History = 6;
+  localparam int unsigned WindowLen = History + SWR_LANES + Ahead;
+  localparam int unsigned FirProdW = SWR_FIR_W + SWR_Z_W;
+  localparam int unsigned FirPartW = FirProdW + 2;
+  localparam int unsigned FirSumW = FirProdW + 4;
+  localparam int unsigned ThreshW = SWR_TGT_W + 2;
+  localparam int unsigned ShiftW = SWR_LTS_W + 1;
+  localparam int unsigned LevelW = 11;
+  localparam int unsigned TgtProdW = SWR_TGT_W + LevelW;
+  localparam int unsigned ExpectW = TgtProdW + 2;
+
+  typedef logic signed [SWR_FIR_W-1:0] coef_t;
+  typedef logic signed [SWR_TGT_W-1:0] tgt_t;
+  typedef logic signed [SWR_LTS_W-1:0] est_t;
+  typedef logic signed [FirProdW-1:0] fir_prod_t;
+  typedef logic signed [FirPartW-1:0] fir_part_t;
+  typedef logic signed [ThreshW-1:0] thresh_t;
+  typedef logic signed [ShiftW-1:0] shift_t;
+  typedef logic signed [LevelW-1:0] level_t;
+  typedef logic signed [TgtProdW-1:0] tgt_prod_t;
+  typedef swr_z_t [WindowLen-1:0] window_t;
+  typedef swr_y_t [SWR_LANES-1:0] y_lanes_t;
+  typedef tgt_t [SWR_TGT_TAPS-1:0] target_t;
+
+  // ADAPTED STATE
+  coef_t [SWR_FIR_TAPS-1:0] coef;
+  coef_t [SWR_FIR_TAPS-1:0] coef_use;
+  target_t [SWR_BANKS-1:0] target;
+  est_t [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0] estimate;
+
+  swr_ctl_t fb_ctl;
+  logic [SWR_LANES-1:0] fb_ahat;
+  swr_e_t [SWR_LANES-1:0] fb_err;
+  window_t fb_window;
+  logic [1:0] fb_history;
+
+  // FIRST HOLDING REGISTER
+  // A word with samples waits for the next word, which lends it the look-ahead samples.
+  swr_ctl_t hold_ctl_q;
+  swr_z_t [SWR_LANES-1:0] hold_smp_q;
+  logic hold_valid_q;
+  logic hold_flush_q;
+  logic emit;
+  logic ahead_ok;
+
+  assign emit = hold_valid_q && (hold_flush_q || itr_eq_word.ctl.valid);
+  assign ahead_ok = !hold_flush_q && itr_eq_word.ctl.valid && !itr_eq_word.ctl.empty &&
+                    !itr_eq_word.ctl.sos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_ctl_q   <= '0;
+      hold_valid_q <= 1'b0;
+      hold_flush_q <= 1'b0;
+    end else if (itr_eq_word.ctl.valid) begin
+      hold_ctl_q   <= itr_eq_word.ctl;
+      hold_valid_q <= 1'b1;
+      hold_flush_q <= itr_eq_word.ctl.empty || itr_eq_word.ctl.close;
+    end else if (emit) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (itr_eq_word.ctl.valid) hold_smp_q <= itr_eq_word.smp;
+  end
+
+  // EMIT: WINDOW AND PRODUCTS
+  swr_ctl_t emit_ctl;
+  swr_z_t [History-1:0] fir_hist_q;
+  window_t window_c;
+
+  always_comb begin
+    emit_ctl       = hold_ctl_q;
+    emit_ctl.valid = emit;
+  end
+
+  always_comb begin
+    for (int k = 0; k < History; k++) window_c[k] = emit_ctl.sos ? '0 : fir_hist_q[k];
+    for (int k = 0; k < SWR_LANES; k++) window_c[History+k] = hold_smp_q[k];
+    for (int k = 0; k < Ahead; k++) begin
+      window_c[History+SWR_LANES+k] = ahead_ok ? itr_eq_word.smp[k] : '0;
+    end
+  end
+
+  logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] emit_fir;
+  assign emit_fir = cfg_banks[emit_ctl.bank].eq.fir;
+
+  always_comb begin
+    for (int j = 0; j < SWR_FIR_TAPS; j++) begin
+      coef_use[j] = emit_ctl.bank_load ? coef_t'(emit_fir[j]) : coef[j];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fir_hist_q <= '0;
+    else if (emit && !emit_ctl.empty) fir_hist_q <= hold_smp_q[SWR_LANES-1-:History];
+    else if (emit && emit_ctl.sos) fir_hist_q <= '0;
+  end
+
+  swr_ctl_t ctl_p;
+  fir_prod_t [SWR_LANES-1:0][SWR_FIR_TAPS-1:0] prod_p;
+  window_t window_p;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_p <= '0;
+    else if (emit) ctl_p <= emit_ctl;
+    else ctl_p.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      window_p <= window_c;
+      for (int n = 0; n < SWR_LANES; n++) begin
+        for (int j = 0; j < SWR_FIR_TAPS; j++) begin
+          prod_p[n][j] <= coef_use[j] * window_c[n+9-j];
+        end
+      end
+    end
+  end
+
+  // PARTIAL SUMS
+  swr_ctl_t ctl_a;
+  fir_part_t [SWR_LANES-1:0][2:0] part_a;
+  window_t window_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_a <= '0;
+    else if (ctl_p.valid) ctl_a <= ctl_p;
+    else ctl_a.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_p.valid) begin
+      window_a <= window_p;
+      for (int n = 0; n < SWR_LANES; n++) begin
+        part_a[n][0] <= FirPartW'(prod_p[n][0]) + FirPartW'(prod_p[n][1]) +
+                        FirPartW'(prod_p[n][2]) + FirPartW'(prod_p[n][3]);
+        part_a[n][1] <= FirPartW'(prod_p[n][4]) + FirPartW'(prod_p[n][5]) +
+                        FirPartW'(prod_p[n][6]) + FirPartW'(prod_p[n][7]);
+        part_a[n][2] <= FirPartW'(prod_p[n][8]) + FirPartW'(prod_p[n][9]);
+      end
+    end
+  end
+
+  // OUTPUT SAMPLE AND SLICER THRESHOLDS
+  swr_ctl_t ctl_y;
+  y_lanes_t y_y;
+  y_lanes_t y_c;
+  thresh_t [3:0] thresh_y;
+  thresh_t [3:0] thresh_c;
+  window_t window_y;
+  target_t target_a;
+
+  assign target_a = target[ctl_a.bank];
+
+  always_comb begin
+    for (int n = 0; n < SWR_LANES; n++) begin
+      logic signed [FirSumW-1:0] sum;
+      logic signed [FirSumW-9:0] rounded;
+      sum = FirSumW'(part_a[n][0]) + FirSumW'(part_a[n][1]) + FirSumW'(part_a[n][2]);
+      rounded = (FirSumW - 8)'((sum + FirSumW'(128)) >>> 8);
+      if (ctl_a.empty) y_c[n] = '0;
+      else if (rounded > 127) y_c[n] = 8'sd127;
+      else if (rounded < -128) y_c[n] = -8'sd128;
+      else y_c[n] = SWR_Y_W'(rounded);
+    end
+    // index bit 1 is the previous decision, bit 0 the one before it
+    for (int k = 0; k < 4; k++) begin
+      thresh_c[k] = (k[1] ? ThreshW'(target_a[0]) : -ThreshW'(target_a[0])) +
+                    (k[0] ? ThreshW'(target_a[1]) : -ThreshW'(target_a[1]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_y <= '0;
+    else if (ctl_a.valid) ctl_y <= ctl_a;
+    else ctl_y.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_a.valid) begin
+      y_y      <= y_c;
+      thresh_y <= thresh_c;
+      window_y <= window_a;
+    end
+  end
+
+  // DECISION-FEEDBACK SLICER
+  // The compares are made for all four histories first, so the lane chain is muxes only.
+  logic [SWR_LANES-1:0][3:0] candidate;
+  logic [SWR_LANES-1:0] ahat_c;
+  logic [1:0] slice_hist_q;
+  logic [1:0] slice_prev;
+
+  assign slice_prev = ctl_y.sos ? 2'b00 : slice_hist_q;
+
+  always_comb begin
+    logic [1:0] recent;
+    for (int n = 0; n < SWR_LANES; n++) begin
+      for (int k = 0; k < 4; k++) begin
+        candidate[n][k] = (ThreshW'(y_y[n]) <<< 4) >= thresh_y[k];
+      end
+    end
+    recent = slice_prev;
+    for (int n = 0; n < SWR_LANES; n++) begin
+      ahat_c[n] = !ctl_y.empty && candidate[n][recent];
+      recent    = {ahat_c[n], recent[1]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slice_hist_q <= '0;
+    else if (ctl_y.valid && !ctl_y.empty) slice_hist_q <= {ahat_c[7], ahat_c[6]};
+    else if (ctl_y.valid && ctl_y.sos) slice_hist_q <= '0;
+  end
+
+  swr_ctl_t ctl_d;
+  y_lanes_t y_d;
+  logic [SWR_LANES-1:0] ahat_d;
+  window_t window_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_d <= '0;
+    else if (ctl_y.valid) ctl_d <= ctl_y;
+    else ctl_d.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_y.valid) begin
+      y_d      <= y_y;
+      ahat_d   <= ahat_c;
+      window_d <= window_y;
+    end
+  end
+
+  assign eq_det_word.ctl = ctl_d;
+  assign eq_det_word.smp = y_d;
+
+  // SECOND HOLDING REGISTER
+  // The error of lane 7 needs the next word's first decision, so words wait once more here.
+  swr_ctl_t rel_ctl_q;
+  y_lanes_t rel_y_q;
+  logic [SWR_LANES-1:0] rel_ahat_q;
+  window_t rel_window_q;
+  logic rel_valid_q;
+  logic rel_flush_q;
+  logic release_now;
+  logic next_bit_ok;
+
+  assign release_now = rel_valid_q && (rel_flush_q || ctl_d.valid);
+  assign next_bit_ok = !rel_flush_q && ctl_d.valid && !ctl_d.empty && !ctl_d.sos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_ctl_q   <= '0;
+      rel_valid_q <= 1'b0;
+      rel_flush_q <= 1'b0;
+    end else if (ctl_d.valid) begin
+      rel_ctl_q   <= ctl_d;
+      rel_valid_q <= 1'b1;
+      rel_flush_q <= ctl_d.empty || ctl_d.close;
+    end else if (release_now) begin
+      rel_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_d.valid) begin
+      rel_y_q      <= y_d;
+      rel_ahat_q   <= ahat_d;
+      rel_window_q <= window_d;
+    end
+  end
+
+  // RELEASE: CLASSES AND SHIFTED LEVELS
+  swr_ctl_t release_ctl;
+  logic [3:0] bit_hist_q;
+  level_t [1:0] level_hist_q;
+  logic [SWR_LANES+4:0] bits;
+  shift_t [SWR_LANES:0] shift;
+  level_t [SWR_LANES-1:0] level_c;
+  est_t [SWR_LTS_CLASSES-1:0] est_rel;
+
+  always_comb begin
+    release_ctl       = rel_ctl_q;
+    release_ctl.valid = release_now;
+  end
+
+  assign est_rel = estimate[rel_ctl_q.bank];
+
+  // bits[4+i] is decision i of the word, bits[3:0] the four before it
+  always_comb begin
+    bits = {next_bit_ok && ahat_d[0], rel_ahat_q, rel_ctl_q.sos ? 4'b0000 : bit_hist_q};
+    for (int i = 0; i <= SWR_LANES; i++) begin
+      logic [1:0] run_less_one;
+      logic [2:0] klass;
+      run_less_one = 2'd0;
+      if (bits[i+2] == bits[i+3]) begin
+        run_less_one = 2'd1;
+        if (bits[i+1] == bits[i+3]) begin
+          run_less_one = 2'd2;
+          if (bits[i] == bits[i+3]) run_less_one = 2'd3;
+        end
+      end
+      klass = {!bits[i+4], run_less_one};
+      if (bits[i+4] == bits[i+3] || (i == SWR_LANES && !next_bit_ok)) shift[i] = '0;
+      else if (bits[i+4]) shift[i] = ShiftW'(est_rel[klass]);
+      else shift[i] = -ShiftW'(est_rel[klass]);
+    end
+    for (int n = 0; n < SWR_LANES; n++) begin
+      level_c[n] = (bits[n+4] ? level_t'(256) : -level_t'(256)) - LevelW'(shift[n]) -
+                   LevelW'(shift[n+1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_hist_q   <= '0;
+      level_hist_q <= {-level_t'(256), -level_t'(256)};
+    end else if (release_now && !rel_ctl_q.empty) begin
+      bit_hist_q   <= rel_ahat_q[SWR_LANES-1-:4];
+      level_hist_q <= level_c[SWR_LANES-1-:2];
+    end else if (release_now && rel_ctl_q.sos) begin
+      bit_hist_q   <= '0;
+      level_hist_q <= {-level_t'(256), -level_t'(256)};
+    end
+  end
+
+  // levels_x[k] is v of bit k-2, so the two oldest are the previous word's last two
+  swr_ctl_t ctl_x;
+  y_lanes_t y_x;
+  logic [SWR_LANES-1:0] ahat_x;
+  window_t window_x;
+  level_t [SWR_LANES+1:0] levels_x;
+  target_t target_x;
+  logic [1:0] history_x;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_x <= '0;
+    else if (release_now) ctl_x <= release_ctl;
+    else ctl_x.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_now) begin
+      y_x       <= rel_y_q;
+      ahat_x    <= rel_ahat_q;
+      window_x  <= rel_window_q;
+      levels_x  <= {level_c, rel_ctl_q.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
+      target_x  <= target[rel_ctl_q.bank];
+      history_x <= bits[3:2];
+    end
+  end
+
+  // TARGET PRODUCTS
+  swr_ctl_t ctl_t;
+  y_lanes_t y_t;
+  logic [SWR_LANES-1:0] ahat_t;
+  window_t window_t_q;
+  level_t [SWR_LANES-1:0] level_t_q;
+  tgt_prod_t [SWR_LANES-1:0] first_t;
+  tgt_prod_t [SWR_LANES-1:0] second_t;
+  logic [1:0] history_t;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_t <= '0;
+    else if (ctl_x.valid) ctl_t <= ctl_x;
+    else ctl_t.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_x.valid) begin
+      y_t        <= y_x;
+      ahat_t     <= ahat_x;
+      window_t_q <= window_x;
+      history_t  <= history_x;
+      for (int n = 0; n < SWR_LANES; n++) begin
+        level_t_q[n] <= levels_x[n+2];
+        first_t[n]   <= target_x[0] * levels_x[n+1];
+        second_t[n]  <= target_x[1] * levels_x[n];
+      end
+    end
+  end
+
+  // ERROR
+  swr_e_t [SWR_LANES-1:0] err_c;
+
+  always_comb begin
+    for (int n = 0; n < SWR_LANES; n++) begin
+      logic signed [ ExpectW-1:0] expect_sum;
+      logic signed [ExpectW-13:0] expected;
+      logic signed [ExpectW-12:0] diff;
+      expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + ExpectW'(first_t[n]) + ExpectW'(second_t[n]);
+      expected = (ExpectW - 12)'((expect_sum + ExpectW'(2048)) >>> 12);
+      diff = (ExpectW - 11)'(y_t[n]) - (ExpectW - 11)'(expected);
+      if (ctl_t.empty) err_c[n] = '0;
+      else if (diff > 255) err_c[n] = 9'sd255;
+      else if (diff < -256) err_c[n] = -9'sd256;
+      else err_c[n] = SWR_E_W'(diff);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fb_ctl <= '0;
+    else if (ctl_t.valid) fb_ctl <= ctl_t;
+    else fb_ctl.valid <= 1'b0;
+  end
+
+  y_lanes_t fb_y;
+
+  always_ff @(posedge clk) begin
+    if (ctl_t.valid) begin
+      fb_y       <= y_t;
+      fb_ahat    <= ahat_t;
+      fb_err     <= err_c;
+      fb_window  <= window_t_q;
+      fb_history <= history_t;
+    end
+  end
+
+  assign eq_loop_fb.ctl  = fb_ctl;
+  assign eq_loop_fb.ahat = fb_ahat;
+  assign eq_loop_fb.y    = fb_y;
+  assign eq_loop_fb.err  = fb_err;
+
+  // ADAPTATION
+  swr_eq_state u_state (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_banks      (cfg_banks),
+      .lts_eq_est     (lts_eq_est),
+      .emit_ctl       (emit_ctl),
+      .emit_coef      (coef_use),
+      .fb_ctl         (fb_ctl),
+      .fb_ahat        (fb_ahat),
+      .fb_err         (fb_err),
+      .fb_window      (fb_window),
+      .fb_history     (fb_history),
+      .state_coef     (coef),
+      .state_target   (target),
+      .state_estimate (estimate),
+      .eq_ddnp_tgt    (eq_ddnp_tgt),
+      .eq_cfg_snap_hdr(eq_cfg_snap_hdr),
+      .eq_cfg_snap    (eq_cfg_snap)
+  );
+
+endmodule
