@@ -24,9 +24,10 @@ module swr_det_framer
     output logic          [     DET_DELAY_W-1:0]                               framer_delay_wr_data
 );
 
-  localparam int unsigned HISTORY = 16;
-  localparam int unsigned HISTORY_W = 4;
-  localparam int unsigned VIEW_ROWS = 16;  // slot buffer rows that a sync can fill
+  localparam int unsigned HISTORY = 32;  // words kept for a late sync position
+  localparam int unsigned WORD_W = SWR_LANES * SWR_Y_W;
+  localparam int unsigned VIEW_ROWS = 32;  // funnel rows, window 0 from row 0, window 1 from 16
+  localparam int unsigned SHIFT_W = 6;
   localparam int unsigned REL_W = 12;
   localparam int unsigned LEFT_W = 18;
   localparam int unsigned WIN_W = 9;
@@ -77,44 +78,45 @@ module swr_det_framer
   end
 
   // STATE
-  logic                                                                    in_sector_q;
-  logic                                                                    synced_q;
-  logic     [      SWR_WCNT_W-1:0]                                         raw_count_q;
-  swr_ctl_t                                                                sector_q;
-  logic     [SWR_DATA_WORDS_W-1:0]                                         data_words_q;
-  logic     [                 3:0]                                         llr_shift_q;
-  logic     [                 3:0]                                         start_state_q;
-  logic     [      SWR_LANE_W-1:0]                                         lane_q;
-  logic     [      SWR_LANE_W-1:0]                                         split_q;
-  logic     [DET_DELAY_ADDR_W-1:0]                                         delay_start_q;
-  rel_t                                                                    rel_q;
-  left_t                                                                   data_left_q;
-  logic     [           WIN_W-1:0]                                         windows_left_q;
-  logic                                                                    cur_open_q;
-  logic     [      DET_SLOT_W-1:0]                                         cur_slot_q;
-  logic                                                                    cur_phase_q;
-  logic                                                                    next_open_q;
-  logic     [      DET_SLOT_W-1:0]                                         next_slot_q;
-  logic                                                                    next_phase_q;
-  logic     [      DET_SLOT_W-1:0]                                         alloc_slot_q;
-  logic                                                                    alloc_phase_q;
-  logic     [DET_DELAY_ADDR_W-1:0]                                         delay_ptr_q;
-  logic     [       DET_SLOTS-1:0][                  1:0][  DET_POS_W-1:0] fill_q;
-  logic     [       DET_SLOTS-1:0][                  1:0]                  closed_q;
-  logic     [       DET_SLOTS-1:0][                  1:0][DET_NBITS_W-1:0] nbits_q;
-  logic     [         HISTORY-1:0][SWR_LANES*SWR_Y_W-1:0]                  history_q;
+  logic                                                         in_sector_q;
+  logic                                                         synced_q;
+  logic     [      SWR_WCNT_W-1:0]                              raw_count_q;
+  swr_ctl_t                                                     sector_q;
+  logic     [SWR_DATA_WORDS_W-1:0]                              data_words_q;
+  logic     [                 3:0]                              llr_shift_q;
+  logic     [                 3:0]                              start_state_q;
+  logic     [      SWR_LANE_W-1:0]                              lane_q;
+  logic     [      SWR_LANE_W-1:0]                              split_q;
+  logic     [DET_DELAY_ADDR_W-1:0]                              delay_start_q;
+  rel_t                                                         rel_q;
+  left_t                                                        data_left_q;
+  logic     [           WIN_W-1:0]                              windows_left_q;
+  logic                                                         cur_open_q;
+  logic     [      DET_SLOT_W-1:0]                              cur_slot_q;
+  logic                                                         cur_phase_q;
+  logic                                                         next_open_q;
+  logic     [      DET_SLOT_W-1:0]                              next_slot_q;
+  logic                                                         next_phase_q;
+  logic     [      DET_SLOT_W-1:0]                              alloc_slot_q;
+  logic                                                         alloc_phase_q;
+  logic     [DET_DELAY_ADDR_W-1:0]                              delay_ptr_q;
+  logic     [       DET_SLOTS-1:0][       1:0][  DET_POS_W-1:0] fill_q;
+  logic     [       DET_SLOTS-1:0][       1:0]                  closed_q;
+  logic     [       DET_SLOTS-1:0][       1:0][DET_NBITS_W-1:0] nbits_q;
+  logic     [         HISTORY-1:0][WORD_W-1:0]                  history_q;
+  logic                                                         replay_q;
+  logic     [      SWR_WCNT_W-1:0]                              start_word_q;
 
   // WORD EVENTS
-  logic                                                                    sos;
-  logic                                                                    sector_live;
-  logic                                                                    has_samples;
-  logic                                                                    synced_before;
-  logic                                                                    sync_now;
-  logic                                                                    closing;
-  logic     [      SWR_WCNT_W-1:0]                                         raw_number;
-  logic     [      SWR_WCNT_W-1:0]                                         raw_after;
-  swr_ctl_t                                                                sector_now;
-  logic     [       HISTORY_W-1:0]                                         history_index;
+  logic                                                         sos;
+  logic                                                         sector_live;
+  logic                                                         has_samples;
+  logic                                                         synced_before;
+  logic                                                         sync_now;
+  logic                                                         closing;
+  logic     [      SWR_WCNT_W-1:0]                              raw_number;
+  logic     [      SWR_WCNT_W-1:0]                              raw_after;
+  swr_ctl_t                                                     sector_now;
 
   assign sos = word_ctl_q.valid && word_ctl_q.sos;
   assign sector_live = sos || in_sector_q;
@@ -125,7 +127,6 @@ module swr_det_framer
   assign closing = word_ctl_q.valid && word_ctl_q.close && sector_live;
   assign raw_number = sos ? '0 : raw_count_q;
   assign raw_after = raw_number + SWR_WCNT_W'(has_samples);
-  assign history_index = raw_number[HISTORY_W-1:0];
 
   // PARAMETER LOAD
   logic [SWR_DATA_WORDS_W-1:0] data_words_now;
@@ -163,9 +164,9 @@ module swr_det_framer
 
   // SYNC ALIGNMENT
   // Words since the data-start word, as a small signed count. The sync must come
-  // within 11 words of the data start, so the wrap of the word counter never shows.
+  // within 24 words of the data start, so the wrap of the word counter never shows.
   logic [SWR_WCNT_W-1:0] since_start;
-  logic signed [5:0] since_start_small;
+  logic signed [6:0] since_start_small;
   logic [SWR_LANE_W-1:0] sync_split;
   logic sync_late_lane;
   rel_t sync_rel;
@@ -174,16 +175,16 @@ module swr_det_framer
   logic [WIN_W-1:0] sync_windows;
 
   always_comb begin
-    since_start = raw_after - sync_q.word;
-    if ($signed(since_start) > 15) begin
-      since_start_small = 6'sd15;
-    end else if ($signed(since_start) < -16) begin
-      since_start_small = -6'sd16;
+    since_start = raw_after - (sync_now ? sync_q.word : start_word_q);
+    if ($signed(since_start) > 31) begin
+      since_start_small = 7'sd31;
+    end else if ($signed(since_start) < -32) begin
+      since_start_small = -7'sd32;
     end else begin
-      since_start_small = 6'(since_start);
+      since_start_small = 7'(since_start);
     end
     sync_split = SWR_LANE_W'(3'd2 - sync_q.lane);
-    sync_late_lane = sync_q.lane > 3'd2;
+    sync_late_lane = (sync_now ? sync_q.lane : lane_q) > 3'd2;
     sync_rel = rel_t'(since_start_small) * rel_t'(8) - rel_t'(sync_q.lane);
     delay_back = $signed({2'b00, delay_ptr_after}) - (DET_DELAY_ADDR_W + 2)'(since_start_small);
     if (delay_back < 0) begin
@@ -196,55 +197,69 @@ module swr_det_framer
   end
 
   // HISTORY VIEW
-  // On the sync cycle the rows of window 0 come from the history, with this
-  // cycle's word taking its place in it.
-  logic [HISTORY-1:0][SWR_LANES*SWR_Y_W-1:0] view;
+  // The history holds the sector's last 32 words, newest first, with this
+  // cycle's word already in it. Funnel row r pairs the words that hold window 0
+  // positions 8r - 2 to 8r + 5, which sit at ages c - r + 1 and c - r with
+  // c = since_start + 3 - (lane > 2). Rows from 16 on are window 1's rows 0 on.
+  logic [HISTORY-1:0][WORD_W-1:0] view_age;
+  logic [HISTORY-1:0][WORD_W-1:0] view_oldest_first;
+  logic [HISTORY-1:0] known_oldest_first;
+  logic signed [SHIFT_W+1:0] view_shift_wide;
+  logic [SHIFT_W-1:0] view_shift;
+  logic [VIEW_ROWS:0][WORD_W-1:0] view_shifted;
+  logic [VIEW_ROWS:0] known_shifted;
   logic [VIEW_ROWS-1:0][SWR_LANES-1:0][SWR_Y_W-1:0] view_row;
   logic [VIEW_ROWS-1:0][SWR_LANES-1:0] view_mask;
+  logic [SWR_LANES-1:0] sync_low_lanes;
+  logic [SWR_LANE_W-1:0] view_split;
 
   always_comb begin
-    view = history_q;
-    if (has_samples) begin
-      view[history_index] = word_smp_q;
+    view_age = has_samples ? {history_q[HISTORY-2:0], word_smp_q} : history_q;
+    view_oldest_first = '0;
+    known_oldest_first = '0;
+    for (int index = 0; index < HISTORY; index++) begin
+      view_oldest_first[index]  = view_age[HISTORY-1-index];
+      known_oldest_first[index] = 32'(raw_after) > HISTORY - 1 - index;
     end
+    view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_start_small) +
+        (SHIFT_W + 2)'(sync_late_lane);
+    if (view_shift_wide < 0) begin
+      view_shift = '0;
+    end else if (view_shift_wide > (SHIFT_W + 2)'(2 * HISTORY - 1)) begin
+      view_shift = SHIFT_W'(2 * HISTORY - 1);
+    end else begin
+      view_shift = SHIFT_W'(view_shift_wide);
+    end
+    view_shifted  = ((VIEW_ROWS + 1) * WORD_W)'({{WORD_W{1'b0}}, view_oldest_first} >>
+                                                (32'(view_shift) * WORD_W));
+    known_shifted = (VIEW_ROWS + 1)'({1'b0, known_oldest_first} >> view_shift);
   end
 
-  // Lanes below the split take the older of a row's two words
-  logic [SWR_LANES-1:0] sync_low_lanes;
-  logic [SWR_LANES-1:0] live_low_lanes;
-
-  assign sync_low_lanes = SWR_LANES'((9'd1 << sync_split) - 1'b1);
-  assign live_low_lanes = SWR_LANES'((9'd1 << split_q) - 1'b1);
+  // The split of a row between its two words is the sector's lane split, taken
+  // from the sync on its own cycle and from the register after it.
+  assign view_split = sync_now ? sync_split : split_q;
+  assign sync_low_lanes = SWR_LANES'((9'd1 << view_split) - 1'b1);
 
   for (genvar row = 0; row < VIEW_ROWS; row++) begin : gen_view_row
-    logic [SWR_WCNT_W-1:0] newer_raw;
-    logic [SWR_WCNT_W-1:0] older_raw;
-    logic [SWR_WCNT_W-1:0] newer_age;
-    logic [SWR_WCNT_W-1:0] older_age;
-    logic newer_valid;
-    logic older_valid;
-    logic [SWR_LANES-1:0][SWR_Y_W-1:0] newer_word;
     logic [SWR_LANES-1:0][SWR_Y_W-1:0] older_word;
+    logic [SWR_LANES-1:0][SWR_Y_W-1:0] newer_word;
 
-    assign newer_raw   = sync_q.word + SWR_WCNT_W'(row) - SWR_WCNT_W'(4) +
-        SWR_WCNT_W'(sync_late_lane);
-    assign older_raw = newer_raw - 1'b1;
-    assign newer_age = raw_after - 1'b1 - newer_raw;
-    assign older_age = raw_after - 1'b1 - older_raw;
-    assign newer_valid = newer_age < SWR_WCNT_W'(HISTORY);
-    assign older_valid = older_age < SWR_WCNT_W'(HISTORY);
-    assign newer_word = view[newer_raw[HISTORY_W-1:0]];
-    assign older_word = view[older_raw[HISTORY_W-1:0]];
+    assign older_word = view_shifted[row];
+    assign newer_word = view_shifted[row+1];
 
     for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_view_lane
       logic [SWR_LANE_W-1:0] source;
-      assign source = SWR_LANE_W'(lane) - sync_split;
+      assign source = SWR_LANE_W'(lane) - view_split;
       assign view_row[row][lane] = sync_low_lanes[lane] ? older_word[source] : newer_word[source];
-      assign view_mask[row][lane] = sync_low_lanes[lane] ? older_valid : newer_valid;
+      assign view_mask[row][lane] = sync_low_lanes[lane] ? known_shifted[row] :
+          known_shifted[row+1];
     end
   end
 
   // LIVE WORD
+  logic [SWR_LANES-1:0] live_low_lanes;
+
+  assign live_low_lanes = SWR_LANES'((9'd1 << split_q) - 1'b1);
   logic [SWR_LANES-1:0][SWR_Y_W-1:0] rotated;
 
   for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_rotate
@@ -253,20 +268,26 @@ module swr_det_framer
     assign rotated[lane] = word_smp_q[source];
   end
 
+  // A window's rows move by the word's eight samples. live_rel counts the data
+  // bits that have arrived, relative to the current window's first data bit.
   rel_t live_rel;
   rel_t cur_first;
   rel_t cur_row;
   rel_t next_row;
+  logic synced_open;
   logic live;
   logic next_opens;
+  logic replay_open;
 
-  assign live = synced_before && has_samples && cur_open_q;
-  assign live_rel = rel_q + rel_t'(8);
+  assign synced_open = synced_before && cur_open_q;
+  assign live = synced_open && has_samples;
+  assign live_rel = has_samples ? rel_q + rel_t'(8) : rel_q;
   assign cur_first = rel_q + rel_t'(WARM_OFFSET);
   assign cur_row = cur_first >>> 3;
   assign next_row = cur_row - rel_t'(16);
-  assign next_opens = live && !next_open_q && (windows_left_q != '0) &&
-      (live_rel > rel_t'(NEXT_OFFSET));
+  assign next_opens = synced_open && (has_samples || replay_q) && !next_open_q &&
+      (windows_left_q != '0) && (live_rel > rel_t'(NEXT_OFFSET));
+  assign replay_open = next_opens && replay_q;
 
   // Slot and phase of the next window, whether it opened before or opens now
   logic [DET_SLOT_W-1:0] next_slot_now;
@@ -278,6 +299,8 @@ module swr_det_framer
   // Window masks over the slot positions
   logic [DET_POS-1:0] cur_mask;
   logic [DET_POS-1:0] next_mask;
+  logic [DET_POS-1:0] first_view_mask;
+  logic [DET_POS-1:0] second_view_mask;
 
   for (genvar position = 0; position < DET_POS; position++) begin : gen_live_mask
     localparam int signed ROW = position / SWR_LANES;
@@ -286,27 +309,27 @@ module swr_det_framer
     assign low_lane = live_low_lanes[LANE];
     assign cur_mask[position] = live && (low_lane ? (cur_row + 1 == rel_t'(ROW)) :
         (cur_row == rel_t'(ROW)));
-    assign next_mask[position] = live && (next_open_q || next_opens) &&
+    assign next_mask[position] = live && (next_open_q || next_opens) && !replay_open &&
         (low_lane ? (next_row + 1 == rel_t'(ROW)) : (next_row == rel_t'(ROW)));
-  end
-
-  // SLOT WRITE BUS
-  for (genvar position = 0; position < DET_POS; position++) begin : gen_slot_data
-    if (position < VIEW_ROWS * SWR_LANES) begin : gen_view_data
-      assign framer_slot_data[position] = sync_now ?
-          view_row[position/SWR_LANES][position%SWR_LANES] : rotated[position%SWR_LANES];
-    end else begin : gen_live_data
-      assign framer_slot_data[position] = rotated[position%SWR_LANES];
+    assign first_view_mask[position] = view_mask[ROW][LANE];
+    if (ROW + 16 < VIEW_ROWS) begin : gen_second
+      assign second_view_mask[position] = replay_open && view_mask[ROW+16][LANE];
+    end else begin : gen_no_second
+      assign second_view_mask[position] = 1'b0;
     end
   end
 
-  logic [DET_POS-1:0] sync_mask;
-
-  for (genvar position = 0; position < DET_POS; position++) begin : gen_sync_mask
-    if (position < VIEW_ROWS * SWR_LANES) begin : gen_view_mask
-      assign sync_mask[position] = view_mask[position/SWR_LANES][position%SWR_LANES];
-    end else begin : gen_no_mask
-      assign sync_mask[position] = 1'b0;
+  // SLOT WRITE BUS
+  // On the replay cycle, window 1's rows from the history and window 0's live
+  // row sit at different positions, so one bus carries both.
+  for (genvar position = 0; position < DET_POS; position++) begin : gen_slot_data
+    localparam int unsigned ROW = position / SWR_LANES;
+    localparam int unsigned LANE = position % SWR_LANES;
+    if (ROW + 16 < VIEW_ROWS) begin : gen_both
+      assign framer_slot_data[position] = sync_now ? view_row[ROW][LANE] :
+          second_view_mask[position] ? view_row[ROW+16][LANE] : rotated[LANE];
+    end else begin : gen_first
+      assign framer_slot_data[position] = sync_now ? view_row[ROW][LANE] : rotated[LANE];
     end
   end
 
@@ -314,13 +337,13 @@ module swr_det_framer
     for (int slot = 0; slot < DET_SLOTS; slot++) begin
       framer_slot_mask[slot] = '0;
       if (sync_now && (sync_windows != '0) && (alloc_slot_q == DET_SLOT_W'(slot))) begin
-        framer_slot_mask[slot] = sync_mask;
+        framer_slot_mask[slot] = first_view_mask;
       end
       if (cur_slot_q == DET_SLOT_W'(slot)) begin
         framer_slot_mask[slot] = framer_slot_mask[slot] | cur_mask;
       end
       if (next_slot_now == DET_SLOT_W'(slot)) begin
-        framer_slot_mask[slot] = framer_slot_mask[slot] | next_mask;
+        framer_slot_mask[slot] = framer_slot_mask[slot] | next_mask | second_view_mask;
       end
     end
   end
@@ -344,7 +367,7 @@ module swr_det_framer
     sync_fill = clamp_fill(left_t'(sync_rel) + left_t'(WARM_OFFSET));
     sync_bits = clamp_bits((left_t'(sync_rel) < left_t'({data_words_q, 3'b000})) ?
                            left_t'(sync_rel) : left_t'({data_words_q, 3'b000}));
-    advance = live && (live_rel >= rel_t'(WINDOW_END));
+    advance = synced_open && (live_rel >= rel_t'(WINDOW_END));
   end
 
   // ITEMS
@@ -393,8 +416,8 @@ module swr_det_framer
       next_open_d = 1'b0;
     end else if (advance) begin
       cur_open_d  = windows_left_q != '0;
-      cur_slot_d  = next_slot_q;
-      cur_phase_d = next_phase_q;
+      cur_slot_d  = next_slot_now;
+      cur_phase_d = next_phase_now;
       next_open_d = 1'b0;
     end
     if (closing) begin
@@ -428,7 +451,10 @@ module swr_det_framer
       alloc_slot_q   <= '0;
       alloc_phase_q  <= 1'b0;
       delay_ptr_q    <= '0;
+      start_word_q   <= '0;
+      replay_q       <= 1'b0;
     end else begin
+      replay_q      <= sync_now && !closing;
       data_words_q  <= data_words_now;
       llr_shift_q   <= llr_shift_now;
       start_state_q <= start_state_now;
@@ -452,13 +478,14 @@ module swr_det_framer
       end
 
       if (sync_now) begin
+        start_word_q   <= sync_q.word;
         lane_q         <= sync_q.lane;
         split_q        <= sync_split;
         delay_start_q  <= sync_delay_start;
         rel_q          <= sync_rel;
         data_left_q    <= left_t'({data_words_q, 3'b000});
         windows_left_q <= (sync_windows != '0) ? sync_windows - 1'b1 : '0;
-      end else if (live) begin
+      end else if (synced_open) begin
         rel_q <= advance ? live_rel - rel_t'(SWR_WIN_BITS) : live_rel;
         if (advance) begin
           data_left_q    <= data_left_q - left_t'(SWR_WIN_BITS);
@@ -481,7 +508,7 @@ module swr_det_framer
 
   always_ff @(posedge clk) begin
     if (has_samples) begin
-      history_q[history_index] <= word_smp_q;
+      history_q <= {history_q[HISTORY-2:0], word_smp_q};
     end
   end
 
@@ -507,7 +534,7 @@ module swr_det_framer
               closed_q[slot][phase] <= 1'b1;
             end
           end
-          if (live && (next_open_q || next_opens) && (next_slot_now == DET_SLOT_W'(slot)) &&
+          if ((next_opens || (live && next_open_q)) && (next_slot_now == DET_SLOT_W'(slot)) &&
               (next_phase_now == 1'(phase))) begin
             fill_q[slot][phase]   <= next_fill;
             nbits_q[slot][phase]  <= next_bits;

@@ -102,9 +102,9 @@ from 0, starting with the ``sos`` word itself when it is non-empty.
 
 ``itr_det_sync`` gives the number ``W`` of the non-empty word that holds data bit
 0 and its lane ``L``. Data bit ``d`` is then lane ``(L + d) mod 8`` of word
-``W + (L + d) div 8``. The framer keeps the last 16 non-empty words of the
+``W + (L + d) div 8``. The framer keeps the last 32 non-empty words of the
 sector, so the sync position may arrive after the data start. It must be
-presented no later than the cycle that presents word ``W + 10``, and only once
+presented no later than the cycle that presents word ``W + 23``, and only once
 per sector. A sync position with a sequence number other than the current
 sector's, or one that arrives after the sector's close, is ignored.
 
@@ -130,7 +130,8 @@ warm-up, 32 to 159 the data and 160 to 191 the tail. A radix-4 step ``n`` (0 to
 A window *opens* when the first of its samples reaches the framer. That is the
 sync position for window 0, and for window ``w`` the arrival of data bit
 ``128 w - 34``, which is the first of the two samples that the first step uses
-as history. An open window is launched, runs its forward and backward passes and
+as history. When data bit 94 has already arrived with the sync position, window
+1 opens in the cycle after it. An open window is launched, runs its forward and backward passes and
 passes the merge exactly once. A window that has not opened when its sector
 closes is never launched.
 
@@ -416,7 +417,7 @@ Memories and buffers
      - 12 of 194 samples (positions -2 to 191)
      - flops
    * - word history
-     - 16 words of 64 bits
+     - 32 words of 64 bits
      - flops
    * - decision memories
      - 6 of 160 rows of 224 bits
