@@ -20,3 +20,6 @@ ELAB        := $(PYTHON) tools/lint.py --step elab
 # COVERAGE AND PROOFS
 COVERAGE    := $(PYTHON) tools/coverage.py -j $(NPROC)
 FORMAL      := $(PYTHON) tools/formal.py -j $(NPROC)
+
+# SYNTHESIS
+SYNTH       := $(PYTHON) tools/synth.py -j $(NPROC)
