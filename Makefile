@@ -14,7 +14,7 @@ help:
 	@echo "make formal                              every formal/*.sby job"
 	@echo "make coverage                            line and branch coverage against 90 %"
 	@echo "make mutants                             mutants of the landed units"
-	@echo "make synth                               full-size synthesis report"
+	@echo "make synth [SYNTH_TOP=unit SYNTH_FILES=..] full-size synthesis report"
 	@echo "make pnr                                 place and route"
 	@echo "make ci                                  lint, test, elab and mutants"
 	@echo "make clean                               remove build/"
@@ -50,8 +50,16 @@ coverage:
 formal:
 	$(FORMAL)
 
+# SYNTHESIS
+# SYNTH_TOP and SYNTH_FILES synthesize a unit before the top exists.
+SYNTH_TOP ?=
+SYNTH_FILES ?=
+
+synth:
+	$(SYNTH) $(if $(SYNTH_TOP),--top $(SYNTH_TOP)) $(if $(SYNTH_FILES),--extra $(SYNTH_FILES))
+
 # STEPS STILL TO BE SET UP
-synth pnr:
+pnr:
 	@echo "error: make $@ is not set up yet" >&2; exit 1
 
 ci: lint test elab mutants
