@@ -29,6 +29,7 @@ module swr_fe
   localparam int unsigned HalfSumW = SWR_E_W + 3;
   localparam int unsigned SumW = SWR_E_W + 4;
   localparam int unsigned StepW = SumW + 8;
+  localparam int unsigned UnityGain = 1024;
 
   typedef logic signed [SWR_X_W-1:0] sample_t;
   typedef logic signed [BaseAccW-1:0] base_acc_t;
@@ -378,7 +379,7 @@ module swr_fe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_acc_q <= '0;
-      gain_acc_q <= '0;
+      gain_acc_q <= GainAccW'(UnityGain) << 12;
     end else if (load_c) begin
       base_acc_q <= BaseAccW'(signed'(bank_par.base_init)) <<< 8;
       gain_acc_q <= GainAccW'(bank_par.gain_init) << 12;
@@ -400,7 +401,7 @@ module swr_fe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q     <= '0;
+      held_q     <= '{base: '0, gain: GainW'(UnityGain)};
       snap_q     <= '0;
       snap_hdr_q <= '0;
     end else begin

@@ -207,7 +207,9 @@ cycle f+3. The first ADC word that sees the change is the one at the input in
 cycle f+2, for both loops.
 
 A bank load sets ``acc_b = base_init << 8`` and ``acc_g = gain_init << 12``. It
-takes priority over a loop update at the same clock edge.
+takes priority over a loop update at the same clock edge. Reset leaves
+``acc_b = 0`` and ``acc_g = 1024 << 12`` (unity gain), and the snapshot's held
+values at 0 and 1024.
 
 Snapshot
 --------

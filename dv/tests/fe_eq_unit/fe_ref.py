@@ -48,8 +48,8 @@ def fe_model(cycles, params):
     in_sector = seen = servo_prev = 0
     bank = seq = snap_en = bank_miss = 0
     alpha = base_en = gain_en = base_shift = gain_shift = 0
-    acc_b = acc_g = 0
-    held = (0, 0)
+    acc_b, acc_g = 0, 1024 << 12
+    held = (0, 1024)
     alpha_at = []
     pending = {}
     built = []

@@ -5,7 +5,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from fe_ref import Cycle, FeParams, fe_model
-from swr_model.fixed import CTL, FB_WORD, PKG, SECTOR, pack_lanes, unpack_lanes
+from swr_model import fe as fe_model_pkg
+from swr_model.fixed import BANK, CTL, FB_WORD, PKG, SECTOR, pack_lanes, unpack_lanes
 
 FE_PAR = PKG["swr_fe_par_t"]
 SNAP_HDR = PKG["swr_snap_hdr_t"]
@@ -82,6 +83,31 @@ async def check(dut, cycles, params):
     compare(words, [w for w in model.words if w[0] <= len(cycles)], "words")
     compare(snaps, [s for s in model.snaps if s[0] <= len(cycles)], "snapshots")
     return words, snaps, model
+
+
+def package_model(cycles, params):
+    """The same run through the reference model package, for a second opinion."""
+    banks = []
+    for par in params:
+        bank = BANK.zero()
+        bank["fe"].update(base_en=par.base_en, gain_en=par.gain_en, base_shift=par.base_shift,
+                          gain_shift=par.gain_shift, asym_alpha=par.asym_alpha,
+                          base_init=par.base_init, gain_init=par.gain_init)
+        banks.append(bank)
+    model = fe_model_pkg.FrontEnd(banks)
+    words = []
+    for t, inp in enumerate(cycles):
+        if inp.fb is not None:
+            model.feedback(t, dict(inp.fb, y=[0] * LANES))
+        sector = dict(start=inp.start, bank=inp.bank, bank_load=inp.bank_load,
+                      bank_miss=inp.bank_miss, seq=inp.seq, snap_en=inp.snap_en)
+        erase = cycles[t + 4].erase if t + 4 < len(cycles) else 0
+        word = model.cycle(t, inp.adc_valid, list(inp.adc), inp.read_gate, inp.servo_gate, sector, erase)
+        if word is not None and t + 5 <= len(cycles):
+            words.append((t + 5, word[0], tuple(word[1])))
+    snaps = [(s["cycle"], s["seq"], s["bank"], s["base"], s["gain"]) for s in model.snapshots
+             if s["cycle"] <= len(cycles)]
+    return words, snaps
 
 
 # STIMULUS
@@ -275,6 +301,9 @@ async def random_traffic_against_model(dut):
     cycles = random_traffic(rng, fmt, 6000)
     words, snaps, _ = await check(dut, cycles, params)
     assert len(words) > 2000 and len(snaps) > 5
+    package_words, package_snaps = package_model(cycles, params)
+    compare(words, package_words, "words against the model package")
+    compare(snaps, package_snaps, "snapshots against the model package")
 
 
 @cocotb.test()
