@@ -1,0 +1,536 @@
+import math
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .fixed import CTL, STATUS, floor_shift, sat
+
+LANES = 8
+PHASES = 64
+TAPS = 6
+ONE = 1 << 24                 # one sample in NCO units
+FREQ_W = 24
+PREAMBLE_BITS = 192
+TAIL_BITS = 32
+BLOCK_A = (4, 36)
+BLOCK_B = (64, 96)
+LOAD_FIRST_BIT = 153
+REF_R = (1, 1, -1, -1)
+REF_I = (1, -1, -1, 1)
+CORDIC_ANGLES = (32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81)
+CORDIC_UNIT = 9949
+CF_GAIN = 18274
+EXTRAPOLATE = 281
+FOLD_SWAP = {0: lambda r, i: (r, i), 1: lambda r, i: (i, -r), 2: lambda r, i: (-r, -i), 3: lambda r, i: (-i, r)}
+
+
+def rha(value):
+    """Round half away from zero."""
+    return int(math.floor(abs(value) + 0.5)) * (1 if value >= 0 else -1)
+
+
+# INTERPOLATION TABLE
+
+
+def kaiser_sinc(x, beta=3.0, half=3.0):
+    x = np.asarray(x, dtype=np.float64)
+    inside = np.abs(x) < half
+    window = np.i0(beta * np.sqrt(np.clip(1.0 - (x / half) ** 2, 0.0, 1.0))) / np.i0(beta)
+    return np.where(inside, np.sinc(x) * window, 0.0)
+
+
+def interp_table():
+    """64 x 6 signed codes in 2^-10, every row summing to 1024."""
+    table = np.zeros((PHASES, TAPS), dtype=np.int64)
+    for phase in range(PHASES):
+        mu = (phase + 0.5) / PHASES
+        taps = kaiser_sinc(np.arange(TAPS) - 2 - mu)
+        taps = taps / taps.sum()
+        codes = np.array([rha(1024.0 * tap) for tap in taps], dtype=np.int64)
+        codes[int(np.argmax(taps))] += 1024 - codes.sum()
+        table[phase] = codes
+    return table
+
+
+TABLE = interp_table()
+
+
+# ACQUISITION ARITHMETIC
+
+
+def fold(real, imag):
+    """Pattern alignment q and the folded vector."""
+    if real >= abs(imag):
+        q = 0
+    elif imag >= abs(real):
+        q = 1
+    elif -real >= abs(imag):
+        q = 2
+    else:
+        q = 3
+    return q, FOLD_SWAP[q](real, imag)
+
+
+def cordic(x0, y0, iterations=10):
+    """Vectoring CORDIC: (theta in 2^-16 T, m4, ux, uy)."""
+    x, y, theta, ux, uy = x0 << 4, y0 << 4, 0, CORDIC_UNIT, 0
+    m4 = None
+    for i in range(iterations):
+        s = 1 if y >= 0 else -1
+        x, y = x + s * (y >> i), y - s * (x >> i)
+        ux, uy = ux + s * (uy >> i), uy - s * (ux >> i)
+        theta += s * CORDIC_ANGLES[i]
+        if i == 3:
+            m4 = x
+    return theta, m4, ux, uy
+
+
+def feed_forward(block_a, block_b, tau30):
+    """Frequency and phase step from the two block sums, or None when m4 is too small."""
+    q, (x0, y0) = fold(*block_a)
+    xb, yb = FOLD_SWAP[q](*block_b)
+    theta, m4, ux, uy = cordic(x0, y0)
+    result = {"q": q, "theta": theta, "m4": m4, "ux": ux, "uy": uy, "xb": xb, "yb": yb}
+    if m4 < (1 << 13):
+        return result
+    lead = m4.bit_length() - 1
+    index = (m4 >> (lead - 5)) & 31
+    reciprocal = rha(2**21 / (32 + index + 0.5))
+    cf = ((tau30 >> 14) * CF_GAIN * reciprocal) >> (lead + 16)
+    wx, wy = (uy * cf) >> 8, (ux * cf) >> 8
+    wxp, wyp = (wx * EXTRAPOLATE) >> 7, (wy * EXTRAPOLATE) >> 7
+    theta_nco = (theta * (tau30 >> 14)) >> 8
+    result.update(
+        fest=(xb * wx + yb * wy) >> 8,
+        step=theta_nco + ((xb * wxp + yb * wyp) >> 8),
+        cf=cf,
+    )
+    return result
+
+
+# UNIT MODEL
+
+
+@dataclass
+class ItrParams:
+    tau30: int = 1 << 30
+    acq_kp_shift: int = 0
+    acq_ki_shift: int = 0
+    trk_kp_shift: int = 0
+    trk_ki_shift: int = 0
+    sync_pattern: int = 0
+    sync_len: int = 16
+    sync_max_err: int = 0
+    sync_window: int = 64
+    data_bits: int = 128
+
+    @classmethod
+    def from_bank(cls, bank):
+        itr = bank["itr"]
+        return cls(
+            tau30=itr["tau"],
+            acq_kp_shift=itr["acq_kp_shift"],
+            acq_ki_shift=itr["acq_ki_shift"],
+            trk_kp_shift=itr["trk_kp_shift"],
+            trk_ki_shift=itr["trk_ki_shift"],
+            sync_pattern=itr["sync_pattern"],
+            sync_len=itr["sync_len"],
+            sync_max_err=itr["sync_max_err"],
+            sync_window=itr["sync_window"],
+            data_bits=8 * bank["det"]["data_words"],
+        )
+
+
+@dataclass
+class Instant:
+    bit: int          # sector bit index
+    acq_bit: int      # bit index since the last zero-phase start
+    word: int         # sample word since the last zero-phase start that holds sample 0 of W-1
+    base: int
+    phase: int
+    position: int     # NCO position relative to sample 0 of W-1
+    z: int
+    erase: int
+    decision: int     # cycle
+
+
+def effective_position(instant):
+    """Interpolated position of an instant, in samples from the first sample word after its zero-phase start."""
+    return 8 * instant.word + (instant.position >> 24) + (((instant.position >> 18) & 63) + 0.5) / PHASES
+
+
+class Itr:
+    """Cycle model of timing recovery.
+
+    ``run`` takes the words on ``fe_itr_word`` as (cycle, ctl dict, samples) and the
+    words on ``eq_loop_fb`` as (cycle, unpacked swr_fb_word_t). It returns the
+    words on ``itr_eq_word`` as dicts with cycle, ctl, samples and the sector bit
+    index of each lane.
+    """
+
+    def __init__(self, banks):
+        self.banks = banks
+        self.params = ItrParams()
+        self.sector = None
+        self.open = False
+        self.closed = False
+        self.done = False
+        self.freq = 0
+        self.sync_events = []
+        self.snapshots = []
+        self.instants = []
+        self.acq = []
+        self.updates = []
+        self.decided_bits = 0
+        self._zero_phase()
+
+    # SECTOR STATE
+
+    def _zero_phase(self):
+        tau_n = self.params.tau30 >> 6
+        self.P, self.D, self.freq, self.tau_n = 0, 0, 0, tau_n
+        self.J = [j * tau_n for j in range(9)]
+        self.history = [[0] * LANES for _ in range(3)]
+        self.flags = [0, 0, 0]
+        self.sample_words = 0
+        self.acq_bits = 0
+        self.block_sums = {"A": [0, 0], "B": [0, 0]}
+        self.q = 0
+        self.ff = None
+        self.load_cycle = None
+        self.load_first_bit = None
+        self.z_by_acq_bit = {}
+        self.edge_d = {}
+        self.edge_freq = {}
+        self.decided = False
+        self.pb = self.decided_bits + PREAMBLE_BITS
+
+    def _open(self, ctl):
+        self.open, self.closed, self.done = True, False, False
+        status = STATUS.zero()
+        status["bank_miss"] = ctl["status"]["bank_miss"]
+        self.sector = {"bank": ctl["bank"], "seq": ctl["seq"], "snap_en": ctl["snap_en"],
+                       "status": status, "sync_cycle": None}
+        if ctl["bank_load"]:
+            self.params = ItrParams.from_bank(self.banks[ctl["bank"]])
+        self.decided_bits = 0
+        self.packer = []
+        self.suspended = False
+        self.sync_bit = None
+        self.returned_bits = {}
+        self.returned_words = 0
+        self.search_done = False
+        self.track_prev = None
+        self._zero_phase()
+
+    # CYCLE LOOP
+
+    def run(self, words, returned=()):
+        inputs = {}
+        for cycle, ctl, samples in words:
+            inputs.setdefault(cycle, []).append((ctl, list(samples)))
+        feedback = {}
+        for cycle, word in returned:
+            feedback.setdefault(cycle, []).append(word)
+        cycles = list(inputs) + list(feedback)
+        self.output = []
+        self.queue = deque()
+        self.pending_decision = None
+        self.packer_in = {}
+        self.later = {}
+        self.edge_d, self.edge_freq = {}, {}
+        for cycle in range(min(cycles + [0]), max(cycles + [0]) + 40):
+            self._cycle(cycle, inputs.get(cycle, []), feedback.get(cycle, []))
+        return self.output
+
+    def _cycle(self, cycle, words, returned):
+        self.decided = False
+        decision, self.pending_decision = self.pending_decision, None
+        if decision and decision[0] == cycle:
+            self._decide(cycle, flush=decision[1])
+        elif decision:
+            self.pending_decision = decision
+
+        for ctl, samples in words:
+            self._input(cycle, ctl, samples)
+        if cycle in self.packer_in:
+            self._pack(cycle, *self.packer_in.pop(cycle))
+        for action in self.later.pop(cycle, []):
+            action()
+        for word in returned:
+            self._returned(cycle, word)
+
+        # one word a cycle to the port, never in the cycle it was queued
+        if self.queue and self.queue[0]["placed"] < cycle:
+            self._port(cycle, self.queue.popleft())
+        self._edge(cycle)
+
+    def _enqueue(self, cycle, word):
+        word["placed"] = cycle
+        word["sector"] = self.sector
+        self.queue.append(word)
+
+    def _at(self, cycle, action):
+        self.later.setdefault(cycle, []).append(action)
+
+    def _port(self, cycle, word):
+        sector = word.pop("sector")
+        ctl = word["ctl"]
+        ctl["status"] = dict(sector["status"])
+        if not ctl["empty"]:
+            ctl["preamble"] = int(sector["sync_cycle"] is None or cycle <= sector["sync_cycle"])
+        word["cycle"] = cycle
+        self.output.append(word)
+        if ctl["close"] and ctl["snap_en"]:
+            self._at(cycle + 1, lambda: self.snapshots.append(
+                {"cycle": cycle + 1, "seq": ctl["seq"], "bank": ctl["bank"], "freq": self.freq}))
+
+    def _ctl(self, empty, **fields):
+        ctl = CTL.zero()
+        ctl.update(valid=1, empty=empty, bank=self.sector["bank"], seq=self.sector["seq"],
+                   snap_en=self.sector["snap_en"])
+        ctl.update(fields)
+        return ctl
+
+    # INPUT WORDS
+
+    def _input(self, cycle, ctl, samples):
+        if not ctl["valid"]:
+            return
+        if ctl["sos"]:
+            self._open(ctl)
+            sos_word = {"ctl": self._ctl(1, sos=1, bank_load=ctl["bank_load"]), "samples": [0] * LANES, "bits": []}
+            self._at(cycle + 6, lambda: self._enqueue(cycle + 6, sos_word))
+        if not self.open or self.closed:
+            return
+        if ctl["abort"]:
+            self._flush(cycle, "abort_rg")
+        elif ctl["servo"]:
+            if self.sync_bit is not None:
+                self._flush(cycle, "abort_sg")
+            else:
+                self.suspended = True
+                self.pending_decision = None
+        elif not ctl["empty"]:
+            if self.suspended:
+                self.suspended = False
+                self._zero_phase()
+            self.history = self.history[1:] + [list(samples)]
+            self.flags = self.flags[1:] + [ctl["erase"]]
+            self.sample_words += 1
+            if self.sample_words >= 2:
+                self.pending_decision = (cycle + 1, None)
+
+    def _flush(self, cycle, reason):
+        self.sector["status"][reason] = 1
+        self.closed = True
+        self.pending_decision = (cycle + 1, reason)
+
+    # DECISIONS
+
+    def _sample(self, index):
+        word, lane = divmod(index + 8, LANES)
+        return self.history[word][lane]
+
+    def _flag(self, index):
+        word, lane = divmod(index + 8, LANES)
+        return (self.flags[word] >> lane) & 1
+
+    def _decide(self, cycle, flush=None):
+        if flush is not None:
+            if self.sample_words < 1:
+                self.packer_in[cycle + 5] = ([], flush)
+                return
+            self.history = self.history[1:] + [[0] * LANES]
+            self.flags = self.flags[1:] + [0]
+            word_index = self.sample_words - 1
+        else:
+            word_index = self.sample_words - 2
+        positions = [self.P + self.D + self.J[j] for j in range(9)]
+        count = min(sum(1 for t in positions if t < 8 * ONE), 8)
+        bits = []
+        for j in range(count):
+            t = positions[j]
+            base, phase = t >> 24, (t >> 18) & 63
+            acc = sum(int(TABLE[phase][i]) * self._sample(base - 2 + i) for i in range(TAPS))
+            instant = Instant(self.decided_bits + j, self.acq_bits + j, word_index, base, phase, t,
+                              sat((acc + 512) >> 10, 8), self._flag(base) | self._flag(base + 1), cycle)
+            bits.append(instant)
+        self.instants.extend(bits)
+        self.decided_bits += count
+        self._acquire(cycle, bits)
+        self.acq_bits += count
+        self.new_P = positions[count] - 8 * ONE
+        self.decided = True
+        if self.new_P < -ONE and flush is None:
+            self.sector["status"]["itr_overrun"] = 1
+            self.closed = True
+            flush = "itr_overrun"
+        self.packer_in[cycle + 5] = (bits, flush)
+
+    # PACKER
+
+    def _pack(self, cycle, bits, flush):
+        if not self.open or self.done:
+            return
+        self.packer.extend(bits)
+        tail = None if self.sync_bit is None else self.sync_bit + self.params.data_bits + TAIL_BITS - 1
+        formed, closing = [], False
+        while len(self.packer) >= LANES:
+            group, self.packer = self.packer[:LANES], self.packer[LANES:]
+            formed.append(group)
+            if tail is not None and group[0].bit <= tail <= group[-1].bit:
+                closing = True
+                break
+
+        # a tail bit in a word that is not full yet closes with zero padding
+        if not closing and tail is not None and any(instant.bit == tail for instant in self.packer):
+            formed.append(self.packer)
+            closing = True
+        if not closing and flush:
+            if self.packer:
+                formed.append(self.packer)
+            closing = True
+        if closing:
+            self.packer = []
+            self.done = True
+            self.closed = True
+        for index, group in enumerate(formed):
+            self._enqueue(cycle, self._sample_word(group, close=closing and index == len(formed) - 1))
+        if closing and not formed:
+            self._enqueue(cycle, {"ctl": self._ctl(1, close=1), "samples": [0] * LANES, "bits": []})
+
+    def _sample_word(self, group, close=False):
+        samples = [instant.z for instant in group] + [0] * (LANES - len(group))
+        erase = sum(instant.erase << lane for lane, instant in enumerate(group))
+        data_end = None if self.sync_bit is None else self.sync_bit + self.params.data_bits - 1
+        dend = any(instant.bit == data_end for instant in group)
+        ctl = self._ctl(0, close=int(close), dend=int(dend), lane=(data_end & 7) if dend else 0, erase=erase)
+        return {"ctl": ctl, "samples": samples, "bits": [instant.bit for instant in group]}
+
+    # ACQUISITION AND PREAMBLE LOOP
+
+    def _acquire(self, cycle, bits):
+        for instant in bits:
+            k = instant.acq_bit
+            self.z_by_acq_bit[k] = instant.z
+            for name, (start, stop) in (("A", BLOCK_A), ("B", BLOCK_B)):
+                if start <= k < stop:
+                    self.block_sums[name][0] += REF_R[k % 4] * instant.z
+                    self.block_sums[name][1] += REF_I[k % 4] * instant.z
+            if k == BLOCK_A[1] - 1:
+                self.q = fold(*self.block_sums["A"])[0]
+            if k == BLOCK_B[1] - 1:
+                self.ff = feed_forward(self.block_sums["A"], self.block_sums["B"], self.params.tau30)
+                self.ff.update(block_a=list(self.block_sums["A"]), block_b=list(self.block_sums["B"]), ready=cycle + 8)
+                self.acq.append(self.ff)
+
+        # Mueller-Muller on the own samples from the load decision to preamble bit 191
+        if self.load_first_bit is None:
+            return
+        total, active = 0, False
+        for instant in bits:
+            k = instant.acq_bit
+            if self.load_first_bit <= k < PREAMBLE_BITS:
+                active = True
+                now, before = REF_R[(k + self.q) % 4], REF_R[(k - 1 + self.q) % 4]
+                total += self.z_by_acq_bit.get(k - 1, 0) * now - instant.z * before
+        if active:
+            self._loop_update(cycle + 7, total, self.params.acq_kp_shift, self.params.acq_ki_shift, 14, 16)
+
+    def _loop_update(self, edge, error, kp_shift, ki_shift, gain_p, gain_i):
+        if kp_shift:
+            self.edge_d[edge] = self.edge_d.get(edge, 0) - floor_shift(error << gain_p, kp_shift)
+        if ki_shift:
+            self.edge_freq.setdefault(edge, []).append(-floor_shift(error << gain_i, ki_shift))
+        self.updates.append({"edge": edge, "error": error})
+
+    def _edge(self, cycle):
+        load = None
+        if (self.open and self.ff is not None and self.load_cycle is None
+                and cycle >= self.ff["ready"] and self.acq_bits >= LOAD_FIRST_BIT):
+            self.load_cycle = cycle
+            self.load_first_bit = self.acq_bits
+            if self.params.acq_kp_shift and "fest" in self.ff:
+                load = self.ff
+
+        correction = self.edge_d.pop(cycle, 0) - (load["step"] if load else 0)
+        freq_held = self.freq
+        if self.decided:
+            tau_held = self.tau_n
+            self.P, self.D = self.new_P, correction
+            self.tau_n = floor_shift(self.params.tau30 + freq_held, 6)
+            self.J = [j * tau_held for j in range(9)]
+        else:
+            self.D += correction
+        deltas = self.edge_freq.pop(cycle, [])
+        if load or deltas:
+            base = -load["fest"] if load else self.freq
+            self.freq = sat(base + sum(deltas), FREQ_W)
+
+    # RETURNED WORDS
+
+    def _returned(self, cycle, word):
+        ctl = word["ctl"]
+        if not (self.open and not self.closed and ctl["valid"] and ctl["seq"] == self.sector["seq"]):
+            return
+        if ctl["empty"]:
+            return
+        first = 8 * self.returned_words
+        self.returned_words += 1
+        if ctl["erase"]:
+            return
+        for lane in range(LANES):
+            self.returned_bits[first + lane] = (word["ahat"] >> lane) & 1
+        self._search(cycle, first)
+        self._track(cycle, first, word)
+
+    def _search(self, cycle, first):
+        if self.search_done:
+            return
+        params = self.params
+        pattern = [(params.sync_pattern >> (params.sync_len - 1 - i)) & 1 for i in range(params.sync_len)]
+        end = self.pb + params.sync_window - 1
+        for k in range(first, first + LANES):
+            if k < self.pb or k > end:
+                continue
+            if k >= self.pb + params.sync_len - 1:
+                window = [self.returned_bits.get(k - params.sync_len + 1 + i) for i in range(params.sync_len)]
+                if None not in window and sum(a != b for a, b in zip(window, pattern)) <= params.sync_max_err:
+                    self.search_done = True
+                    self._at(cycle + 3, lambda k0=k + 1: self._sync(cycle + 3, k0))
+                    return
+            if k == end:
+                self.search_done = True
+                self._at(cycle + 3, lambda: self._no_sync(cycle + 3))
+                return
+
+    def _sync(self, cycle, k0):
+        if self.closed:
+            return
+        self.sync_bit = k0
+        self.sector["sync_cycle"] = cycle
+        self.sync_events.append({"cycle": cycle, "seq": self.sector["seq"], "word": k0 >> 3, "lane": k0 & 7})
+
+    def _no_sync(self, cycle):
+        if self.closed:
+            return
+        self.sector["status"]["no_sync"] = 1
+        self.closed = self.done = True
+        self.packer = []
+        self.packer_in = {}
+        self._enqueue(cycle, {"ctl": self._ctl(1, close=1), "samples": [0] * LANES, "bits": []})
+
+    def _track(self, cycle, first, word):
+        errors = [sat(e, 9) for e in word["err"]]
+        levels = [sat(y, 8) - e for y, e in zip(word["y"], errors)]
+        total, active = 0, False
+        for lane in range(LANES):
+            previous = (errors[lane - 1], levels[lane - 1]) if lane else self.track_prev
+            if first + lane >= self.pb + 1 and previous is not None:
+                total += previous[0] * levels[lane] - errors[lane] * previous[1]
+                active = True
+        self.track_prev = (errors[-1], levels[-1])
+        if active:
+            self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift, 9, 10)

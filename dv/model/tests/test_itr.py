@@ -1,0 +1,274 @@
+import math
+
+import numpy as np
+import pytest
+
+from swr_model import channel, fe, fixed, itr
+
+
+def bank(tau=1.001, acq=(0, 0), trk=(0, 0), sync_pattern=0xE35A, sync_len=16, sync_max_err=0,
+         sync_window=64, data_words=16):
+    value = fixed.BANK.zero()
+    value["itr"].update(
+        tau=int(round(tau * 2**30)), acq_kp_shift=acq[0], acq_ki_shift=acq[1], trk_kp_shift=trk[0],
+        trk_ki_shift=trk[1], sync_pattern=sync_pattern, sync_len=sync_len, sync_max_err=sync_max_err,
+        sync_window=sync_window,
+    )
+    value["det"]["data_words"] = data_words
+    return value
+
+
+def ctl(**fields):
+    value = fixed.CTL.zero()
+    value.update(valid=1)
+    value.update(fields)
+    return value
+
+
+def sample_words(samples, first_cycle=0):
+    rows = np.asarray(samples).reshape(-1, 8)
+    return [(first_cycle + i, ctl(sos=int(i == 0), bank_load=int(i == 0)), list(map(int, row)))
+            for i, row in enumerate(rows)]
+
+
+# TABLE
+
+
+def test_table_rows():
+    assert itr.TABLE.shape == (64, 6)
+    assert np.all(itr.TABLE.sum(axis=1) == 1024)
+    assert np.array_equal(itr.TABLE[::-1], itr.TABLE[:, ::-1])
+    assert np.all(np.abs(itr.TABLE) < 2048)
+
+
+def test_rha():
+    assert itr.rha(2.5) == 3 and itr.rha(-2.5) == -3 and itr.rha(-2.4) == -2
+
+
+# NCO AND INTERPOLATORS
+
+
+def reference_z(x, tau30, count):
+    """Instants k * tau_n from sample 0, interpolated straight from the whole stream."""
+    tau_n = tau30 >> 6
+    padded = np.concatenate([np.zeros(8, dtype=np.int64), x, np.zeros(16, dtype=np.int64)])
+    out = []
+    for k in range(count):
+        t = k * tau_n
+        base, phase = t >> 24, (t >> 18) & 63
+        acc = sum(int(itr.TABLE[phase][i]) * int(padded[8 + base - 2 + i]) for i in range(6))
+        out.append(fixed.sat((acc + 512) >> 10, 8))
+    return out
+
+
+@pytest.mark.parametrize("tau", [1.0, 1.001, 1.37, 1.999])
+def test_frozen_loop_positions_and_samples(tau):
+    rng = np.random.default_rng(int(tau * 1000))
+    x = rng.integers(-128, 128, 8 * 40)
+    model = itr.Itr([bank(tau=tau)] * 3)
+    out = model.run(sample_words(x))
+    tau30 = int(round(tau * 2**30))
+    z = [s for word in out if not word["ctl"]["empty"] for s in word["samples"]]
+    assert out[0]["ctl"]["sos"] and out[0]["ctl"]["empty"]
+    assert len(z) >= int(8 * 38 / tau) - 8
+    assert z == reference_z(x, tau30, len(z))
+    for instant in model.instants:
+        assert 8 * instant.word * (1 << 24) + instant.position == instant.bit * (tau30 >> 6)
+
+
+def test_latency_at_one_word_a_cycle():
+    x = np.arange(8 * 20) % 50
+    out = itr.Itr([bank(tau=1.0)] * 3).run(sample_words(x, first_cycle=10))
+    assert out[0]["cycle"] == 10 + 7
+    # a word's last bit leaves 8 cycles after the word came in
+    first_samples = out[1]
+    assert first_samples["bits"] == list(range(8)) and first_samples["cycle"] == 10 + 8
+
+
+def test_nine_instants_carry_over():
+    x = np.arange(8 * 12) % 40
+    model = itr.Itr([bank(tau=1.0)] * 3)
+    words = sample_words(x)
+    original = model._edge
+
+    def edge(cycle):
+        # a backward step of a quarter sample before the decision of cycle 4
+        if cycle == 3:
+            model.edge_d[3] = model.edge_d.get(3, 0) - (1 << 22)
+        original(cycle)
+
+    model._edge = edge
+    out = model.run(words)
+    counts = {}
+    for instant in model.instants:
+        counts[instant.decision] = counts.get(instant.decision, 0) + 1
+    assert max(counts.values()) == 8
+    assert not any(word["ctl"]["close"] for word in out)
+    positions = [instant.position + 8 * instant.word * (1 << 24) for instant in model.instants]
+    steps = np.diff(positions)
+    assert np.count_nonzero(steps != 1 << 24) == 1
+    assert (1 << 24) - (1 << 22) in steps
+    # the carried instant is computed from the older history word
+    assert any(instant.base == -1 for instant in model.instants)
+
+
+def test_overrun_closes_the_sector():
+    model = itr.Itr([bank(tau=1.0)] * 3)
+    words = sample_words(np.zeros(8 * 10, dtype=int))
+    original = model._edge
+
+    def edge(cycle):
+        if cycle == 3:
+            model.edge_d[3] = -(3 << 23)
+        original(cycle)
+
+    model._edge = edge
+    out = model.run(words)
+    closes = [word for word in out if word["ctl"]["close"]]
+    assert len(closes) == 1 and closes[0]["ctl"]["status"]["itr_overrun"]
+
+
+# ACQUISITION
+
+
+def test_cordic_angle():
+    for angle in np.linspace(-0.49, 0.49, 15):
+        x0 = int(round(800 * math.cos(angle * math.pi / 2)))
+        y0 = int(round(800 * math.sin(angle * math.pi / 2)))
+        theta, m4, ux, uy = itr.cordic(x0, y0)
+        assert theta / 65536 == pytest.approx(angle, abs=0.002)
+        assert m4 == pytest.approx(800 * 16 * 1.642484, rel=0.01)
+        assert ux == pytest.approx(2**14 * math.cos(angle * math.pi / 2), abs=40)
+        assert uy == pytest.approx(-(2**14) * math.sin(angle * math.pi / 2), abs=40)
+
+
+def test_fold():
+    assert itr.fold(100, 20) == (0, (100, 20))
+    assert itr.fold(20, 100) == (1, (100, -20))
+    assert itr.fold(-100, 20) == (2, (100, -20))
+    assert itr.fold(20, -100) == (3, (100, 20))
+
+
+def adc_sector(snr, ppm, seed, data_len=64, tau=1.001):
+    config = channel.ChannelConfig(snr_db=snr, ppm=ppm, tau=tau)
+    sector = channel.readback(config=config, rng=np.random.default_rng(seed), data_len=data_len)
+    x = np.concatenate([fe.correct_word(row, 0, 1024, 0) for row in sector.words])
+    return sector, x
+
+
+def phase_error(model, sector, bit):
+    instant = next(i for i in model.instants if i.bit == bit)
+    position = itr.effective_position(instant)
+    nearest = int(np.argmin(np.abs(sector.bit_time - position)))
+    return (position - sector.bit_time[nearest]) / sector.tau_true
+
+
+@pytest.mark.parametrize("ppm,seed", [(1000, 11), (-1000, 12), (1000, 13), (-1000, 14)])
+def test_feed_forward_load(ppm, seed):
+    sector, x = adc_sector(30.0, ppm, seed)
+    model = itr.Itr([bank(acq=(4, 0))] * 3)
+    model.run(sample_words(x))
+    drift = (sector.tau_true - 1.001) * 2**30
+    assert model.load_first_bit == 160
+    # per-block phase errors of about 0.01 T move the 60-bit frequency estimate by up to half
+    assert -model.acq[0]["fest"] == pytest.approx(drift, rel=0.6)
+    assert abs(phase_error(model, sector, 160)) < 0.12
+    assert abs(phase_error(model, sector, 160)) < abs(phase_error(model, sector, 120)) + 0.05
+
+
+def test_no_load_without_gain():
+    sector, x = adc_sector(30.0, 1000, 15)
+    model = itr.Itr([bank(acq=(0, 0))] * 3)
+    model.run(sample_words(x))
+    assert model.freq == 0
+    assert model.acq[0]["fest"] != 0
+
+
+# SYNC, MARKERS AND CLOSE
+
+
+def returned_word(seq, bits, err=None):
+    value = {"ctl": ctl(seq=seq), "ahat": sum(b << i for i, b in enumerate(bits)),
+             "y": [0] * 8, "err": err or [0] * 8}
+    return value
+
+
+def run_with_returns(bits_written, sync_bit, data_words=16, max_err=0, window=64, flip=()):
+    """Feed zero samples and return the written bits as decisions one word a cycle later."""
+    samples = np.zeros(8 * (len(bits_written) // 8 + 4), dtype=int)
+    model = itr.Itr([bank(tau=1.0, sync_pattern=0xE35A, sync_max_err=max_err, sync_window=window,
+                          data_words=data_words)] * 3)
+    words = sample_words(samples)
+    decided = list(bits_written)
+    for index in flip:
+        decided[index] ^= 1
+    # a returned word comes back 17 cycles after its sample word, as through the equalizer
+    returned = [(17 + w, returned_word(0, decided[8 * w:8 * w + 8])) for w in range(len(decided) // 8)]
+    return model, model.run(words, returned)
+
+
+def sector_bits(data_len=128, sync_at=192):
+    sync = list(channel.sync_bits(0xE35A, 16))
+    bits = [1, 1, 0, 0] * (sync_at // 4) + sync + [0] * (data_len + 64)
+    return bits
+
+
+def test_sync_found_and_markers():
+    bits = sector_bits()
+    model, out = run_with_returns(bits, 208)
+    assert len(model.sync_events) == 1
+    event = model.sync_events[0]
+    k0 = 192 + 16
+    assert (event["word"], event["lane"]) == (k0 >> 3, k0 & 7)
+    assert event["cycle"] == 17 + 207 // 8 + 3
+    dend = [w for w in out if w["ctl"]["dend"]]
+    close = [w for w in out if w["ctl"]["close"]]
+    assert len(dend) == 1 and k0 + 127 in dend[0]["bits"] and dend[0]["ctl"]["lane"] == (k0 + 127) & 7
+    assert len(close) == 1 and k0 + 128 + 31 in close[0]["bits"]
+    assert out[-1] is close[0]
+    preamble = [w["ctl"]["preamble"] for w in out if not w["ctl"]["empty"]]
+    assert preamble == sorted(preamble, reverse=True)
+    assert all(w["ctl"]["preamble"] == 0 for w in out if w["cycle"] > event["cycle"] and not w["ctl"]["empty"])
+
+
+@pytest.mark.parametrize("errors,found", [(2, True), (3, False)])
+def test_sync_error_limit(errors, found):
+    bits = sector_bits()
+    model, out = run_with_returns(bits, 208, max_err=2, flip=range(193, 193 + 2 * errors, 2))
+    assert bool(model.sync_events) == found
+    close = [w for w in out if w["ctl"]["close"]]
+    assert len(close) == 1
+    assert close[0]["ctl"]["status"]["no_sync"] == (not found)
+    if not found:
+        assert close[0]["ctl"]["empty"]
+
+
+def test_abort_flushes_with_padding():
+    x = np.arange(8 * 30) % 17
+    words = sample_words(x)
+    words.append((len(words) + 1, ctl(abort=1, empty=1), [0] * 8))
+    model = itr.Itr([bank(tau=1.001)] * 3)
+    out = model.run(words)
+    close = [w for w in out if w["ctl"]["close"]]
+    assert len(close) == 1 and close[0] is out[-1]
+    assert close[0]["ctl"]["status"]["abort_rg"]
+    held = len(close[0]["bits"])
+    assert close[0]["samples"][held:] == [0] * (8 - held)
+    total_bits = sum(len(w["bits"]) for w in out)
+    assert total_bits == len(model.instants)
+
+
+def test_servo_in_preamble_restarts_acquisition():
+    sector, x = adc_sector(30.0, 1000, 16, data_len=256)
+    rows = x.reshape(-1, 8)
+    words = [(i, ctl(sos=int(i == 0), bank_load=int(i == 0)), list(map(int, row))) for i, row in enumerate(rows[:6])]
+    words.append((6, ctl(servo=1, empty=1), [0] * 8))
+    words += [(7 + i, ctl(servo=1), [0] * 8) for i in range(3)]
+    words.append((10, ctl(empty=1), [0] * 8))
+    words += [(11 + i, ctl(), list(map(int, row))) for i, row in enumerate(rows[6:])]
+    model = itr.Itr([bank(acq=(4, 0))] * 3)
+    model.run(words)
+    restarted = [i for i in model.instants if i.acq_bit == 0]
+    assert len(restarted) == 2
+    assert model.pb == restarted[1].bit + 192
+    assert model.load_first_bit == 160
