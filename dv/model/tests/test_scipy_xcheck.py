@@ -53,3 +53,51 @@ def test_fir_history_clears_on_sector_start():
     filtered = signal.lfilter(taps.astype(np.float64), [1.0], second.astype(np.float64))
     expected = np.clip(np.floor(filtered[3:3 + len(y)] / 256.0 + 0.5), -128, 127)
     assert np.array_equal(y, expected)
+
+
+# INTERPOLATOR TABLE
+
+
+def scipy_prototype():
+    """Kaiser-windowed sinc taps [phase, tap] from scipy's window on a 1/128-sample grid.
+
+    Every tap offset i - 2 - (p + 0.5)/64 is an odd multiple of 1/128 inside
+    (-3, 3), so a symmetric Kaiser window of 769 points over [-3, 3] holds each
+    window value exactly at one of its points.
+    """
+    from swr_model import itr
+
+    window = signal.windows.kaiser(769, beta=3.0, sym=True)
+    taps = np.zeros((64, 6))
+    for phase in range(64):
+        for tap in range(6):
+            grid = 128 * (tap - 2) - (2 * phase + 1)
+            offset = grid / 128.0
+            taps[phase, tap] = np.sinc(offset) * window[grid + 384]
+    return taps / taps.sum(axis=1, keepdims=True)
+
+
+def test_interpolator_table_matches_scipy_window():
+    from swr_model import itr
+
+    reference = scipy_prototype()
+    codes = np.where(reference >= 0, np.floor(1024 * reference + 0.5), -np.floor(-1024 * reference + 0.5))
+    largest = np.argmax(reference, axis=1)
+    codes[np.arange(64), largest] += 1024 - codes.sum(axis=1)
+    assert np.array_equal(codes.astype(np.int64), itr.TABLE)
+
+    # within the spec's quantization of 2^-10, the row fix-up included
+    assert np.max(np.abs(itr.TABLE / 1024.0 - reference)) < 3 / 1024
+
+
+def test_interpolator_table_delays_a_tone():
+    """Each phase row delays a low-frequency tone by its own fraction."""
+    from swr_model import itr
+
+    frequency = 0.1  # cycles per sample
+    n = np.arange(-2, 4)
+    for phase in range(64):
+        mu = (phase + 0.5) / 64
+        response = np.sum(itr.TABLE[phase] / 1024.0 * np.exp(2j * np.pi * frequency * n))
+        expected = np.exp(2j * np.pi * frequency * mu)
+        assert abs(response - expected) < 0.02
