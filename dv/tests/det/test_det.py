@@ -30,7 +30,7 @@ class Bench:
         self.closes = []
         self.requests = {engine: [] for engine in range(ENGINES)}
         self.sets = {}
-        self.request_cycles = set()
+        self.request_cycles = {}
         self.snaps = []
 
     async def reset(self):
@@ -48,29 +48,34 @@ class Bench:
         self.cycle = 0
 
     def sample(self):
-        """Record the outputs of the current cycle."""
+        """Record the outputs of the current cycle; fields are only read where they are defined."""
         dut = self.dut
-        word = DEC_WORD.unpack(read(dut.det_dec_word, "det_dec_word", self.cycle))
-        if word["ctl"]["valid"]:
-            word["cycle"] = self.cycle
+        cycle = self.cycle
+        word = read_valid(dut.det_dec_word, DEC_WORD, VALID_BIT["dec"], "det_dec_word", cycle)
+        if word is not None:
+            word["cycle"] = cycle
             self.words.append(word)
-        close = CLOSE.unpack(read(dut.det_cfg_close, "det_cfg_close", self.cycle))
-        if close["valid"]:
-            close["cycle"] = self.cycle
+        close = read_valid(dut.det_cfg_close, CLOSE, VALID_BIT["close"], "det_cfg_close", cycle)
+        if close is not None:
+            close["cycle"] = cycle
             self.closes.append(close)
-        requests = read(dut.bm_req, "bm_req", self.cycle)
+        requests = str(dut.bm_req.value)
         for engine in range(ENGINES):
-            request = BM_REQ.unpack(requests >> (engine * BM_REQ.width))
-            if request["valid"]:
-                request["cycle"] = self.cycle
+            request = read_valid_text(field_text(requests, engine * BM_REQ.width, BM_REQ.width), BM_REQ,
+                                      VALID_BIT["request"], f"det_ddnp_bm_req[{engine}]", cycle)
+            if request is not None:
+                request["cycle"] = cycle
                 self.requests[engine].append(request)
-                self.request_cycles.add(self.cycle)
-        if self.cycle - det.BM_LATENCY in self.request_cycles:
-            self.sets[self.cycle] = read(self.dut.bm_set, "bm_set", self.cycle)
-        header = SNAP_HDR.unpack(read(dut.ddnp_cfg_snap_hdr, "ddnp_cfg_snap_hdr", self.cycle))
-        if header["valid"]:
-            self.snaps.append((self.cycle, header, DDNP_SNAP.unpack(read(dut.ddnp_cfg_snap, "ddnp_cfg_snap",
-                                                                          self.cycle))))
+                self.request_cycles.setdefault(cycle + det.BM_LATENCY, set()).add(engine)
+        if cycle in self.request_cycles:
+            sets = str(dut.bm_set.value)
+            for engine in self.request_cycles[cycle]:
+                text = field_text(sets, engine * BM_SET.width, BM_SET.width)
+                self.sets[(cycle, engine)] = resolve(text, f"ddnp_det_bm[{engine}]", cycle)
+        header = read_valid(dut.ddnp_cfg_snap_hdr, SNAP_HDR, VALID_BIT["snap"], "ddnp_cfg_snap_hdr", cycle)
+        if header is not None:
+            snap = DDNP_SNAP.unpack(resolve(str(dut.ddnp_cfg_snap.value), "ddnp_cfg_snap", cycle))
+            self.snaps.append((cycle, header, snap))
 
     async def run(self, cycles, expected_words, drain=DRAIN_CYCLES):
         """Drive (word, sync) per cycle and stop when every expected word is out."""
@@ -92,21 +97,49 @@ class Bench:
             await FallingEdge(dut.clk)
             self.cycle += 1
         else:
-            raise AssertionError(f"watchdog: {len(self.words)} of {expected_words} decision words after "
-                                 f"{drain} drain cycles")
+            seen = [len(self.requests[engine]) for engine in range(ENGINES)]
+            return (f"watchdog: {len(self.words)} of {expected_words} decision words after {drain} drain "
+                    f"cycles, requests per engine {seen}")
         for _ in range(8):
             await FallingEdge(dut.clk)
             self.cycle += 1
             self.sample()
+        return None
 
     last_expected = 0
 
 
-def read(handle, name, cycle):
-    value = handle.value
-    if not value.is_resolvable:
-        raise AssertionError(f"{name} is not 0 or 1 in cycle {cycle}: {value}")
-    return int(value)
+def field_text(text, low, width):
+    """Bits [low +: width] of a binary string written MSB first."""
+    top = len(text) - low
+    return text[top - width:top]
+
+
+def resolve(text, name, cycle):
+    if any(c not in "01" for c in text):
+        raise AssertionError(f"{name} is not 0 or 1 in cycle {cycle}: {text}")
+    return int(text, 2)
+
+
+def read_valid_text(text, kind, valid_bit, name, cycle):
+    flag = text[len(text) - 1 - valid_bit]
+    if flag not in "01":
+        raise AssertionError(f"valid of {name} is {flag} in cycle {cycle}")
+    if flag == "0":
+        return None
+    return kind.unpack(resolve(text, name, cycle))
+
+
+def read_valid(handle, kind, valid_bit, name, cycle):
+    return read_valid_text(str(handle.value), kind, valid_bit, name, cycle)
+
+
+VALID_BIT = {
+    "dec": DEC_WORD.offsets["ctl"] + CTL.offsets["valid"],
+    "close": CLOSE.offsets["valid"],
+    "request": BM_REQ.offsets["valid"],
+    "snap": SNAP_HDR.offsets["valid"],
+}
 
 
 # MODEL AND COMPARISON
@@ -159,20 +192,30 @@ def compare_closes(observed, expected, log):
     return faults
 
 
+def split_slots(requests):
+    """Requests of one engine by slot; slot A issues on even cycles, so its requests are on odd ones."""
+    slots = ([], [])
+    for request in requests:
+        slots[1 - request["cycle"] % 2].append(request)
+    return slots
+
+
 def compare_requests(bench, expected, log):
-    """Branch-metric requests of every engine, content in order."""
+    """Branch-metric requests of every engine and slot, content in order."""
     faults = []
     for engine in range(ENGINES):
-        seen_list = bench.requests[engine]
-        want_list = expected[engine]
-        for index, (seen, want) in enumerate(zip(seen_list, want_list)):
-            seen_y = [wrap(v, 8) for v in seen["y"]]
-            if (seen["bank"], seen_y, seen["zero_info"]) != (want["bank"], want["y"], want["zero_info"]):
-                faults.append(f"engine {engine} request {index} (window {want['window']} step {want['step']}, "
-                              f"cycle {seen['cycle']}): bank {seen['bank']} y {seen_y} zero_info "
-                              f"{seen['zero_info']}, expected {want['bank']} {want['y']} {want['zero_info']}")
-        if len(seen_list) != len(want_list):
-            faults.append(f"engine {engine}: {len(seen_list)} requests, expected {len(want_list)}")
+        for slot, (seen_list, want_list) in enumerate(zip(split_slots(bench.requests[engine]),
+                                                          split_slots(expected[engine]))):
+            for index, (seen, want) in enumerate(zip(seen_list, want_list)):
+                seen_y = [wrap(v, 8) for v in seen["y"]]
+                if (seen["bank"], seen_y, seen["zero_info"]) != (want["bank"], want["y"], want["zero_info"]):
+                    faults.append(f"engine {engine} slot {'AB'[slot]} request {index} (window {want['window']} "
+                                  f"step {want['step']}, cycle {seen['cycle']}): bank {seen['bank']} y {seen_y} "
+                                  f"zero_info {seen['zero_info']}, expected {want['bank']} {want['y']} "
+                                  f"{want['zero_info']}")
+            if len(seen_list) != len(want_list):
+                faults.append(f"engine {engine} slot {'AB'[slot]}: {len(seen_list)} requests, "
+                              f"expected {len(want_list)}")
     for fault in faults[:8]:
         log.error(fault)
     return faults
@@ -190,10 +233,10 @@ def compare_metrics(bench, model, log):
             y = [wrap(v, 8) for v in request["y"]]
             want = tables[bank].bm4(y, request["zero_info"])
             cycle = request["cycle"] + det.BM_LATENCY
-            if cycle not in bench.sets:
+            if (cycle, engine) not in bench.sets:
                 faults.append(f"engine {engine}: no metric set sampled in cycle {cycle}")
                 continue
-            seen = BM_SET.unpack(bench.sets[cycle] >> (engine * BM_SET.width))
+            seen = BM_SET.unpack(bench.sets[(cycle, engine)])
             if list(seen) != [int(v) for v in want]:
                 first = next(i for i in range(64) if seen[i] != want[i])
                 faults.append(f"engine {engine} cycle {cycle}: metric {first} is {seen[first]}, expected "
@@ -213,11 +256,12 @@ def compare_timing(bench, expected_words, expected_closes, expected_requests, lo
         if want["cycle"] is not None and seen["cycle"] != want["cycle"]:
             faults.append(f"close of seq {want['seq']} in cycle {seen['cycle']}, expected {want['cycle']}")
     for engine in range(ENGINES):
-        for seen, want in zip(bench.requests[engine], expected_requests[engine]):
-            if seen["cycle"] != want["cycle"]:
-                faults.append(f"engine {engine} window {want['window']} step {want['step']} request in cycle "
-                              f"{seen['cycle']}, expected {want['cycle']}")
-                break
+        for seen_list, want_list in zip(split_slots(bench.requests[engine]), split_slots(expected_requests[engine])):
+            for seen, want in zip(seen_list, want_list):
+                if seen["cycle"] != want["cycle"]:
+                    faults.append(f"engine {engine} window {want['window']} step {want['step']} request in "
+                                  f"cycle {seen['cycle']}, expected {want['cycle']}")
+                    break
     for fault in faults[:10]:
         log.error(fault)
     return faults
@@ -230,8 +274,11 @@ async def check_run(dut, banks, plans, rng, timing=False, **options):
     bench = Bench(dut, banks)
     bench.last_expected = max([w["cycle"] for w in expected_words if w["cycle"] is not None], default=0)
     await bench.reset()
-    await bench.run(cycles, len(expected_words))
-    faults = compare_words(bench.words, expected_words, dut._log)
+    stuck = await bench.run(cycles, len(expected_words))
+    faults = [stuck] if stuck else []
+    if stuck:
+        dut._log.error(stuck)
+    faults += compare_words(bench.words, expected_words, dut._log)
     faults += compare_closes(bench.closes, expected_closes, dut._log)
     faults += compare_requests(bench, expected_requests, dut._log)
     faults += compare_metrics(bench, model, dut._log)
