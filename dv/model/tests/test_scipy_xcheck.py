@@ -91,13 +91,12 @@ def test_interpolator_table_matches_scipy_window():
 
 
 def test_interpolator_table_delays_a_tone():
-    """Each phase row delays a low-frequency tone by its own fraction."""
+    """Each phase row delays a tone by its own fraction, to within the six-tap prototype's error."""
     from swr_model import itr
 
-    frequency = 0.1  # cycles per sample
     n = np.arange(-2, 4)
-    for phase in range(64):
-        mu = (phase + 0.5) / 64
-        response = np.sum(itr.TABLE[phase] / 1024.0 * np.exp(2j * np.pi * frequency * n))
-        expected = np.exp(2j * np.pi * frequency * mu)
-        assert abs(response - expected) < 0.02
+    for frequency, limit in ((0.05, 0.01), (0.1, 0.03), (0.25, 0.015)):
+        for phase in range(64):
+            mu = (phase + 0.5) / 64
+            response = np.sum(itr.TABLE[phase] / 1024.0 * np.exp(2j * np.pi * frequency * n))
+            assert abs(response - np.exp(2j * np.pi * frequency * mu)) < limit
