@@ -1,6 +1,5 @@
-# Synthesis of one top for the slow corner, run as:
-#   gatesyn tools/synth.tcl TOP OUT_DIR SDC THREADS OPTIONS FILE...
-# OPTIONS is one word of -G and -D settings separated by spaces, or "-".
+# ARGUMENTS
+# OPTIONS is one word holding the -G and -D settings, or "-" for none.
 
 lassign $argv top out_dir sdc threads options
 set files [lrange $argv 5 end]

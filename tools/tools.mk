@@ -1,7 +1,4 @@
-# TEAM TOOLS
-# Every command that names a tool of the flow is set here, so the Makefile stays
-# free of tool names.
-
+# COMMON
 PYTHON      ?= python3
 NPROC       := $(shell nproc 2>/dev/null || echo 2)
 
