@@ -84,6 +84,7 @@ class SectorPlan:
     abort_after: int = None      # data bits delivered before an abort, None for a normal close
     no_sync: bool = False
     erase_rate: float = 0.0
+    stray_sync: int = None       # list index of a word that also carries a sync position of another sector
     bits: np.ndarray = None
     y: np.ndarray = None
     words: list = field(default_factory=list)
@@ -171,6 +172,8 @@ def schedule(plans, rng, bubble_rate=0.0, gap=(20, 40), empty_rate=0.0):
             sync = None
             if plan.sync is not None and index == plan.sync[2]:
                 sync = {"valid": 1, "seq": plan.seq, "word": plan.sync[0], "lane": plan.sync[1]}
+            elif plan.stray_sync is not None and index == plan.stray_sync:
+                sync = {"valid": 1, "seq": (plan.seq + 1) % 256, "word": 3, "lane": 5}
             cycles.append(({"ctl": dict(ctl), "smp": list(samples)}, sync))
     for _ in range(40):
         cycles.append((None, None))

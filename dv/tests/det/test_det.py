@@ -422,7 +422,8 @@ async def sync_position_timing(dut):
     banks = plain_banks(48)
     plans = [ds.build_sector(ds.SectorPlan(48, seq=seq, bank_load=int(seq == 0), target=TARGET,
                                            sigma=sigma_for(20.0), sync_delay=delay,
-                                           preamble_bits=192 + seq), rng)
+                                           preamble_bits=192 + seq, stray_sync=(20 if seq % 3 == 1 else None)),
+                             rng)
              for seq, delay in enumerate((0, 10, 5, 1, 10, 0, 7, 3))]
     await check_run(dut, banks, plans, rng)
 
@@ -472,4 +473,50 @@ async def latency(dut):
             figures.append(out_by_window[window.index] - source)
     dut._log.info(f"latency from eq_det_word to det_dec_word of bit 0 of windows with a warm-up: "
                   f"min {min(figures)}, max {max(figures)} cycles over {len(figures)} windows")
-    assert max(figures) <= 283, "latency above the detector's line"
+    # the detector's lines in the latency budget add up to 286 cycles
+    assert max(figures) <= 286, "latency above the detector's share of the budget"
+
+
+@cocotb.test()
+async def longest_sector_noiseless(dut):
+    rng = np.random.default_rng(1102)
+    words = 5120
+    banks = plain_banks(words)
+    plan = ds.build_sector(ds.SectorPlan(words, bank=2, seq=200, bank_load=1, target=TARGET), rng)
+    bench, _, _, _ = await check_run(dut, banks, [plan], rng)
+    start = plan.preamble_bits + ds.SYNC_LENGTH
+    data = [w for w in bench.words if not w["ctl"]["close"]]
+    hard = np.array([(w["hard"] >> lane) & 1 for w in data for lane in range(8)])
+    assert np.array_equal(hard, plan.bits[start:start + 8 * words]), "longest noiseless sector has bit errors"
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    rng = np.random.default_rng(1203)
+    banks = plain_banks(64, rng=rng)
+    first = ds.build_sector(ds.SectorPlan(64, seq=0, bank_load=1, target=TARGET, sigma=sigma_for(18.0)), rng)
+    bench = Bench(dut, banks)
+    await bench.reset()
+    cycles = ds.schedule([first], rng)
+    await bench.run(cycles[: len(cycles) // 2 + 150], 0, drain=1)
+
+    # reset with words in every stage, then a sector from the first cycle after reset
+    dut.rst_n.value = 0
+    dut.eq_det_word.value = 0
+    dut.itr_det_sync.value = 0
+    await ClockCycles(dut.clk, 3)
+    plans = [ds.build_sector(ds.SectorPlan(64, seq=1, bank_load=1, target=TARGET, sigma=sigma_for(18.0)), rng),
+             ds.build_sector(ds.SectorPlan(64, seq=2, target=TARGET, sigma=sigma_for(18.0)), rng)]
+    cycles = ds.schedule(plans, rng, gap=(0, 0))
+    model = model_of(banks, cycles)
+    expected_words, expected_closes, expected_requests, _ = model.finish()
+    bench = Bench(dut, banks)
+    bench.last_expected = max(w["cycle"] for w in expected_words if w["cycle"] is not None)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    stuck = await bench.run(cycles, len(expected_words))
+    faults = [stuck] if stuck else []
+    faults += compare_words(bench.words, expected_words, dut._log)
+    faults += compare_closes(bench.closes, expected_closes, dut._log)
+    faults += compare_requests(bench, expected_requests, dut._log)
+    assert not faults, f"{len(faults)} faults after reset, first: {faults[0]}"
