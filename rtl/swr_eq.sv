@@ -38,12 +38,31 @@ module swr_eq
   typedef swr_z_t [WindowLen-1:0] window_t;
   typedef swr_y_t [SWR_LANES-1:0] y_lanes_t;
   typedef tgt_t [SWR_TGT_TAPS-1:0] target_t;
+  typedef est_t [SWR_LTS_CLASSES-1:0] estimates_t;
+
+  // Tag 3 names no bank, and the case keeps every read inside the arrays.
+  function automatic target_t target_of(target_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
+    case (tag)
+      2'd1: return all[1];
+      2'd2: return all[2];
+      default: return all[0];
+    endcase
+  endfunction
+
+  function automatic estimates_t estimates_of(estimates_t [SWR_BANKS-1:0] all,
+                                              logic [SWR_BANK_W-1:0] tag);
+    case (tag)
+      2'd1: return all[1];
+      2'd2: return all[2];
+      default: return all[0];
+    endcase
+  endfunction
 
   // ADAPTED STATE
   coef_t [SWR_FIR_TAPS-1:0] coef;
   coef_t [SWR_FIR_TAPS-1:0] coef_use;
   target_t [SWR_BANKS-1:0] target;
-  est_t [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0] estimate;
+  estimates_t [SWR_BANKS-1:0] estimate;
 
   swr_ctl_t fb_ctl;
   logic [SWR_LANES-1:0] fb_ahat;
@@ -100,12 +119,25 @@ module swr_eq
     end
   end
 
-  logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] emit_fir;
-  assign emit_fir = cfg_banks[emit_ctl.bank].eq.fir;
+  // The new bank's taps are fetched when its first word arrives, to keep the bank
+  // select out of the multiplier path. The bank is write-protected while active.
+  logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] load_fir_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_fir_q <= '0;
+    end else if (itr_eq_word.ctl.valid && itr_eq_word.ctl.bank_load) begin
+      case (itr_eq_word.ctl.bank)
+        2'd1: load_fir_q <= cfg_banks[1].eq.fir;
+        2'd2: load_fir_q <= cfg_banks[2].eq.fir;
+        default: load_fir_q <= cfg_banks[0].eq.fir;
+      endcase
+    end
+  end
 
   always_comb begin
     for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-      coef_use[j] = emit_ctl.bank_load ? coef_t'(emit_fir[j]) : coef[j];
+      coef_use[j] = emit_ctl.bank_load ? coef_t'(load_fir_q[j]) : coef[j];
     end
   end
 
@@ -169,7 +201,7 @@ module swr_eq
   window_t window_y;
   target_t target_a;
 
-  assign target_a = target[ctl_a.bank];
+  assign target_a = target_of(target, ctl_a.bank);
 
   always_comb begin
     for (int n = 0; n < SWR_LANES; n++) begin
@@ -304,7 +336,7 @@ module swr_eq
     release_ctl.valid = release_now;
   end
 
-  assign est_rel = estimate[rel_ctl_q.bank];
+  assign est_rel = estimates_of(estimate, rel_ctl_q.bank);
 
   // bits[4+i] is decision i of the word, bits[3:0] the four before it
   always_comb begin
@@ -365,7 +397,7 @@ module swr_eq
       ahat_x    <= rel_ahat_q;
       window_x  <= rel_window_q;
       levels_x  <= {level_c, rel_ctl_q.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
-      target_x  <= target[rel_ctl_q.bank];
+      target_x  <= target_of(target, rel_ctl_q.bank);
       history_x <= bits[3:2];
     end
   end

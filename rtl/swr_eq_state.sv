@@ -56,7 +56,13 @@ module swr_eq_state
   logic [SWR_SEQ_W-1:0] sos_seq_q;
 
   assign load = emit_ctl.valid && emit_ctl.bank_load;
-  assign load_bank = cfg_banks[emit_ctl.bank];
+  always_comb begin
+    case (emit_ctl.bank)
+      2'd1: load_bank = cfg_banks[1];
+      2'd2: load_bank = cfg_banks[2];
+      default: load_bank = cfg_banks[0];
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,14 +235,24 @@ module swr_eq_state
   target_t tgt_before;
   target_t tgt_after;
 
+  tgt_acc_t [SWR_TGT_TAPS-1:0] tgt_acc_g3;
+
+  always_comb begin
+    case (bank_g3)
+      2'd1: tgt_acc_g3 = tgt_acc_q[1];
+      2'd2: tgt_acc_g3 = tgt_acc_q[2];
+      default: tgt_acc_g3 = tgt_acc_q[0];
+    endcase
+  end
+
   always_comb begin
     for (int i = 0; i < SWR_TGT_TAPS; i++) begin
       logic signed [TgtAccW:0] next;
-      next = (TgtAccW + 1)'(tgt_acc_q[bank_g3][i]) + (TgtAccW + 1)'(tgt_g3[i] >>> tgt_shift_q);
+      next = (TgtAccW + 1)'(tgt_acc_g3[i]) + (TgtAccW + 1)'(tgt_g3[i] >>> tgt_shift_q);
       if (next > (2 ** (TgtAccW - 1)) - 1) tgt_acc_upd[i] = {1'b0, {(TgtAccW - 1) {1'b1}}};
       else if (next < -(2 ** (TgtAccW - 1))) tgt_acc_upd[i] = {1'b1, {(TgtAccW - 1) {1'b0}}};
       else tgt_acc_upd[i] = TgtAccW'(next);
-      tgt_before[i] = tgt_acc_q[bank_g3][i][TgtAccW-1-:SWR_TGT_W];
+      tgt_before[i] = tgt_acc_g3[i][TgtAccW-1-:SWR_TGT_W];
       tgt_after[i]  = tgt_acc_upd[i][TgtAccW-1-:SWR_TGT_W];
     end
   end
@@ -312,7 +328,11 @@ module swr_eq_state
         snap_hdr_q.seq  <= emit_ctl.seq;
         snap_hdr_q.bank <= emit_ctl.bank;
         snap_q.fir      <= emit_coef;
-        snap_q.tgt      <= state_target[emit_ctl.bank];
+        case (emit_ctl.bank)
+          2'd1: snap_q.tgt <= state_target[1];
+          2'd2: snap_q.tgt <= state_target[2];
+          default: snap_q.tgt <= state_target[0];
+        endcase
       end
     end
   end

@@ -107,7 +107,14 @@ module swr_fe
   logic [3:0] base_shift_q;
   logic [3:0] gain_shift_q;
 
-  assign bank_par = cfg_banks[cfg_fe_sector.bank].fe;
+  // Tag 3 names no bank, and the case keeps the read inside the array.
+  always_comb begin
+    case (cfg_fe_sector.bank)
+      2'd1: bank_par = cfg_banks[1].fe;
+      2'd2: bank_par = cfg_banks[2].fe;
+      default: bank_par = cfg_banks[0].fe;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,23 +137,26 @@ module swr_fe
   gain_acc_t gain_acc_q;
   logic signed [BaseW-1:0] base;
   logic [GainW-1:0] gain;
-  logic [GainW-1:0] gain_d1_q;
+  logic [SWR_LANES-1:0][GainW-1:0] gain_d1_q;
   logic signed [GainW+AlphaW:0] weight_prod_q;
-  logic signed [WeightW-1:0] weight_q;
+  logic [SWR_LANES-1:0][WeightW-1:0] weight_q;
 
   assign base = base_acc_q[BaseAccW-1-:BaseW];
   assign gain = gain_acc_q[GainAccW-1-:GainW];
 
   // The weight and the delayed gain line up so that M and P of one word use one gain.
+  // Each lane has its own copy of both to keep the multiplier inputs off a wide fanout.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_d1_q     <= '0;
       weight_prod_q <= '0;
       weight_q      <= '0;
     end else begin
-      gain_d1_q     <= gain;
       weight_prod_q <= $signed({1'b0, gain}) * alpha_q;
-      weight_q      <= WeightW'((weight_prod_q + (GainW + AlphaW + 1)'(128)) >>> 8);
+      for (int i = 0; i < SWR_LANES; i++) begin
+        gain_d1_q[i] <= gain;
+        weight_q[i]  <= WeightW'((weight_prod_q + (GainW + AlphaW + 1)'(128)) >>> 8);
+      end
     end
   end
 
@@ -205,7 +215,7 @@ module swr_fe
     if (ctl_s2.valid) begin
       for (int i = 0; i < SWR_LANES; i++) begin
         square_s3[i] <= SquareW'(16'(restored_s2[i]) * 16'(restored_s2[i]));
-        gained_s3[i] <= $signed({1'b0, gain_d1_q}) * restored_s2[i];
+        gained_s3[i] <= $signed({1'b0, gain_d1_q[i]}) * restored_s2[i];
       end
     end
   end
@@ -224,7 +234,7 @@ module swr_fe
   always_ff @(posedge clk) begin
     if (ctl_s3.valid) begin
       for (int i = 0; i < SWR_LANES; i++) begin
-        asym_s4[i]   <= weight_q * $signed({1'b0, square_s3[i]});
+        asym_s4[i]   <= $signed(weight_q[i]) * $signed({1'b0, square_s3[i]});
         gained_s4[i] <= gained_s3[i];
       end
     end
