@@ -110,8 +110,8 @@ the unit's latency of 5 cycles.
 
 The expected sample of the last bit of a word needs the decision on the first
 bit of the next word. A second holding register after the slicer works in the
-same way on the words leaving the slicer, with the next word's first decision as
-the look-ahead. A word leaves it in its release cycle R, which is E+5 with one
+same way on the words leaving the slicer, which reach it in cycle E+4, with the
+next word's first decision as the look-ahead. A word leaves it in its release cycle R, which is E+5 with one
 word per cycle, and ``eq_loop_fb`` carries the word in cycle R+3.
 
 The FIR history is the last six samples of the last emitted word with samples.
