@@ -188,3 +188,44 @@ def adapt_bit(entry, means, pattern, samples, control, lfsr):
         elif energy > IVAR_MEDIAN:
             entry["ivar"] = max(1, entry["ivar"] - 1)
         entry["lvar"] = log_variance(entry["ivar"])
+
+
+class Adapter:
+    """Adaptation of one bank's entries from its sectors' data words.
+
+    means_of(pattern) gives M[0..2] of the working table in force for the word.
+    The LFSR is shared by every bank, as in the unit.
+    """
+
+    def __init__(self, entries, control, lfsr):
+        self.entries = [dict(entry) for entry in entries]
+        self.control = dict(control)
+        self.lfsr = lfsr
+        self.previous = None
+        self.word_number = 0
+        self.changed = False
+
+    def word(self, hard, llr, y, means):
+        """One data word: hard bits, LLRs and samples of lanes 0..7; means is [3, 32]."""
+        if self.previous is None:
+            self.previous = ([0] * 8, [0] * 8, [0] * 8)
+        bits = list(self.previous[0]) + list(hard)
+        llrs = list(self.previous[1]) + list(llr)
+        samples = list(self.previous[2]) + list(y)
+        lane = self.word_number % 8
+        bit = 8 * self.word_number + lane
+        here = 8 + lane
+        if bit >= 4 and all(llrs[here - age] != 0 for age in range(3)):
+            pattern = sum(int(bits[here - age]) << age for age in range(5))
+            entry = self.entries[pattern]
+            before = dict(entry)
+            adapt_bit(entry, [int(means[j][pattern]) for j in range(3)], pattern,
+                      [samples[here - age] for age in range(3)], self.control, self.lfsr)
+            self.changed |= entry != before
+        self.lfsr.step()
+        self.previous = (list(hard), list(llr), list(y))
+        self.word_number += 1
+
+    def close(self):
+        self.previous = None
+        self.word_number = 0
