@@ -25,14 +25,19 @@ module swr_det_back
 
   // JOB QUEUE
   // The two slots' passes end at least 96 cycles apart in normal operation, so
-  // a second entry only covers a first window ending close behind another.
+  // a second entry only covers a first window ending close behind another. A job
+  // that finds the unit idle starts at once.
   det_job_t queue_q[2];
   logic [1:0] queue_valid_q;
   logic head_q;
   logic start;
+  logic from_queue;
   det_job_t head_job;
+  logic reading_q;
 
-  assign head_job = queue_q[head_q];
+  assign from_queue = queue_valid_q[head_q];
+  assign head_job = from_queue ? queue_q[head_q] : engine_back_job;
+  assign start = (from_queue || engine_back_job.valid) && !reading_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,11 +46,11 @@ module swr_det_back
       queue_q[0]    <= '0;
       queue_q[1]    <= '0;
     end else begin
-      if (engine_back_job.valid) begin
-        queue_q[head_q^queue_valid_q[head_q]] <= engine_back_job;
-        queue_valid_q[head_q^queue_valid_q[head_q]] <= 1'b1;
+      if (engine_back_job.valid && !(start && !from_queue)) begin
+        queue_q[head_q^from_queue] <= engine_back_job;
+        queue_valid_q[head_q^from_queue] <= 1'b1;
       end
-      if (start) begin
+      if (start && from_queue) begin
         queue_valid_q[head_q] <= 1'b0;
         head_q <= !head_q;
       end
@@ -55,13 +60,8 @@ module swr_det_back
   assign back_job_overrun = engine_back_job.valid && (queue_valid_q == 2'b11);
 
   // ROW READS
-  logic reading_q;
   logic [DET_STEP_W-1:0] read_step_q;
   det_job_t read_job_q;
-  logic read_last;
-
-  assign read_last = reading_q && (read_step_q == DET_STEP_W'(DET_ROW_STEP));
-  assign start = queue_valid_q[head_q] && (!reading_q || read_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,12 +71,14 @@ module swr_det_back
     end else begin
       if (start) begin
         reading_q   <= 1'b1;
-        read_step_q <= DET_STEP_W'(LAST_STEP);
+        read_step_q <= DET_STEP_W'(LAST_STEP - 1);
         read_job_q  <= head_job;
-      end else if (read_last) begin
-        reading_q <= 1'b0;
       end else if (reading_q) begin
-        read_step_q <= read_step_q - 1'b1;
+        if (read_step_q == DET_STEP_W'(DET_ROW_STEP)) begin
+          reading_q <= 1'b0;
+        end else begin
+          read_step_q <= read_step_q - 1'b1;
+        end
       end
     end
   end
@@ -90,7 +92,7 @@ module swr_det_back
 
   assign issue_step       = start ? DET_STEP_W'(LAST_STEP) : read_step_q;
   assign issue_job        = start ? head_job : read_job_q;
-  assign back_mem_rd_en   = start || (reading_q && !read_last);
+  assign back_mem_rd_en   = start || reading_q;
   assign back_mem_rd_addr = det_row_addr(issue_job.slot, issue_job.descending, issue_step);
 
   // SWEEP

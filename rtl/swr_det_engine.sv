@@ -35,7 +35,12 @@ module swr_det_engine
   typedef struct packed {
     logic                      valid;
     logic                      slot;
+    logic                      start;        // first step, metrics from the start values
+    logic                      known_state;  // window 0 starts from a known state
+    logic [3:0]                start_state;
     logic                      last;
+    logic                      descending;
+    logic                      phase;
     logic                      row_en;
     logic [3:0]                shift;
     logic [DET_MEM_ADDR_W-1:0] addr;
@@ -43,11 +48,11 @@ module swr_det_engine
 
   // SLOT STATE
   logic [1:0] issuing_q;
-  logic [1:0] busy_q;
   logic [1:0][DET_STEP_W-1:0] step_q;
   det_win_t win_q[2];
   logic [1:0] descending_q;
   det_pm_set_t pm_q[2];
+  logic [1:0] started_q;  // first step of the slot's window issued
 
   // SLOT BUFFERS
   logic [1:0][DET_STEP_W-1:0] read_step;
@@ -123,7 +128,10 @@ module swr_det_engine
   // TAG PIPELINE
   tag_t tag_d;
   tag_t tag_q[TAG_STAGES];
+  // Each stage reads only the tag fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
   tag_t add_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic select_row_q;
   logic [3:0] select_shift_q;
   logic [DET_MEM_ADDR_W-1:0] select_addr_q;
@@ -131,13 +139,18 @@ module swr_det_engine
   logic [DET_MEM_ADDR_W-1:0] row_addr_q;
 
   always_comb begin
-    tag_d        = '0;
-    tag_d.valid  = issue;
-    tag_d.slot   = issue_slot;
-    tag_d.last   = issue_step == DET_STEP_W'(LAST_STEP);
-    tag_d.row_en = issue_step >= DET_STEP_W'(DET_ROW_STEP);
-    tag_d.shift  = issue_shift;
-    tag_d.addr   = det_row_addr(issue_slot, issue_descending, issue_step);
+    tag_d             = '0;
+    tag_d.valid       = issue;
+    tag_d.slot        = issue_slot;
+    tag_d.start       = launch_now || !started_q[issue_slot];
+    tag_d.known_state = launch_now ? sched_win.first : win_q[issue_slot].first;
+    tag_d.start_state = launch_now ? sched_win.start_state : win_q[issue_slot].start_state;
+    tag_d.last        = issue_step == DET_STEP_W'(LAST_STEP);
+    tag_d.descending  = issue_descending;
+    tag_d.phase       = issue_phase;
+    tag_d.row_en      = issue_step >= DET_STEP_W'(DET_ROW_STEP);
+    tag_d.shift       = issue_shift;
+    tag_d.addr        = det_row_addr(issue_slot, issue_descending, issue_step);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,6 +178,25 @@ module swr_det_engine
     end
   end
 
+  // Start metrics of a window enter at its first add, so a window can launch
+  // while the slot's previous window still has steps in the pipeline.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t add_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
+  det_pm_set_t add_pm;
+
+  assign add_stage = tag_q[TAG_STAGES-1];
+
+  always_comb begin
+    add_pm = pm_q[add_stage.slot];
+    if (add_stage.start) begin
+      for (int state = 0; state < SWR_STATES; state++) begin
+        add_pm[state] = (add_stage.known_state && (4'(state) != add_stage.start_state)) ?
+            det_pm_t'(DET_PENALTY) : '0;
+      end
+    end
+  end
+
   // ACS
   det_pm_set_t select_pm;
   det_row_t row;
@@ -172,7 +204,7 @@ module swr_det_engine
   swr_det_acs u_acs (
       .clk             (clk),
       .add_en          (tag_q[TAG_STAGES-1].valid),
-      .engine_acs_pm   (pm_q[tag_q[TAG_STAGES-1].slot]),
+      .engine_acs_pm   (add_pm),
       .ddnp_det_bm     (ddnp_det_bm),
       .select_en       (add_tag_q.valid),
       .acs_engine_pm   (select_pm),
@@ -181,21 +213,11 @@ module swr_det_engine
       .acs_engine_row  (row)
   );
 
-  // Start metrics of a launched window
-  det_pm_set_t start_pm;
-
-  always_comb begin
-    for (int state = 0; state < SWR_STATES; state++) begin
-      start_pm[state] = (sched_win.first && (4'(state) != sched_win.start_state)) ?
-          det_pm_t'(DET_PENALTY) : '0;
-    end
-  end
-
   // SLOT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issuing_q    <= '0;
-      busy_q       <= '0;
+      started_q    <= '0;
       step_q       <= '0;
       win_q[0]     <= '0;
       win_q[1]     <= '0;
@@ -205,13 +227,13 @@ module swr_det_engine
     end else begin
       if (launch_now) begin
         issuing_q[issue_slot]    <= 1'b1;
-        busy_q[issue_slot]       <= 1'b1;
+        started_q[issue_slot]    <= 1'b0;
         win_q[issue_slot]        <= sched_win;
         descending_q[issue_slot] <= issue_descending;
         step_q[issue_slot]       <= issue_step;
-        pm_q[issue_slot]         <= start_pm;
       end
       if (issue) begin
+        started_q[issue_slot] <= 1'b1;
         step_q[issue_slot] <= issue_step + 1'b1;
         if (tag_d.last) begin
           issuing_q[issue_slot] <= 1'b0;
@@ -219,19 +241,19 @@ module swr_det_engine
       end
       if (add_tag_q.valid) begin
         pm_q[add_tag_q.slot] <= select_pm;
-        if (add_tag_q.last) begin
-          busy_q[add_tag_q.slot] <= 1'b0;
-        end
       end
     end
   end
 
-  assign engine_busy = busy_q;
+  // A slot takes its next window once its last step has read the slot buffer
+  assign engine_busy = issuing_q;
 
   // BEST END STATE
   // Two stages of four-way modulo minimum, the lowest state winning ties.
   logic end_valid_q;
   logic end_slot_q;
+  logic end_descending_q;
+  logic end_phase_q;
   logic best_valid_q;
   logic [3:0][DET_PM_W-1:0] best_pm_q;
   logic [3:0][3:0] best_state_q;
@@ -240,12 +262,16 @@ module swr_det_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_valid_q <= 1'b0;
-      end_slot_q  <= 1'b0;
+      end_valid_q      <= 1'b0;
+      end_slot_q       <= 1'b0;
+      end_descending_q <= 1'b0;
+      end_phase_q      <= 1'b0;
     end else begin
       end_valid_q <= add_tag_q.valid && add_tag_q.last;
       if (add_tag_q.valid && add_tag_q.last) begin
-        end_slot_q <= add_tag_q.slot;
+        end_slot_q       <= add_tag_q.slot;
+        end_descending_q <= add_tag_q.descending;
+        end_phase_q      <= add_tag_q.phase;
       end
     end
   end
@@ -285,8 +311,8 @@ module swr_det_engine
         best_pm_q             <= group_pm;
         best_state_q          <= group_state;
         best_job_q.slot       <= end_slot_q;
-        best_job_q.descending <= descending_q[end_slot_q];
-        best_job_q.nbits      <= framer_nbits[end_slot_q][win_q[end_slot_q].phase];
+        best_job_q.descending <= end_descending_q;
+        best_job_q.nbits      <= framer_nbits[end_slot_q][end_phase_q];
       end
       job_q       <= best_job_q;
       job_q.valid <= best_valid_q;
