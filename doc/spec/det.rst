@@ -351,7 +351,9 @@ Cycle ``c`` is the cycle in which a word is on ``eq_det_word``.
 * A step issued in cycle ``t`` has its request on the port in ``t + 1``, its
   metrics in ``t + 6``, its add in ``t + 6`` and its compare-select in ``t + 7``.
   Step 95 of a window issued in cycle ``t95`` ends the forward pass at the end of
-  ``t95 + 7``, and the slot is free for a launch from ``t95 + 8``.
+  ``t95 + 7``. The slot is free for a launch from ``t95 + 1``, so the next window
+  on the slot can issue its first step in ``t95 + 2``. A window's start metrics
+  enter at its first add, behind the previous window's last steps.
 * The best end state is found in ``t95 + 8`` and ``t95 + 9``. Row 95 is read in
   ``t95 + 10`` and each later row one cycle after the one before, so the row of
   step 18 is processed in ``t95 + 88``. The reliabilities of data bits 0 and 1
@@ -371,7 +373,16 @@ cycle and the word holding data bit 1, and ``t95`` follows 158 cycles later. The
 latency from the ``eq_det_word`` cycle that carries data bit ``128 w`` of a
 window with a warm-up to the ``det_dec_word`` cycle that carries it is then 280
 to 282 cycles, set by the slot parity and by the lane of the window's position
-0. Bubbles add the cycles that a step waits for its samples.
+0, when the merge is free. The merge sends one word per cycle, so a window whose
+words are ready while the previous window is still being sent waits for it.
+Bubbles add the cycles that a step waits for its samples.
+
+A sync position that arrives after data bit 94 delays window 1, which then
+opens from the history one cycle after the sync. With no slack in the merge, the
+later windows of the sector follow window 1 at 16 cycles each. With the sync
+position on the cycle of word ``W + 13`` and lane 3, the bring-up suite measures
+284 cycles for bit 0 of every window from window 1 on, within the budget of 286
+that the architecture's lines give this unit.
 
 These figures fit the architecture's budget lines:
 
