@@ -254,12 +254,14 @@ Working copies and updates
 Each copy keeps its own inputs: the 32 entries, the target ``g1``, ``g2``, the
 eight class estimates and the bank's DDNP control word. A table builder turns
 the inputs of one copy into its working table. It takes four patterns a cycle
-through a five-stage pipeline, so a build occupies 13 cycles, and it writes a
-shadow table. The shadow then replaces the working table in a staggered way that
-follows the lane pipeline: ``w1`` and ``w2`` first, ``c`` one cycle later,
-``ivar`` three and ``lvar`` four cycles later. A request issued 13 or more cycles
-after the build started sees the new table in every field, and an earlier
-request sees the old table in every field. A request never sees a mix.
+through a five-stage pipeline into a shadow table. Twelve cycles after the build
+starts, the shadow replaces the working table in a staggered way that follows the
+lane pipeline: ``w1``, ``w2`` and the means first, ``c`` one cycle later, ``ivar``
+three and ``lvar`` four cycles later. A request issued 13 or more cycles after the
+build started sees the new table in every field, and an earlier request sees the
+old table in every field. A request never sees a mix. The builder is free again
+17 cycles after a start, so the next build starts 18 cycles after the one before
+it at the earliest.
 
 Loading
 ~~~~~~~
@@ -270,14 +272,16 @@ the copy of the word's tag takes the entries and control word from
 ``cfg_banks[tag].ddnp``, the target from ``cfg_banks[tag].eq.tgt`` and the
 estimates from ``cfg_banks[tag].lts.est``. Updates still pending for that bank are
 dropped. The build of the copy starts in the next cycle and aborts any build that
-is under way, which is retried later. Requests on that bank therefore see the
-loaded table when they are issued 14 or more cycles after the load word. The
-first data window of the sector cannot start earlier, because the preamble alone
-puts 24 words between the load word and data bit 0.
+has not reached its swap, which is queued again. A swap under way is finished
+first, which delays the start by up to 4 cycles. Requests on that bank therefore
+see the loaded table when they are issued 14 or more cycles after the load word,
+and always from 18 cycles. The first data window of the sector cannot start
+earlier, because the preamble alone puts 24 words between the load word and data
+bit 0.
 
 The loaded copy is never in use at that point. A bank only becomes active again
 after its previous sectors have closed at the merge, and the unit's adaptation
-finishes a word within 6 cycles of it leaving the merge.
+finishes a word 7 cycles after it leaves the merge.
 
 Tagged updates
 ~~~~~~~~~~~~~~
@@ -287,12 +291,14 @@ bank. Adaptation writes its bank's entries directly and marks the copy as
 changed. None of these reach the working table before a window boundary of the
 decision stream.
 
-A window boundary is the cycle after a decision word that is either the sector's
-close or the 16th data word (``valid`` set, ``empty`` clear) since the last
-boundary. At a boundary the pending target and estimates of each bank move into
+A window ends with a decision word that is either the sector's close or the 16th
+data word (``valid`` set, ``empty`` clear) since the last window ended. Its
+boundary is the cycle 7 cycles after that word, when the adaptation of the word
+has landed. At a boundary the pending target and estimates of each bank move into
 the copy's inputs, and every copy with a change is queued for a build. Queued
-builds run one at a time, lowest bank first. A copy that changes again during its
-build is queued again at the next boundary.
+builds run one at a time, lowest bank first, and a build queued by a boundary
+starts 9 cycles after the word that ended the window when the builder is free. A
+copy that changes again during its build is queued again at the next boundary.
 
 Adaptation
 ----------
@@ -332,10 +338,16 @@ squared unit Gaussian, so ``ivar`` settles at the inverse of the error variance
 for Gaussian noise while the step needs no divide.
 
 The gates come from a 32-bit Fibonacci LFSR with the taps 32, 22, 2 and 1, set to
-1 at reset and advanced once for every adapted bit, skipped bits included. The
-mean gate opens when the ``MEAN_SHIFT`` lowest bits of the LFSR are all zero, and
-the variance gate when the ``VAR_SHIFT`` bits from bit 16 up are all zero. A shift
-of 0 always opens the gate, so the rate is one update every ``8 * 2^shift`` bits.
+1 at reset and shifted towards bit 31 once for every data word, skipped bits
+included. A bit's gates read the LFSR before its own shift. The mean gate opens
+when the ``MEAN_SHIFT`` lowest bits of the LFSR are all zero, and the variance gate
+when the ``VAR_SHIFT`` bits from bit 16 up are all zero. A shift of 0 always opens
+the gate, so the rate is one update every ``8 * 2^shift`` bits.
+
+The inputs of a step (``M``, ``w1``, ``w2`` and ``ivar``) are read in the cycle
+after the word, and the step is added to the entry as it stands at the end of the
+sixth cycle after the word. Two steps of one pattern in quick succession therefore
+both count.
 
 Log-variance
 ~~~~~~~~~~~~
@@ -357,10 +369,11 @@ Snapshot
 --------
 
 When the decision word that closes a sector has ``snap_en`` set, the unit writes
-the 32 entries of the word's bank to ``ddnp_cfg_snap`` once the adaptation of the
-sector's last word has been applied. ``ddnp_cfg_snap_hdr`` carries ``valid`` for
-one cycle, the sector number from ``ctl.seq`` and the bank. The reserved byte of
-each entry is zero.
+the 32 entries of the word's bank to ``ddnp_cfg_snap``, with
+``ddnp_cfg_snap_hdr`` valid for one cycle 8 cycles after the close word. That is
+after the adaptation of the sector's last word has landed. The header carries
+the sector number from ``ctl.seq`` and the bank. The reserved byte of each entry
+is zero.
 
 Pipeline and area
 -----------------

@@ -1,0 +1,302 @@
+// Table builder that turns the inputs of one copy into its working table.
+module swr_ddnp_build
+  import swr_pkg::*;
+  import swr_ddnp_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // The control words of the copies are for the adaptation only.
+    // verilator lint_off UNUSEDSIGNAL
+    input  ddnp_copies_t                  copies,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          start,
+    input  logic         [SWR_BANK_W-1:0] start_bank,
+    output logic                          ready,       // a start is taken in this cycle
+    output logic                          idle,
+    output logic                          lost,        // the start aborts a build before its swap
+    output logic         [SWR_BANK_W-1:0] swap_bank,
+    output logic                          swap_taps,   // taps and means
+    output logic                          swap_c,
+    output logic                          swap_ivar,
+    output logic                          swap_lvar,
+    output ddnp_work_t                    shadow
+);
+
+  localparam int unsigned PER_GROUP = SWR_PATTERNS / DDNP_GROUPS;
+  localparam int unsigned SHIFT_W = 13;  // signed shift of one transition, 1/2048 T
+  localparam int unsigned V_W = 14;  // shifted NRZ level, 1/2048
+  localparam int unsigned GV_W = 24;
+  localparam int unsigned X_W = 26;
+  localparam int unsigned WM_W = 18;
+  localparam int unsigned C_SUM_W = 20;
+
+  localparam logic [4:0] CNT_TAPS = 5'd12;
+  localparam logic [4:0] CNT_C = 5'd13;
+  localparam logic [4:0] CNT_IVAR = 5'd15;
+  localparam logic [4:0] CNT_LVAR = 5'd16;
+
+  typedef logic signed [V_W-1:0] level_t;
+  typedef logic signed [SWR_TGT_W-1:0] tap_t;
+  typedef logic [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_t;
+
+  // Signed shift of the transition into bit k-q, averaged over the run classes
+  // that the pattern cannot tell apart.
+  function automatic logic signed [SHIFT_W-1:0] edge_shift(input logic [4:0] pat, input int q,
+                                                           input est_t est);
+    int run;
+    logic ended;
+    logic [3:0][3:0] weight;
+    logic [2:0] base;
+    logic signed [SHIFT_W-1:0] sum;
+    if (pat[q+1] == pat[q]) begin
+      return '0;
+    end
+    run   = 1;
+    ended = 1'b0;
+    for (int b = q + 2; b <= 4; b++) begin
+      if (!ended && pat[b] == pat[q+1]) begin
+        run++;
+      end else begin
+        ended = 1'b1;
+      end
+    end
+    weight = '0;
+    if (ended || run >= 4) begin
+      weight[(run>=4)?3 : run-1] = 4'd8;
+    end else if (run == 1) begin
+      weight = {4'd1, 4'd1, 4'd2, 4'd4};
+    end else if (run == 2) begin
+      weight = {4'd2, 4'd2, 4'd4, 4'd0};
+    end else begin
+      weight = {4'd4, 4'd4, 4'd0, 4'd0};
+    end
+    base = pat[q] ? 3'd0 : 3'd4;
+    sum  = '0;
+    for (int r = 0; r < 4; r++) begin
+      sum += SHIFT_W'($signed({1'b0, weight[r]})) * SHIFT_W'($signed(est[base+3'(r)]));
+    end
+    return pat[q] ? sum : -sum;
+  endfunction
+
+  // SEQUENCE
+  logic                    running;
+  logic [             4:0] count;
+  logic [  SWR_BANK_W-1:0] bank;
+  logic                    issue;
+  logic [DDNP_GROUP_W-1:0] group_b0;
+
+  assign ready     = !running || count < CNT_TAPS || count == CNT_LVAR;
+  assign idle      = !running;
+  assign lost      = start && running && count < CNT_TAPS;
+  assign issue     = running && count < 5'(DDNP_GROUPS);
+  assign group_b0  = DDNP_GROUP_W'(count);
+  assign swap_bank = bank;
+  assign swap_taps = running && count == CNT_TAPS;
+  assign swap_c    = running && count == CNT_C;
+  assign swap_ivar = running && count == CNT_IVAR;
+  assign swap_lvar = running && count == CNT_LVAR;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      count   <= '0;
+      bank    <= '0;
+    end else if (start && ready) begin
+      running <= 1'b1;
+      count   <= '0;
+      bank    <= start_bank;
+    end else if (running) begin
+      running <= count != CNT_LVAR;
+      count   <= count + 5'd1;
+    end
+  end
+
+  // B0: SHIFTED LEVELS
+  swr_ddnp_entry_t [SWR_PATTERNS-1:0]                entry_b0;
+  logic            [SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_b0;
+  est_t                                              est_b0;
+  level_t                                            level_d  [PER_GROUP][5];
+
+  logic                                              valid_b1;
+  logic            [DDNP_GROUP_W-1:0]                group_b1;
+  tap_t                                              g1_b1;
+  tap_t                                              g2_b1;
+  level_t                                            level_b1 [PER_GROUP][5];
+  logic signed     [  DDNP_RES_W-1:0]                res_b1   [PER_GROUP][3];
+
+  // shift[q+1] is the shift of the transition into bit k-q, zero outside the pattern
+  always_comb begin
+    logic [4:0] pat;
+    logic signed [SHIFT_W-1:0] shift[6];
+    case (bank)
+      2'd1: entry_b0 = copies[1].entry;
+      2'd2: entry_b0 = copies[2].entry;
+      default: entry_b0 = copies[0].entry;
+    endcase
+    case (bank)
+      2'd1: tgt_b0 = copies[1].tgt;
+      2'd2: tgt_b0 = copies[2].tgt;
+      default: tgt_b0 = copies[0].tgt;
+    endcase
+    case (bank)
+      2'd1: est_b0 = copies[1].est;
+      2'd2: est_b0 = copies[2].est;
+      default: est_b0 = copies[0].est;
+    endcase
+    for (int j = 0; j < PER_GROUP; j++) begin
+      pat      = 5'(PER_GROUP * group_b0 + j);
+      shift[0] = '0;
+      shift[5] = '0;
+      for (int q = 0; q < 4; q++) begin
+        shift[q+1] = edge_shift(pat, q, est_b0);
+      end
+      for (int q = 0; q < 5; q++) begin
+        level_d[j][q] = (pat[q] ? V_W'(2048) : -V_W'(2048)) - V_W'(shift[q+1]) - V_W'(shift[q]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b1 <= 1'b0;
+    end else begin
+      valid_b1 <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      group_b1 <= group_b0;
+      g1_b1    <= tap_t'(tgt_b0[0]);
+      g2_b1    <= tap_t'(tgt_b0[1]);
+      level_b1 <= level_d;
+      for (int j = 0; j < PER_GROUP; j++) begin
+        res_b1[j][0] <= entry_b0[PER_GROUP*group_b0+j].m0;
+        res_b1[j][1] <= entry_b0[PER_GROUP*group_b0+j].m1;
+        res_b1[j][2] <= entry_b0[PER_GROUP*group_b0+j].m2;
+      end
+    end
+  end
+
+  // SHADOW FIELDS COPIED STRAIGHT FROM THE ENTRIES
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int j = 0; j < PER_GROUP; j++) begin
+        shadow.taps[PER_GROUP*group_b0+j].w1 <= entry_b0[PER_GROUP*group_b0+j].w1;
+        shadow.taps[PER_GROUP*group_b0+j].w2 <= entry_b0[PER_GROUP*group_b0+j].w2;
+        shadow.ivar[PER_GROUP*group_b0+j]    <= entry_b0[PER_GROUP*group_b0+j].ivar;
+        shadow.lvar[PER_GROUP*group_b0+j]    <= entry_b0[PER_GROUP*group_b0+j].lvar;
+      end
+    end
+  end
+
+  // B1: TARGET PRODUCTS
+  logic                           valid_b2;
+  logic        [DDNP_GROUP_W-1:0] group_b2;
+  level_t                         level_b2 [PER_GROUP][3];
+  logic signed [        GV_W-1:0] gv_b2    [PER_GROUP][3] [2];
+  logic signed [  DDNP_RES_W-1:0] res_b2   [PER_GROUP][3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b2 <= 1'b0;
+    end else begin
+      valid_b2 <= valid_b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_b1) begin
+      group_b2 <= group_b1;
+      res_b2   <= res_b1;
+      for (int j = 0; j < PER_GROUP; j++) begin
+        for (int m = 0; m < 3; m++) begin
+          level_b2[j][m] <= level_b1[j][m];
+          gv_b2[j][m][0] <= GV_W'(g1_b1) * GV_W'(level_b1[j][m+1]);
+          gv_b2[j][m][1] <= GV_W'(g2_b1) * GV_W'(level_b1[j][m+2]);
+        end
+      end
+    end
+  end
+
+  // B2: EFFECTIVE MEANS
+  ddnp_mean_t                    mean_d   [PER_GROUP][3];
+
+  logic                          valid_b3;
+  logic       [DDNP_GROUP_W-1:0] group_b3;
+  ddnp_mean_t                    mean_b3  [PER_GROUP][3];
+
+  always_comb begin
+    logic signed [ X_W-1:0] sum;
+    logic signed [X_W-13:0] rounded;
+    for (int j = 0; j < PER_GROUP; j++) begin
+      for (int m = 0; m < 3; m++) begin
+        sum     = (X_W'(level_b2[j][m]) <<< 8) + X_W'(gv_b2[j][m][0]) + X_W'(gv_b2[j][m][1]);
+        rounded = (X_W - 12)'((sum + X_W'(4096)) >>> 13) + (X_W - 12)'(res_b2[j][m]);
+        if (rounded > 511) begin
+          mean_d[j][m] = 10'sd511;
+        end else if (rounded < -512) begin
+          mean_d[j][m] = -10'sd512;
+        end else begin
+          mean_d[j][m] = DDNP_MEAN_W'(rounded);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b3 <= 1'b0;
+    end else begin
+      valid_b3 <= valid_b2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_b2) begin
+      group_b3 <= group_b2;
+      mean_b3  <= mean_d;
+      for (int j = 0; j < PER_GROUP; j++) begin
+        for (int m = 0; m < 3; m++) begin
+          shadow.mean[PER_GROUP*group_b2+j][m] <= mean_d[j][m];
+        end
+      end
+    end
+  end
+
+  // B3: PREDICTOR PRODUCTS
+  logic                           valid_b4;
+  logic        [DDNP_GROUP_W-1:0] group_b4;
+  ddnp_mean_t                     mean0_b4 [PER_GROUP];
+  logic signed [        WM_W-1:0] wm_b4    [PER_GROUP] [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b4 <= 1'b0;
+    end else begin
+      valid_b4 <= valid_b3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_b3) begin
+      group_b4 <= group_b3;
+      for (int j = 0; j < PER_GROUP; j++) begin
+        mean0_b4[j] <= mean_b3[j][0];
+        wm_b4[j][0] <= WM_W'(shadow.taps[PER_GROUP*group_b3+j].w1) * WM_W'(mean_b3[j][1]);
+        wm_b4[j][1] <= WM_W'(shadow.taps[PER_GROUP*group_b3+j].w2) * WM_W'(mean_b3[j][2]);
+      end
+    end
+  end
+
+  // B4: WHITENED MEAN
+  always_ff @(posedge clk) begin
+    if (valid_b4) begin
+      for (int j = 0; j < PER_GROUP; j++) begin
+        shadow.c[PER_GROUP*group_b4+j] <= DDNP_C_W'(((C_SUM_W'(mean0_b4[j]) <<< 7)
+            - C_SUM_W'(wm_b4[j][0]) - C_SUM_W'(wm_b4[j][1]) + C_SUM_W'(64)) >>> 7);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,213 @@
+// One branch-metric lane, 64 radix-2 terms of a radix-4 step in five stages.
+module swr_ddnp_lane
+  import swr_pkg::*;
+  import swr_ddnp_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  ddnp_works_t work,
+    input  swr_bm_req_t det_ddnp_bm_req,
+    output swr_bm_set_t ddnp_det_bm
+);
+
+  localparam int unsigned E_W = 19;
+
+  typedef logic signed [DDNP_PP_W-1:0] pp_t;
+  typedef logic [DDNP_MAG_W-1:0] mag_t;
+  typedef logic [DDNP_SQ_W-1:0] sq_t;
+  typedef logic [DDNP_PROD_W-1:0] prod_t;
+
+  typedef ddnp_taps_t [SWR_PATTERNS-1:0] taps_t;
+  typedef ddnp_c_t [SWR_PATTERNS-1:0] cs_t;
+  typedef logic [SWR_PATTERNS-1:0][7:0] bytes_t;
+
+
+  // STAGE 1: TAP PRODUCTS
+  ddnp_mults_t                  req_mults[         3];
+  taps_t                        taps_s0;
+  pp_t                          pp1_d    [DDNP_TERMS];
+  pp_t                          pp2_d    [DDNP_TERMS];
+
+  logic                         valid_s1;
+  logic        [SWR_BANK_W-1:0] bank_s1;
+  logic        [           1:0] zero_s1;
+  logic signed [   SWR_Y_W-1:0] y0_s1    [         2];
+  pp_t                          pp1_s1   [DDNP_TERMS];
+  pp_t                          pp2_s1   [DDNP_TERMS];
+
+  always_comb begin
+    case (det_ddnp_bm_req.bank)
+      2'd1: taps_s0 = work[1].taps;
+      2'd2: taps_s0 = work[2].taps;
+      default: taps_s0 = work[0].taps;
+    endcase
+    for (int s = 0; s < 3; s++) begin
+      req_mults[s] = ddnp_multiples(det_ddnp_bm_req.y[s]);
+    end
+    for (int p = 0; p < SWR_PATTERNS; p++) begin
+      pp1_d[p]              = ddnp_tap_mul(taps_s0[p].w1, req_mults[1]);
+      pp2_d[p]              = ddnp_tap_mul(taps_s0[p].w2, req_mults[0]);
+      pp1_d[p+SWR_PATTERNS] = ddnp_tap_mul(taps_s0[p].w1, req_mults[2]);
+      pp2_d[p+SWR_PATTERNS] = ddnp_tap_mul(taps_s0[p].w2, req_mults[1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= det_ddnp_bm_req.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (det_ddnp_bm_req.valid) begin
+      bank_s1  <= det_ddnp_bm_req.bank;
+      zero_s1  <= det_ddnp_bm_req.zero_info;
+      y0_s1[0] <= det_ddnp_bm_req.y[2];
+      y0_s1[1] <= det_ddnp_bm_req.y[3];
+      pp1_s1   <= pp1_d;
+      pp2_s1   <= pp2_d;
+    end
+  end
+
+  // STAGE 2: WHITENED ERROR
+  cs_t                   c_s1;
+  mag_t                  mag_d    [DDNP_TERMS];
+
+  logic                  valid_s2;
+  logic [SWR_BANK_W-1:0] bank_s2;
+  logic [           1:0] zero_s2;
+  mag_t                  mag_s2   [DDNP_TERMS];
+
+  always_comb begin
+    logic signed [E_W-1:0] err_sum;
+    logic signed [E_W-8:0] err_round;
+    case (bank_s1)
+      2'd1: c_s1 = work[1].c;
+      2'd2: c_s1 = work[2].c;
+      default: c_s1 = work[0].c;
+    endcase
+    for (int t = 0; t < DDNP_TERMS; t++) begin
+      err_sum = (E_W'(y0_s1[t/SWR_PATTERNS]) <<< 7) - E_W'(pp1_s1[t]) - E_W'(pp2_s1[t])
+              - (E_W'($signed(c_s1[t%SWR_PATTERNS])) <<< 5);
+      err_round = (E_W - 7)'((err_sum + E_W'(64)) >>> 7);
+      if (err_round > 127) begin
+        mag_d[t] = 7'd127;
+      end else if (err_round < -127) begin
+        mag_d[t] = 7'd127;
+      end else if (err_round < 0) begin
+        mag_d[t] = DDNP_MAG_W'(-err_round);
+      end else begin
+        mag_d[t] = DDNP_MAG_W'(err_round);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      bank_s2 <= bank_s1;
+      zero_s2 <= zero_s1;
+      mag_s2  <= mag_d;
+    end
+  end
+
+  // STAGE 3: SQUARE
+  logic                  valid_s3;
+  logic [SWR_BANK_W-1:0] bank_s3;
+  logic [           1:0] zero_s3;
+  sq_t                   sq_s3    [DDNP_TERMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      bank_s3 <= bank_s2;
+      zero_s3 <= zero_s2;
+      for (int t = 0; t < DDNP_TERMS; t++) begin
+        sq_s3[t] <= DDNP_SQ_W'(mag_s2[t]) * DDNP_SQ_W'(mag_s2[t]);
+      end
+    end
+  end
+
+  // STAGE 4: INVERSE VARIANCE
+  bytes_t                  ivar_s3;
+  logic                    valid_s4;
+  logic   [           1:0] zero_s4;
+  logic   [SWR_BANK_W-1:0] bank_s4;
+  prod_t                   prod_s4  [DDNP_TERMS];
+
+  always_comb begin
+    case (bank_s3)
+      2'd1: ivar_s3 = work[1].ivar;
+      2'd2: ivar_s3 = work[2].ivar;
+      default: ivar_s3 = work[0].ivar;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      bank_s4 <= bank_s3;
+      zero_s4 <= zero_s3;
+      for (int t = 0; t < DDNP_TERMS; t++) begin
+        prod_s4[t] <= DDNP_PROD_W'(sq_s3[t]) * DDNP_PROD_W'(ivar_s3[t%SWR_PATTERNS]);
+      end
+    end
+  end
+
+  // STAGE 5: LOG-VARIANCE AND RADIX-4 SUM
+  bytes_t                     lvar_s4;
+  logic        [SWR_BM_W-1:0] bm2_d   [DDNP_TERMS];
+  swr_bm_set_t                bm4_d;
+
+  always_comb begin
+    logic [DDNP_PROD_W-7:0] scaled;
+    logic [DDNP_PROD_W-6:0] total;
+    logic [  SWR_BM4_W-1:0] older;
+    logic [  SWR_BM4_W-1:0] newer;
+    case (bank_s4)
+      2'd1: lvar_s4 = work[1].lvar;
+      2'd2: lvar_s4 = work[2].lvar;
+      default: lvar_s4 = work[0].lvar;
+    endcase
+    for (int t = 0; t < DDNP_TERMS; t++) begin
+      scaled   = (DDNP_PROD_W-6)'((prod_s4[t] + DDNP_PROD_W'(64)) >> 7);
+      total    = (DDNP_PROD_W-5)'(scaled) + (DDNP_PROD_W-5)'(lvar_s4[t%SWR_PATTERNS]);
+      bm2_d[t] = (32'(total) > DDNP_BM_MAX) ? SWR_BM_W'(DDNP_BM_MAX) : SWR_BM_W'(total);
+    end
+    for (int i = 0; i < 64; i++) begin
+      older    = zero_s4[0] ? '0 : SWR_BM4_W'(bm2_d[i>>1]);
+      newer    = zero_s4[1] ? '0 : SWR_BM4_W'(bm2_d[SWR_PATTERNS+(i&31)]);
+      bm4_d[i] = older + newer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      ddnp_det_bm <= bm4_d;
+    end
+  end
+
+endmodule
