@@ -182,6 +182,7 @@ class Itr:
         self.instants = []
         self.acq = []
         self.updates = []
+        self.due_counts = []
         self.decided_bits = 0
         self._zero_phase()
 
@@ -323,7 +324,6 @@ class Itr:
                 self.pending_decision = (cycle + 1, None)
 
     def _flush(self, cycle, reason):
-        self.sector["status"][reason] = 1
         self.closed = True
         self.pending_decision = (cycle + 1, reason)
 
@@ -348,7 +348,9 @@ class Itr:
         else:
             word_index = self.sample_words - 2
         positions = [self.P + self.D + self.J[j] for j in range(9)]
-        count = min(sum(1 for t in positions if t < 8 * ONE), 8)
+        due = sum(1 for t in positions if t < 8 * ONE)
+        self.due_counts.append((cycle, due))
+        count = min(due, 8)
         bits = []
         for j in range(count):
             t = positions[j]
@@ -392,6 +394,7 @@ class Itr:
             if self.packer:
                 formed.append(self.packer)
             closing = True
+            self.sector["status"][flush] = 1
         if closing:
             self.packer = []
             self.done = True

@@ -1,0 +1,370 @@
+import numpy as np
+import cocotb
+
+import chain
+from swr_model import channel, itr
+
+TAPS = chain.calibrated_taps(channel.ChannelConfig(snr_db=chain.ACCURACY_SNR_DB))
+NORMAL_END = ("no_sync", "abort_rg", "abort_sg", "itr_overrun")
+
+
+# CHECKS
+
+
+def within(words, end):
+    return [word for word in words if word[0] < end]
+
+
+def check_units(banks, plan, record, lts_updates=()):
+    """Each unit against its model, fed with the inputs that the unit saw."""
+    end = len(plan)
+    problems = []
+    fe_words, _ = chain.fe_expected(banks, plan, record.fb)
+    problems.append(chain.compare("front end", record.fe, within(fe_words, end)))
+
+    itr_words, itr_model = chain.itr_expected(banks, record.fe, record.fb)
+    tail_lanes = close_lanes(itr_model, banks)
+    problems.append(chain.compare("timing recovery", record.itr, within(itr_words, end),
+                                  mask=lambda g, w, gw, ww: mask_close(g, w, gw, ww, tail_lanes)))
+    syncs = [event for event in itr_model.sync_events if event["cycle"] < end]
+    if record.sync != syncs:
+        problems.append(f"sync position: seen {record.sync}, expected {syncs}")
+    if record.found != [event["cycle"] for event in syncs]:
+        problems.append(f"sync found pulses at {record.found}, expected {[e['cycle'] for e in syncs]}")
+
+    det, fb, eq_model = chain.eq_expected(banks, record.itr, lts_updates)
+    problems.append(chain.compare("equalizer samples", record.det, within(det, end)))
+    problems.append(chain.compare("equalizer feedback", fb_rows(record.fb), fb_rows(within(fb, end))))
+    return [problem for problem in problems if problem], itr_model, eq_model
+
+
+def fb_rows(words):
+    return [(cycle, word["ctl"], [word["ahat"]] + list(word["y"]) + list(word["err"])) for cycle, word in words]
+
+
+def close_lanes(itr_model, banks):
+    """Lane of the last tail bit per sector sequence number."""
+    lanes = {}
+    for event in itr_model.sync_events:
+        data_bits = 8 * banks[0]["det"]["data_words"]
+        lanes[event["seq"]] = (8 * event["word"] + event["lane"] + data_bits + 31) & 7
+    return lanes
+
+
+def mask_close(got_ctl, want_ctl, got, want, tail_lanes):
+    """The specification leaves open what follows the last tail bit in a normal close word."""
+    status = want_ctl["status"]
+    normal = want_ctl["close"] and not want_ctl["empty"] and not any(status[bit] for bit in NORMAL_END)
+    if normal and want_ctl["seq"] in tail_lanes:
+        keep = tail_lanes[want_ctl["seq"]] + 1
+        got[2][keep:] = want[2][keep:] = [0] * (8 - keep)
+        got_ctl["erase"] &= (1 << keep) - 1
+        want_ctl["erase"] &= (1 << keep) - 1
+
+
+def assert_clean(problems):
+    assert not problems, "\n".join(problems)
+
+
+def closes_of(record):
+    return [word for word in record.itr if word[1]["close"]]
+
+
+def data_start_bit(readback, itr_model, sync):
+    """Written bit at the instant that the design names as data bit 0."""
+    k0 = 8 * sync["word"] + sync["lane"]
+    instant = next(i for i in itr_model.instants if i.bit == k0)
+    return int(round(readback.bit_at(itr.effective_position(instant))))
+
+
+def make_sector(config, seed, data_len=None, fields=None, data=None, **plan_options):
+    rng = np.random.default_rng(seed)
+    readback = channel.readback(data, config, rng, data_len=data_len or 128)
+    plan = chain.sector_plan(readback.words, fields or chain.sector_fields(), **plan_options)
+    return readback, plan
+
+
+# SCENARIOS
+# Each builds its banks and plan, and checks a record; the cocotb tests below run them.
+
+
+def frozen_build():
+    fir, target = TAPS
+    frozen = dict(acq=(0, 0), trk=(0, 0))
+    banks = [chain.make_bank(fir, target, data_words=64, **frozen),
+             chain.make_bank(fir, target, tau=1.003, data_words=32, sync_window=48, **frozen),
+             chain.make_bank(fir, target, **frozen)]
+    first_readback, first = make_sector(channel.ChannelConfig(snr_db=24.0, phase=0.05), 1, 512,
+                                        bubbles=(7, 20, 21, 40))
+    second_readback, second = make_sector(channel.ChannelConfig(snr_db=24.0, phase=0.1, tau=1.003), 2, 256,
+                                          chain.sector_fields(seq=2, bank=1), lead=2)
+    return banks, first + second, dict(readbacks=[first_readback, second_readback])
+
+
+def frozen_check(banks, plan, record, context):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    assert [event["seq"] for event in record.sync] == [1, 2]
+    assert all(8 * event["word"] + event["lane"] == 208 for event in record.sync)
+    closes = closes_of(record)
+    assert [word[1]["seq"] for word in closes] == [1, 2]
+    assert not any(any(word[1]["status"][bit] for bit in NORMAL_END) for word in closes)
+
+    # the whole chain model, closed through its own feedback, agrees as well
+    expected = chain.chain_expected(banks, plan)
+    assert_clean([p for p in (chain.compare("chain front end", record.fe, within(expected["fe"], len(plan))),
+                              chain.compare("chain timing recovery", record.itr,
+                                            within(expected["itr"], len(plan))),
+                              chain.compare("chain equalizer", record.det, within(expected["det"], len(plan))))
+                  if p])
+
+
+def acquisition_build(ppm, seed, sectors=16):
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=16)] * 3
+    config = channel.ChannelConfig(snr_db=chain.ACCURACY_SNR_DB, ppm=ppm)
+    plan, readbacks = [], []
+    for index in range(sectors):
+        readback, part = make_sector(config, seed + index, 128, chain.sector_fields(seq=index + 1), lead=3)
+        readbacks.append(readback)
+        plan += part
+    return banks, plan, dict(readbacks=readbacks, ppm=ppm)
+
+
+def acquisition_check(banks, plan, record, context, log=print):
+    problems, _, _ = check_units(banks, plan, record)
+
+    # positions found from the observed samples alone, sector by sector
+    errors = []
+    for seq, readback in enumerate(context["readbacks"], start=1):
+        x = [s for _, ctl, samples in record.fe if ctl["seq"] == seq and not ctl["empty"] for s in samples]
+        z = [s for _, ctl, samples in record.itr if ctl["seq"] == seq and not ctl["empty"] for s in samples]
+        found = chain.identify_positions(x, z[:168], 0.5 / itr.PHASES, readback.config.tau)
+        assert found[160] is not None, f"sector {seq}: bit 160 matches no interpolation of the input"
+        errors.append(chain.phase_at(readback, found[160]))
+    rms = float(np.sqrt(np.mean(np.square(errors))))
+    log(f"{context['ppm']:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB: RMS phase error at preamble bit 160 "
+        f"{rms:.4f} T over {len(errors)} sectors, largest {np.max(np.abs(errors)):.3f} T")
+    assert_clean(problems)
+    assert rms < 0.05, f"RMS phase error {rms:.4f} T at bit 160 is not below 0.05 T"
+
+
+def tau_one_build():
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=128)] * 3
+    readback, plan = make_sector(channel.ChannelConfig(snr_db=20.0, ppm=1000.0, phase=0.05), 6, 1024)
+    return banks, plan, dict(readback=readback)
+
+
+def tau_one_check(banks, plan, record, context):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    words = [8 * instant.word + (instant.position >> 24) >> 3 for instant in itr_model.instants]
+    per_word = [words.count(word) for word in range(1, max(words))]
+    assert 9 in per_word, "no sample word held nine instants, so the stimulus missed the backward case"
+    assert 7 in per_word, "no sample word held seven instants, so the stimulus missed the forward case"
+    closes = closes_of(record)
+    assert len(closes) == 1 and not any(closes[0][1]["status"][bit] for bit in NORMAL_END)
+
+
+def corner_build(kind, ppm, seed):
+    """A run of 384 zeros, or 384 bits of 1T pattern, once the loops have had 2,048 bits of data."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=384)] * 3
+    rng = np.random.default_rng(seed)
+    data = rng.integers(0, 2, 3072)
+    if kind == "run":
+        data[2048:2432] = 0
+    else:
+        data[2048:2432] = np.resize([0, 1], 384)
+    readback, plan = make_sector(channel.ChannelConfig(snr_db=22.0, ppm=ppm), seed, data=data)
+    return banks, plan, dict(readback=readback, kind=kind, ppm=ppm)
+
+
+def corner_check(banks, plan, record, context, log=print):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    readback = context["readback"]
+
+    # the design's samples equal the model's, so the model's instants are the design's
+    positions = [itr.effective_position(i) for i in itr_model.instants]
+    bits = [int(round(readback.bit_at(p))) for p in positions]
+    errors = [chain.phase_at(readback, p) for p, b in zip(positions, bits)
+              if readback.data.start <= b < readback.data.stop]
+    worst = float(np.max(np.abs(errors)))
+    corner = [chain.phase_at(readback, p) for p, b in zip(positions, bits)
+              if readback.data.start + 2048 <= b < readback.data.start + 2560]
+    log(f"{context['kind']} at {context['ppm']:+.0f} ppm: worst phase error {worst:.3f} T over the data, "
+        f"{float(np.max(np.abs(corner))):.3f} T over the pattern and the 128 bits after it")
+    assert len(record.sync) == 1
+    assert data_start_bit(readback, itr_model, record.sync[0]) == readback.data.start
+    assert len(closes_of(record)) == 1
+    assert worst < 0.35, f"phase error reached {worst:.3f} T in the data, so a slip is likely"
+
+
+def servo_build():
+    """A servo wedge splits the preamble, and a whole preamble follows it."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=32)] * 3
+    config = channel.ChannelConfig(snr_db=22.0, ppm=500.0)
+    rng = np.random.default_rng(41)
+    before = channel.readback(config=config, rng=rng, bits=channel.preamble_bits(48))
+    readback = channel.readback(data_bits=rng.integers(0, 2, 256), config=config, rng=rng)
+    head = list(before.words[:6])
+    wedge = [np.zeros(8, dtype=int)] * 4
+    words = head + wedge + list(readback.words)
+    plan = chain.sector_plan(words, chain.sector_fields(), servo=range(6, 10))
+    return banks, plan, dict(readback=readback)
+
+
+def servo_check(banks, plan, record, context):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    starts = [instant.bit for instant in itr_model.instants if instant.acq_bit == 0]
+    assert len(starts) == 2, f"zero-phase starts at bits {starts}"
+    assert len(record.sync) == 1
+    assert data_start_bit(context["readback"], itr_model, record.sync[0]) == context["readback"].data.start
+    closes = closes_of(record)
+    assert len(closes) == 1 and not any(closes[0][1]["status"][bit] for bit in NORMAL_END)
+
+
+def sync_build(wrong_bits):
+    fir, target = TAPS
+    programmed = channel.DEFAULT_SYNC
+    for bit in range(wrong_bits):
+        programmed ^= 1 << (2 + 3 * bit)
+    banks = [chain.make_bank(fir, target, data_words=16, sync_pattern=programmed, sync_max_err=2,
+                             sync_window=24)] * 3
+    readback, plan = make_sector(channel.ChannelConfig(snr_db=24.0, ppm=300.0, phase=0.1), 51, 128)
+    return banks, plan, dict(readback=readback, wrong_bits=wrong_bits)
+
+
+def sync_check(banks, plan, record, context):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    closes = closes_of(record)
+    assert len(closes) == 1
+    if context["wrong_bits"] <= 2:
+        assert len(record.sync) == 1 and len(record.found) == 1
+        assert data_start_bit(context["readback"], itr_model, record.sync[0]) == context["readback"].data.start
+        assert not closes[0][1]["status"]["no_sync"]
+    else:
+        assert not record.sync and not record.found
+        assert closes[0][1]["status"]["no_sync"] and closes[0][1]["empty"]
+
+
+def ranges_build(sectors=6):
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=512, fe_loops=True, lms=True, gain_init=922)] * 3
+    config = channel.ChannelConfig(snr_db=20.0, ppm=600.0, asymmetry=0.05, offset=0.03)
+    plan = []
+    for index in range(sectors):
+        fields = chain.sector_fields(seq=index + 1, bank_load=int(index == 0))
+        plan += make_sector(config, 60 + index, 4096, fields)[1]
+    return banks, plan, dict(sectors=sectors)
+
+
+def ranges_check(banks, plan, record, context, log=print):
+    problems, _, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    count = context["sectors"]
+    assert [len(record.snaps[unit]) for unit in ("fe", "itr", "eq")] == [count] * 3
+    for cycle, _, snap in record.snaps["fe"]:
+        base = chain.signed([snap["base"]], 12)[0]
+        assert 512 <= snap["gain"] <= 2047, f"gain {snap['gain']} left its range at cycle {cycle}"
+        assert abs(base) < 2000, f"baseline {base} at its limit at cycle {cycle}"
+    for cycle, _, snap in record.snaps["eq"]:
+        taps = chain.signed(snap["fir"], 10)
+        gains = chain.signed(snap["tgt"], 10)
+        assert max(abs(t) for t in taps) < 500, f"FIR taps {taps} at their limit at cycle {cycle}"
+        assert all(-256 < g < 512 for g in gains), f"target {gains} out of range at cycle {cycle}"
+    for cycle, _, snap in record.snaps["itr"]:
+        freq = chain.signed([snap["freq"]], 32)[0]
+        assert abs(freq) < (1 << 23) - 1, f"frequency integrator at its limit at cycle {cycle}"
+    log(f"after {count} sectors: gain {record.snaps['fe'][-1][2]['gain']}, "
+        f"taps {chain.signed(record.snaps['eq'][-1][2]['fir'], 10)}")
+
+
+# TESTS
+
+
+async def run(dut, scenario):
+    banks, plan, context = scenario
+    await chain.reset(dut, banks)
+    record = chain.Record()
+    await chain.drive(dut, plan, record, watchdog=len(plan) + 10)
+    return banks, plan, record, context
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_frozen_loops_bit_exact(dut):
+    """Random data with every loop frozen, ADC bubbles, and two sectors on two banks."""
+    banks, plan, record, context = await run(dut, frozen_build())
+    frozen_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(1000.0, 100))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 200))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_tau_one_with_steps_both_ways(dut):
+    """Nominal 1.001 with +1,000 ppm puts the bits on the sample grid, so corrections cross sample edges."""
+    banks, plan, record, context = await run(dut, tau_one_build())
+    tau_one_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_longest_run_at_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, corner_build("run", 1000.0, 31))
+    corner_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_longest_run_at_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, corner_build("run", -1000.0, 32))
+    corner_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_densest_pattern_at_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, corner_build("dense", 1000.0, 33))
+    corner_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_densest_pattern_at_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, corner_build("dense", -1000.0, 34))
+    corner_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_servo_gate_in_preamble(dut):
+    banks, plan, record, context = await run(dut, servo_build())
+    servo_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_sync_found_at_error_limit(dut):
+    banks, plan, record, context = await run(dut, sync_build(2))
+    sync_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_sync_missed_one_error_beyond(dut):
+    banks, plan, record, context = await run(dut, sync_build(3))
+    sync_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_loops_stay_in_range_over_sectors(dut):
+    banks, plan, record, context = await run(dut, ranges_build())
+    ranges_check(banks, plan, record, context, log=dut._log.info)
