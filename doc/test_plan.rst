@@ -79,3 +79,68 @@ The top-level tests record these with cocotb-coverage:
 * timing recovery: a word with nine instants, an overrun
 * detector: a short last window, a sector with no data, an ADC bubble in a
   window's forward pass
+
+Synthetic channel
+-----------------
+
+The channel model writes a sector as the 192-bit preamble (pattern 1100), the
+sync mark (16 bits, 0xE35A, by default), the data and a 64-bit postamble of the
+preamble pattern. Every transition is an erf step whose derivative has a full
+width at half maximum of PW50, so an isolated transition swings from -A to +A.
+Each transition is moved by Gaussian position jitter and by the shift of its
+class, which is numbered as in the LTS chapter. The bit rate is offset by the
+given ppm from the nominal tau, the first bit centre sits at a random or chosen
+fraction of a sample, and white Gaussian noise is added to every ADC sample
+before the 6-bit quantizer.
+
+We define SNR once for every test as 20 log10(A / sigma), with A the peak
+amplitude of the isolated transition response and sigma the standard deviation
+of the noise on one ADC sample. In the ideal-target mode (target applied to the
+bits, for detector tests) A is the amplitude of one NRZ symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - default
+   * - PW50
+     - 2.0 T
+   * - position jitter
+     - 0.02 T rms
+   * - class shifts
+     - 0
+   * - nominal tau
+     - 1.001
+   * - A at the ADC
+     - 20 codes of the 6-bit two's complement range
+   * - asymmetry, baseline offset
+     - 0
+
+The operating point of the accuracy figure is 18.5 dB. At that SNR the
+floating-point chain (front end, timing recovery, LMS equalizer and a windowed
+SOVA with Euclidean metrics) reads the default channel at a BER of 1.0e-3,
+found by bisection with 2 x 10^5 bits per point. The acquisition figure is
+measured at the same SNR, with +1,000 and -1,000 ppm and a random phase per
+sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - acquisition, RMS phase error at preamble bit 160
+     - 18.5 dB
+     - 20 dB
+     - 22 dB
+     - 30 dB
+   * - floating-point model, 40-bit blocks 96 bits apart
+     - 0.049 T
+     - 0.043 T
+     - 0.036 T
+     - not run
+   * - bit-exact model of the specified acquisition
+     - 0.097 T
+     - not run
+     - 0.065 T
+     - 0.034 T
+
+The floating-point figures come from 400 sectors each and the bit-exact ones
+from 200, with the timing loop as the only loop.
