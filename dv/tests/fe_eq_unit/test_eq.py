@@ -271,3 +271,19 @@ async def reset_in_traffic(dut):
     dut.rst_n.value = 1
     words, _ = sector_words(rng, 0, 1, 2, 1, 30)
     await check(dut, banks, words)
+
+
+@cocotb.test()
+async def saturation_and_empty_sos(dut):
+    """Taps and target at their limits with full steps, and a sector that opens with a control-only word."""
+    rng = random.Random(13)
+    fir = [511, -512, 511, 256, 0, -512, 511, -512, 511, -512]
+    banks = [make_bank(fir, (511, 511), [127, -128] * 4, lms_shift=0, tgt_shift=0) for _ in range(3)]
+    await reset(dut, banks)
+    words, t = [(1, ctl(sos=1, bank_load=1, empty=1, seq=4), [0] * LANES)], 2
+    for index in range(60):
+        samples = [rng.choice((-128, 127, rng.randrange(-128, 128))) for _ in range(LANES)]
+        words.append((t, ctl(seq=4, close=int(index == 59)), samples))
+        t += 1
+    seen, model = await check(dut, banks, words)
+    assert len(seen["fb"]) == 61
