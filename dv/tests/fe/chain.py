@@ -215,21 +215,21 @@ def chain_expected(banks, plan, first_cycle=0, rounds=400):
 # COMPARISON
 
 
-def compare(name, seen, expected, limit=None, mask=None):
+def compare(name, seen, expected, mask=None):
     """Words in order, with cycle, control and samples; returns the first mismatch text or None."""
-    count = min(len(seen), len(expected)) if limit is None else limit
-    if limit is None and len(seen) != len(expected):
-        return f"{name}: {len(seen)} words seen, {len(expected)} expected"
-    for index in range(count):
-        if index >= len(seen) or index >= len(expected):
-            return f"{name}: word {index} missing ({len(seen)} seen, {len(expected)} expected)"
+    for index in range(min(len(seen), len(expected))):
         got = (seen[index][0], seen[index][1], list(seen[index][2]))
         want = (expected[index][0], expected[index][1], list(expected[index][2]))
         got_ctl, want_ctl = dict(got[1]), dict(want[1])
         if mask:
             mask(got_ctl, want_ctl, got, want)
-        if got[0] != want[0] or got_ctl != want_ctl or list(got[2]) != list(want[2]):
-            return f"{name}: word {index} differs\n  seen     {got}\n  expected {want}"
+        if got[0] != want[0] or got_ctl != want_ctl or got[2] != want[2]:
+            changed = sorted(key for key in want_ctl if got_ctl.get(key) != want_ctl[key])
+            return (f"{name}: word {index} differs (fields {changed})\n  seen     {seen[index]}\n"
+                    f"  expected {expected[index]}")
+    if len(seen) != len(expected):
+        extra = seen[len(expected)] if len(seen) > len(expected) else expected[len(seen)]
+        return f"{name}: {len(seen)} words seen, {len(expected)} expected; first unmatched {extra}"
     return None
 
 

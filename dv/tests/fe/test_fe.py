@@ -139,6 +139,7 @@ def acquisition_check(banks, plan, record, context, log=print):
     for seq, readback in enumerate(context["readbacks"], start=1):
         x = [s for _, ctl, samples in record.fe if ctl["seq"] == seq and not ctl["empty"] for s in samples]
         z = [s for _, ctl, samples in record.itr if ctl["seq"] == seq and not ctl["empty"] for s in samples]
+        assert len(z) >= 168, f"sector {seq}: only {len(z)} bits left timing recovery"
         found = chain.identify_positions(x, z[:168], 0.5 / itr.PHASES, readback.config.tau)
         assert found[160] is not None, f"sector {seq}: bit 160 matches no interpolation of the input"
         errors.append(chain.phase_at(readback, found[160]))
