@@ -374,7 +374,7 @@ module swr_fe
   always_comb begin
     logic signed [  BaseAccW:0] base_next;
     logic signed [GainAccW+1:0] gain_next;
-    base_next = (BaseAccW + 1)'(base_acc_q) + (BaseAccW + 1)'(base_step);
+    base_next = (BaseAccW + 1)'(base_acc_q) + base_step;
     gain_next = (GainAccW + 2)'({1'b0, gain_acc_q}) - (GainAccW + 2)'(gain_step);
     if (!base_upd) base_acc_upd = base_acc_q;
     else if (base_next > (2 ** (BaseAccW - 1)) - 1) base_acc_upd = {1'b0, {(BaseAccW - 1) {1'b1}}};
