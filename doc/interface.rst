@@ -1014,8 +1014,10 @@ discarded too.
   counting a beat whose transfer completes in that same cycle as held.
 * The record FIFO holds 16 sector records. A record is taken when a sector's
   first beat arrives, or its close for a sector with no data, and freed when the
-  sector's last beat has been transferred. If all 16 are taken, every beat of
-  the sector is discarded, and the sector has no beat on the port.
+  sector's ``tlast`` beat has been transferred. If all 16 are taken in that
+  cycle, counting a record whose ``tlast`` transfer completes in the same cycle
+  as taken, every beat of the sector is discarded, and the sector has no beat on
+  the port.
 
 A sector with a record appears on the port as its stored beats, with
 ``tuser[0]`` on the first and ``tlast`` and the status on the last. If none was
