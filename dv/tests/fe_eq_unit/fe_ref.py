@@ -1,5 +1,3 @@
-"""Cycle model of the front end, written from its specification chapter."""
-
 from dataclasses import dataclass, field
 
 from swr_model.fixed import CTL, floor_shift, round_shift, sat, satu
