@@ -127,7 +127,8 @@ cycle) and a bank load can switch them there. The target (g1, g2) and the eight
 class estimates ``D`` are used at several later stages, so they are held once per
 bank and every stage reads the copy of its word's own bank tag. A bank cannot be
 loaded again while words of its previous sector are still in the equalizer,
-because it must first drain and be rewritten by firmware.
+because it must first drain through the detector and be marked complete again
+by firmware.
 
 Filter
 ------

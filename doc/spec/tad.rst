@@ -78,5 +78,5 @@ Timing
 The flags of the ADC word in cycle c are on ``tad_fe_erase`` in cycle c+4, where
 the front end puts them on the word it writes in that cycle. For a cycle with
 ``adc_valid`` low the output is zero. The hold distance is carried from word to
-word as a saturating count of samples since the last hit, reset to its maximum
-by ``rst_n``.
+word as a saturating count of samples since the last hit. Reset sets it beyond
+any hold, so no sample is erased before the first hit.
