@@ -373,12 +373,18 @@ async def reset_in_traffic(dut):
     await Timer(1, unit="ns")
     dut.rst_n.value = 0
     env.words.clear()
-    await ClockCycles(dut.clk, 3)
+
+    # Words offered in reset are ignored
+    env.sector(7, 20)
+    await ClockCycles(dut.clk, 30)
+
+    # The first word after the release arrives in the first cycle out of reset
     await RisingEdge(dut.clk)
-    await Timer(1, unit="ns")
-    dut.rst_n.value = 1
     env.words.clear()
     for seq in range(10, 14):
         env.sector(seq, 100, close_apart=seq % 2 == 0)
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 1
     await env.drain()
     env.finish()
+    assert [seq for _, seq in env.model.dones] == [10, 11, 12, 13]
