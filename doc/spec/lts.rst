@@ -142,7 +142,7 @@ Values are integer codes. Rounding and shifts are as in the DDNP chapter.
      - signed 23
      - 2^-14
    * - ``S[c]``
-     - signed 32, saturated
+     - signed 32, cannot overflow within a window
      - 2^-14
 
 Error and correlation
@@ -189,47 +189,61 @@ data word are never used.
 Integration
 -----------
 
-The loop integrates once per window of the decision stream. A window boundary is
-the cycle after a decision word that is either the sector's close or the 16th
-data word (``valid`` set, ``empty`` clear) since the last boundary, the same rule
-as in the DDNP unit. ``S`` holds the transitions evaluated since the previous
-boundary. At a boundary, when ``EN`` is set:
+The loop integrates once per window of the decision stream. A window ends with a
+decision word that is either the sector's close or the 16th data word (``valid``
+set, ``empty`` clear) since the last window ended, the same rule as in the DDNP
+unit. ``S`` holds the transitions evaluated since the previous window ended,
+including those evaluated when the window's last word arrived. At the end of a
+window, when ``EN`` is set:
 
 .. code-block:: text
 
-   acc[c] = sat24(acc[c] + floor(S[c] 1024 / 2^SHIFT))            every c
-   r      = floor((acc[1] + acc[5]) / 2)
-   acc[c] = sat24(acc[c] - r)                                      every c
+   D[c]   = floor(S[c] 1024 / 2^SHIFT)                            every c
+   m      = floor((D[1] + D[5] + p) / 2)
+   acc[c] = sat24(acc[c] + D[c] - m)                              every c
    est[c] = floor(acc[c] / 65536)
 
-and ``S`` is cleared. The second step holds the run-2 mean at zero within one LSB
-of ``acc``. The step is ``2^-SHIFT`` per unit of gradient. With a target of
-about (1, 0.8, 0.2) the time constant of a class is about ``2^SHIFT / 5.3``
-transitions of that class, so ``SHIFT`` = 11 settles the rarest class (run 4+,
-about 1/16 of all transitions) well within one 40,000-bit sector, with a jitter of
-about 0.005 T at an error of 0.3 target units RMS. When ``EN`` is clear the
-estimates stay as loaded and nothing is reported.
+and ``S`` is cleared. ``p`` is a bit that is cleared at a load and inverted after
+every update in which ``D[1] + D[5]`` is odd. Taking the run-2 mean out of the
+step keeps ``acc[1] + acc[5]`` at 0 or 1 for as long as no class saturates, and
+the accumulator update stays a single add. The step is ``2^-SHIFT`` per unit of
+gradient. With a target of about (1, 0.8, 0.2) the time constant of a class is
+about ``2^SHIFT / 5.3`` transitions of that class, so ``SHIFT`` = 11 settles the
+rarest class (run 4+, about 1/16 of all transitions) well within one 40,000-bit
+sector, with a jitter of about 0.005 T at an error of 0.3 target units RMS. When
+``EN`` is clear the estimates stay as loaded and nothing is reported.
 
 After every update the loop sends ``lts_ddnp_est`` with the new estimates and the
-sector's bank, and ``lts_cfg_est`` takes the same values. The new estimates are
-used for the words that arrive 4 or more cycles after the boundary. Words that
-arrive earlier are evaluated with the previous estimates. The decision stream
-has no backpressure, so a unit test that needs exact values leaves 4 idle cycles
-after each boundary word.
+sector's bank, 9 cycles after the word that ended the window, and
+``lts_cfg_est`` takes the same values. ``lts_cfg_est`` reads zero with ``valid``
+clear from reset until the first update. Words that arrive 9 or more cycles after
+the word that ended a window are evaluated with the new estimates, and earlier
+words with the previous ones. The decision stream has no backpressure, so a test
+that needs exact values leaves 9 idle cycles after each word that ends a window
+or loads a bank.
 
 Loading and target updates
 --------------------------
 
 The loop follows the bank of the sector in the decision stream. On a decision
 word with ``valid`` and ``bank_load`` set it loads ``EN``, ``SHIFT`` and the
-estimates from ``cfg_banks[tag].lts`` (``acc[c] = 65536 est[c]``), clears ``S`` and
-starts on the new bank. This happens before the word's own bits are used.
+estimates from ``cfg_banks[tag].lts``, clears ``S`` and ``p`` and starts on the new
+bank. This happens before the word's own bits are used. With ``EN`` set the
+run-2 mean is removed at the load,
+
+.. code-block:: text
+
+   acc[c] = sat24(65536 est[c] - 32768 (est[1] + est[5]))
+
+and with ``EN`` clear ``acc[c] = 65536 est[c]``. The words that arrive in the next 8
+cycles are evaluated with the estimates as loaded, and later words with
+``floor(acc[c] / 65536)``.
 
 The target comes from a register per bank. Each is loaded from
 ``cfg_banks[tag].eq.tgt`` when a word with ``valid`` and ``bank_load`` appears on
 ``eq_det_ctl``, and takes every ``eq_lts_tgt`` update tagged with its bank. The
-target in use is copied from the register of the current bank at every window
-boundary and at a load. The equalizer must not send an update for a bank before
+target in use is copied from the register of the current bank in the cycle after
+a word that ends a window, and at a load word. The equalizer must not send an update for a bank before
 the load word of that bank has left it, which holds because the update is made
 from the sector's own samples.
 
@@ -237,8 +251,9 @@ Snapshot
 --------
 
 When the decision word that closes a sector has ``snap_en`` set, the loop writes
-its estimates to ``lts_cfg_snap`` after that boundary's update, with
-``lts_cfg_snap_hdr`` carrying ``valid`` for one cycle, ``ctl.seq`` and the bank.
+its estimates to ``lts_cfg_snap`` after that window's update, with
+``lts_cfg_snap_hdr`` valid for one cycle 9 cycles after the close word. The header
+carries ``ctl.seq`` and the bank.
 
 Expected sample for the equalizer
 ---------------------------------

@@ -1,0 +1,9 @@
+bind swr_lts swr_lts_chk u_lts_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .det_dec_word    (det_dec_word),
+    .lts_ddnp_est    (lts_ddnp_est),
+    .lts_cfg_est     (lts_cfg_est),
+    .lts_cfg_snap_hdr(lts_cfg_snap_hdr),
+    .lts_cfg_snap    (lts_cfg_snap)
+);

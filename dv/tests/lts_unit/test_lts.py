@@ -1,0 +1,202 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from lts_ref import LtsRef, expected_levels
+from swr_model.fixed import BANK, BANKS, CTL, DEC_WORD, PKG, wrap
+
+TGT_UPD = PKG["swr_tgt_upd_t"]
+LTS_UPD = PKG["swr_lts_upd_t"]
+SNAP_HDR = PKG["swr_snap_hdr_t"]
+LTS_SNAP = PKG["swr_lts_snap_t"]
+SETTLE = 12   # idle cycles after a word that ends a window or loads a bank
+
+
+def make_bank(g1, g2, est, en=1, shift=8):
+    bank = BANK.zero()
+    bank["eq"]["tgt"] = [g1 & 0x3FF, g2 & 0x3FF]
+    bank["lts"]["est"] = [v & 0xFF for v in est]
+    bank["lts"]["en"] = en
+    bank["lts"]["shift"] = shift
+    return bank
+
+
+def bank_par(bank):
+    return bank["lts"]["en"], bank["lts"]["shift"], [wrap(v, 8) for v in bank["lts"]["est"]]
+
+
+def signed_est(values):
+    return [wrap(v, 8) for v in values]
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.banks = [BANK.zero() for _ in range(3)]
+        self.ref = LtsRef()
+        self.reports = []
+        self.snaps = []
+        self.held = None
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.dut.rst_n.value = 0
+        self.dut.eq_det_ctl.value = 0
+        self.dut.dec_word.value = 0
+        self.dut.tgt_upd.value = 0
+        self.dut.cfg_banks.value = BANKS.pack(self.banks)
+        await ClockCycles(self.dut.clk, 3)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    def set_bank(self, index, bank):
+        self.banks[index] = bank
+        self.dut.cfg_banks.value = BANKS.pack(self.banks)
+
+    async def tick(self, ctl=None, dec=None, tgt=None):
+        self.dut.eq_det_ctl.value = CTL.pack(ctl) if ctl else 0
+        self.dut.dec_word.value = DEC_WORD.pack(dec) if dec else 0
+        self.dut.tgt_upd.value = TGT_UPD.pack(tgt) if tgt else 0
+        await FallingEdge(self.dut.clk)
+        self.collect()
+
+    def collect(self):
+        update = LTS_UPD.unpack(int(self.dut.est_upd.value))
+        if update["valid"]:
+            self.reports.append((update["bank"], signed_est(update["est"])))
+        header = SNAP_HDR.unpack(int(self.dut.snap_hdr.value))
+        if header["valid"]:
+            snap = LTS_SNAP.unpack(int(self.dut.snap.value))
+            self.snaps.append((header["seq"], header["bank"], signed_est(snap["est"])))
+        held = LTS_UPD.unpack(int(self.dut.cfg_est.value))
+        if held["valid"]:
+            self.held = (held["bank"], signed_est(held["est"]))
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    async def load_targets(self, bank):
+        g1, g2 = (wrap(v, 10) for v in self.banks[bank]["eq"]["tgt"])
+        self.ref.ctl_load(bank, g1, g2)
+        await self.tick(ctl={"valid": 1, "sos": 1, "bank_load": 1, "bank": bank})
+
+    async def target_update(self, bank, g1, g2):
+        self.ref.target_update(bank, g1, g2)
+        await self.tick(tgt={"valid": 1, "bank": bank, "tgt": [g1 & 0x3FF, g2 & 0x3FF]})
+
+    async def word(self, ctl, bits=(0,) * 8, llr=(0,) * 8, y=(0,) * 8):
+        full = dict(ctl)
+        full.setdefault("valid", 1)
+        bank = full.get("bank", 0)
+        self.ref.word(full, list(bits), list(llr), list(y), bank_par(self.banks[bank]))
+        dec = {"ctl": CTL.pack(full), "hard": sum(b << i for i, b in enumerate(bits)),
+               "llr": [v & 0x3F for v in llr], "y": [v & 0xFF for v in y]}
+        await self.tick(dec=dec)
+
+    def compare(self):
+        assert self.reports == self.ref.reports, \
+            f"reports differ: first seen {self.reports[:2]}, expected {self.ref.reports[:2]}, " \
+            f"{len(self.reports)} seen, {len(self.ref.reports)} expected"
+        assert self.snaps == self.ref.snaps, f"snapshots differ: seen {self.snaps}, expected {self.ref.snaps}"
+
+
+def channel(rng, bits, history, g1, g2, shifts, noise):
+    """Equalized samples of bits with per-class shifts (1/256 T), in 1/16 target units."""
+    stream = [*history, *bits, 0, 0]
+    levels = expected_levels(stream, shifts, 5, len(stream) - 2)
+    samples = []
+    for j in range(len(history), len(history) + len(bits)):
+        x = 256 * levels[j] + g1 * levels[j - 1] + g2 * levels[j - 2]
+        samples.append(max(-128, min(127, round(x / 4096 + rng.gauss(0, noise)))))
+    return samples
+
+
+async def run_sector(bench, rng, bank, words, g1, g2, shifts, load=False, seq=0, snap_en=0, noise=1.0,
+                     zero_llr=0.0, close_on_data=False):
+    history = [rng.randint(0, 1) for _ in range(8)]
+    bits = [rng.randint(0, 1) for _ in range(8 * words)]
+    y = channel(rng, bits, history, g1, g2, shifts, noise)
+    llr = [0 if rng.random() < zero_llr else rng.randint(1, 31) for _ in bits]
+    for w in range(words):
+        ctl = {"bank": bank, "seq": seq, "snap_en": snap_en}
+        if w == 0:
+            ctl["sos"] = 1
+            ctl["bank_load"] = int(load)
+        last = w == words - 1
+        if last and close_on_data:
+            ctl["close"] = 1
+        lanes = slice(8 * w, 8 * w + 8)
+        await bench.word(ctl, bits[lanes], llr[lanes], y[lanes])
+        if (w == 0 and load) or w % 16 == 15 or (last and close_on_data):
+            await bench.idle(SETTLE)
+    if not close_on_data:
+        await bench.word({"bank": bank, "seq": seq, "snap_en": snap_en, "close": 1, "empty": 1})
+        await bench.idle(SETTLE)
+
+
+@cocotb.test()
+async def reports_match_reference(dut):
+    """Every report and snapshot equals the reference, over three sectors with shifts."""
+    rng = random.Random(11)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 200, 48
+    bench.set_bank(1, make_bank(g1, g2, [0] * 8, en=1, shift=9))
+    await bench.load_targets(1)
+    shifts = [20, 0, -10, 25, -15, 0, 10, -25]
+    for sector in range(3):
+        await run_sector(bench, rng, 1, 80, g1, g2, shifts, load=sector == 0, seq=sector, snap_en=1)
+    bench.compare()
+    assert len(bench.reports) >= 15
+    assert bench.held == bench.ref.reports[-1]
+
+    # estimates relative to the run-2 mean move toward the injected shifts
+    final = bench.reports[-1][1]
+    run2 = (shifts[1] + shifts[5]) / 2
+    cocotb.log.info(f"final estimates {final}, injected relative {[s - run2 for s in shifts]}")
+    assert abs(final[1] + final[5]) <= 1
+
+
+@cocotb.test()
+async def zero_llr_and_close_on_data(dut):
+    """Bits with LLR zero are skipped, and a close on a data word ends the last window."""
+    rng = random.Random(12)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 180, 30
+    bench.set_bank(0, make_bank(g1, g2, [5, -3, 8, 0, -6, 3, 2, 1], en=1, shift=8))
+    await bench.load_targets(0)
+    shifts = [10, 5, 0, 20, -10, -5, 0, 15]
+    await run_sector(bench, rng, 0, 40, g1, g2, shifts, load=True, seq=3, snap_en=1, zero_llr=0.05,
+                     close_on_data=True)
+    await run_sector(bench, rng, 0, 21, g1, g2, shifts, seq=4, snap_en=0, close_on_data=True)
+    bench.compare()
+
+
+@cocotb.test()
+async def banks_and_target_updates(dut):
+    """A bank switch loads the estimates and target of the new bank, tagged updates follow."""
+    rng = random.Random(13)
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_bank(0, make_bank(200, 48, [0] * 8, en=1, shift=8))
+    bench.set_bank(2, make_bank(150, 80, [10, -4, 3, 7, -2, 4, 0, -9], en=1, shift=10))
+    bench.set_bank(1, make_bank(220, 20, [1, 2, 3, 4, 5, 6, 7, 8], en=0, shift=8))
+    for bank in range(3):
+        await bench.load_targets(bank)
+    shifts = [15, 0, 0, 10, -15, 0, 0, -10]
+    await run_sector(bench, rng, 0, 34, 200, 48, shifts, load=True, seq=0, snap_en=1)
+    await bench.target_update(0, 190, 56)
+    await bench.target_update(2, 160, 70)
+    await run_sector(bench, rng, 0, 34, 190, 56, shifts, seq=1, snap_en=1)
+    await run_sector(bench, rng, 2, 34, 160, 70, shifts, load=True, seq=2, snap_en=1)
+    await run_sector(bench, rng, 1, 20, 220, 20, shifts, load=True, seq=3, snap_en=1)
+    await bench.word({"bank": 2, "seq": 4, "snap_en": 1, "close": 1, "empty": 1, "sos": 1, "bank_load": 1})
+    await bench.idle(SETTLE)
+    bench.compare()
+    assert [bank for bank, _ in bench.reports].count(2) >= 3
+    assert all(bank != 1 for bank, _ in bench.reports), "a bank with the loop disabled reported"
+    assert bench.snaps[3][2] == [1, 2, 3, 4, 5, 6, 7, 8]
