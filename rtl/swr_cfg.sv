@@ -109,7 +109,7 @@ module swr_cfg
     result.word      = addr[9:2];
     if (addr[15:8] == 8'h00) begin
       result.is_reg = 1'b1;
-      unique case (addr[7:2])
+      case (addr[7:2])
         REG_CTRL, REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE: begin
           result.known    = 1'b1;
           result.writable = 1'b1;
@@ -426,7 +426,7 @@ module swr_cfg
   always_comb begin
     read_value = '0;
     if (read_decode.is_reg) begin
-      unique case (read_decode.reg_index)
+      case (read_decode.reg_index)
         REG_ID:          read_value = ID_VALUE;
         REG_VERSION:     read_value = VERSION_VALUE;
         REG_CTRL:        read_value = {31'd0, ctrl_snap_en_q};

@@ -140,17 +140,17 @@ module swr_out_buf #(
   logic [FIFO_DEPTH-1:0][BEAT_W-1:0] fifo_q;
   logic [  FIFO_A_W-1:0]             fifo_wr_q;
   logic [  FIFO_A_W-1:0]             fifo_rd_q;
-  logic [           2:0]             push_count;
+  logic [    FIFO_A_W:0]             push_count;
   logic [ ROW_BEATS-1:0][BEAT_W-1:0] push_beats;
 
   always_comb begin
     push_beats = ram_rd_data[ROW_BEATS*BEAT_W-1:0];
     push_count = '0;
     if (read_pending_q) begin
-      push_count = 3'(ram_rd_data[ROW_W-1-:2]) + 3'd1;
+      push_count = (FIFO_A_W + 1)'(ram_rd_data[ROW_W-1-:2]) + 1'b1;
     end else if (bypass) begin
       push_beats[0] = in_buf_beat;
-      push_count    = 3'd1;
+      push_count    = (FIFO_A_W + 1)'(1);
     end
   end
 
@@ -162,13 +162,13 @@ module swr_out_buf #(
       fifo_count_q <= '0;
     end else begin
       for (int i = 0; i < ROW_BEATS; i++) begin
-        if (3'(i) < push_count) begin
+        if ((FIFO_A_W + 1)'(i) < push_count) begin
           fifo_q[fifo_wr_q+FIFO_A_W'(i)] <= push_beats[i];
         end
       end
       fifo_wr_q    <= fifo_wr_q + FIFO_A_W'(push_count);
       fifo_rd_q    <= fifo_rd_q + FIFO_A_W'(out_buf_pop);
-      fifo_count_q <= fifo_count_q + (FIFO_A_W + 1)'(push_count) - (FIFO_A_W + 1)'(out_buf_pop);
+      fifo_count_q <= fifo_count_q + push_count - (FIFO_A_W + 1)'(out_buf_pop);
     end
   end
 
