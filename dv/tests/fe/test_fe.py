@@ -141,8 +141,12 @@ def acquisition_check(banks, plan, record, context, log=print):
         z = [s for _, ctl, samples in record.itr if ctl["seq"] == seq and not ctl["empty"] for s in samples]
         assert len(z) >= 168, f"sector {seq}: only {len(z)} bits left timing recovery"
         found = chain.identify_positions(x, z[:168], 0.5 / itr.PHASES, readback.config.tau)
-        assert found[160] is not None, f"sector {seq}: bit 160 matches no interpolation of the input"
-        errors.append(chain.phase_at(readback, found[160]))
+        assert None not in found[160:168], f"sector {seq}: a bit from 160 on matches no interpolation of the input"
+
+        # bits 160 to 167 share one decision and so one spacing, which averages out the phase bins
+        spacing = (found[167] - found[160]) / 7
+        position = float(np.median([found[k] - (k - 160) * spacing for k in range(160, 168)]))
+        errors.append(chain.phase_at(readback, position))
     rms = float(np.sqrt(np.mean(np.square(errors))))
     log(f"{context['ppm']:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB: RMS phase error at preamble bit 160 "
         f"{rms:.4f} T over {len(errors)} sectors, largest {np.max(np.abs(errors)):.3f} T")
