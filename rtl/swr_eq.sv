@@ -72,48 +72,32 @@ module swr_eq
 
   // FIRST HOLDING REGISTER
   // A word with samples waits for the next word, which lends it the look-ahead samples.
-  swr_ctl_t hold_ctl_q;
-  swr_z_t [SWR_LANES-1:0] hold_smp_q;
-  logic hold_valid_q;
-  logic hold_flush_q;
+  swr_ctl_t emit_ctl;
+  swr_z_t [SWR_LANES-1:0] hold_smp;
   logic emit;
   logic ahead_ok;
 
-  assign emit = hold_valid_q && (hold_flush_q || itr_eq_word.ctl.valid);
-  assign ahead_ok = !hold_flush_q && itr_eq_word.ctl.valid && !itr_eq_word.ctl.empty &&
-                    !itr_eq_word.ctl.sos;
+  swr_eq_hold #(
+      .DataW($bits(hold_smp))
+  ) u_first_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_ctl   (itr_eq_word.ctl),
+      .in_data  (itr_eq_word.smp),
+      .out_ctl  (emit_ctl),
+      .out_data (hold_smp),
+      .out_ahead(ahead_ok)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_ctl_q   <= '0;
-      hold_valid_q <= 1'b0;
-      hold_flush_q <= 1'b0;
-    end else if (itr_eq_word.ctl.valid) begin
-      hold_ctl_q   <= itr_eq_word.ctl;
-      hold_valid_q <= 1'b1;
-      hold_flush_q <= itr_eq_word.ctl.empty || itr_eq_word.ctl.close;
-    end else if (emit) begin
-      hold_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (itr_eq_word.ctl.valid) hold_smp_q <= itr_eq_word.smp;
-  end
+  assign emit = emit_ctl.valid;
 
   // EMIT: WINDOW AND PRODUCTS
-  swr_ctl_t emit_ctl;
   swr_z_t [History-1:0] fir_hist_q;
   window_t window_c;
 
   always_comb begin
-    emit_ctl       = hold_ctl_q;
-    emit_ctl.valid = emit;
-  end
-
-  always_comb begin
     for (int k = 0; k < History; k++) window_c[k] = emit_ctl.sos ? '0 : fir_hist_q[k];
-    for (int k = 0; k < SWR_LANES; k++) window_c[History+k] = hold_smp_q[k];
+    for (int k = 0; k < SWR_LANES; k++) window_c[History+k] = hold_smp[k];
     for (int k = 0; k < Ahead; k++) begin
       window_c[History+SWR_LANES+k] = ahead_ok ? itr_eq_word.smp[k] : '0;
     end
@@ -143,7 +127,7 @@ module swr_eq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fir_hist_q <= '0;
-    else if (emit && !emit_ctl.empty) fir_hist_q <= hold_smp_q[SWR_LANES-1-:History];
+    else if (emit && !emit_ctl.empty) fir_hist_q <= hold_smp[SWR_LANES-1-:History];
     else if (emit && emit_ctl.sos) fir_hist_q <= '0;
   end
 
@@ -288,42 +272,35 @@ module swr_eq
 
   // SECOND HOLDING REGISTER
   // The error of lane 7 needs the next word's first decision, so words wait once more here.
-  swr_ctl_t rel_ctl_q;
-  y_lanes_t rel_y_q;
-  logic [SWR_LANES-1:0] rel_ahat_q;
-  window_t rel_window_q;
-  logic rel_valid_q;
-  logic rel_flush_q;
+  typedef struct packed {
+    y_lanes_t             y;
+    logic [SWR_LANES-1:0] ahat;
+    window_t              window;
+  } decided_t;
+
+  swr_ctl_t release_ctl;
+  decided_t decided_d;
+  decided_t decided_rel;
   logic release_now;
   logic next_bit_ok;
 
-  assign release_now = rel_valid_q && (rel_flush_q || ctl_d.valid);
-  assign next_bit_ok = !rel_flush_q && ctl_d.valid && !ctl_d.empty && !ctl_d.sos;
+  assign decided_d = '{y: y_d, ahat: ahat_d, window: window_d};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_ctl_q   <= '0;
-      rel_valid_q <= 1'b0;
-      rel_flush_q <= 1'b0;
-    end else if (ctl_d.valid) begin
-      rel_ctl_q   <= ctl_d;
-      rel_valid_q <= 1'b1;
-      rel_flush_q <= ctl_d.empty || ctl_d.close;
-    end else if (release_now) begin
-      rel_valid_q <= 1'b0;
-    end
-  end
+  swr_eq_hold #(
+      .DataW($bits(decided_t))
+  ) u_second_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_ctl   (ctl_d),
+      .in_data  (decided_d),
+      .out_ctl  (release_ctl),
+      .out_data (decided_rel),
+      .out_ahead(next_bit_ok)
+  );
 
-  always_ff @(posedge clk) begin
-    if (ctl_d.valid) begin
-      rel_y_q      <= y_d;
-      rel_ahat_q   <= ahat_d;
-      rel_window_q <= window_d;
-    end
-  end
+  assign release_now = release_ctl.valid;
 
   // RELEASE: CLASSES AND SHIFTED LEVELS
-  swr_ctl_t release_ctl;
   logic [3:0] bit_hist_q;
   level_t [1:0] level_hist_q;
   logic [SWR_LANES+4:0] bits;
@@ -331,16 +308,11 @@ module swr_eq
   level_t [SWR_LANES-1:0] level_c;
   est_t [SWR_LTS_CLASSES-1:0] est_rel;
 
-  always_comb begin
-    release_ctl       = rel_ctl_q;
-    release_ctl.valid = release_now;
-  end
-
-  assign est_rel = estimates_of(estimate, rel_ctl_q.bank);
+  assign est_rel = estimates_of(estimate, release_ctl.bank);
 
   // bits[4+i] is decision i of the word, bits[3:0] the four before it
   always_comb begin
-    bits = {next_bit_ok && ahat_d[0], rel_ahat_q, rel_ctl_q.sos ? 4'b0000 : bit_hist_q};
+    bits = {next_bit_ok && ahat_d[0], decided_rel.ahat, release_ctl.sos ? 4'b0000 : bit_hist_q};
     for (int i = 0; i <= SWR_LANES; i++) begin
       logic [1:0] run_less_one;
       logic [2:0] klass;
@@ -367,10 +339,10 @@ module swr_eq
     if (!rst_n) begin
       bit_hist_q   <= '0;
       level_hist_q <= {-level_t'(256), -level_t'(256)};
-    end else if (release_now && !rel_ctl_q.empty) begin
-      bit_hist_q   <= rel_ahat_q[SWR_LANES-1-:4];
+    end else if (release_now && !release_ctl.empty) begin
+      bit_hist_q   <= decided_rel.ahat[SWR_LANES-1-:4];
       level_hist_q <= level_c[SWR_LANES-1-:2];
-    end else if (release_now && rel_ctl_q.sos) begin
+    end else if (release_now && release_ctl.sos) begin
       bit_hist_q   <= '0;
       level_hist_q <= {-level_t'(256), -level_t'(256)};
     end
@@ -393,11 +365,11 @@ module swr_eq
 
   always_ff @(posedge clk) begin
     if (release_now) begin
-      y_x       <= rel_y_q;
-      ahat_x    <= rel_ahat_q;
-      window_x  <= rel_window_q;
-      levels_x  <= {level_c, rel_ctl_q.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
-      target_x  <= target_of(target, rel_ctl_q.bank);
+      y_x       <= decided_rel.y;
+      ahat_x    <= decided_rel.ahat;
+      window_x  <= decided_rel.window;
+      levels_x  <= {level_c, release_ctl.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
+      target_x  <= target_of(target, release_ctl.bank);
       history_x <= bits[3:2];
     end
   end

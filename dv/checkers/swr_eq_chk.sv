@@ -7,9 +7,11 @@ module swr_eq_chk
     input swr_z_word_t   itr_eq_word,
     input logic          emit,
     input swr_ctl_t      emit_ctl,
-    input logic          hold_valid_q,
-    input logic          hold_flush_q,
+    input logic          hold_valid,
+    input logic          hold_flush,
     input logic          release_now,
+    input logic          rel_valid,
+    input logic          rel_flush,
     input swr_y_word_t   eq_det_word,
     input swr_fb_word_t  eq_loop_fb,
     input swr_tgt_upd_t  eq_ddnp_tgt,
@@ -45,13 +47,16 @@ module swr_eq_chk
 
   // HOLDING REGISTERS
   emit_only_when_held :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> hold_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> hold_valid);
 
   flush_word_leaves_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q && hold_flush_q |-> emit);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && hold_flush |-> emit);
 
-  emit_matches_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> emit_ctl.valid);
+  release_only_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_now |-> rel_valid);
+
+  flush_word_released_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid && rel_flush |-> release_now);
 
   det_follows_emit :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> ##4 det_ctl.valid);
