@@ -457,10 +457,22 @@ module swr_cfg
           end
         end
       endcase
-    end else if (read_decode.is_save && read_decode.known) begin
-      read_value = save_words[read_decode.save][read_decode.word[6:0]];
-    end else if (read_decode.is_bank && read_decode.known) begin
-      read_value = bank_q[read_decode.bank][read_decode.word[6:0]];
+    end else if (read_decode.is_save) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int w = 0; w < SAVE_WORDS; w++) begin
+          if ((read_decode.save == s[0]) && (read_decode.word == 8'(w))) begin
+            read_value = save_words[s][w];
+          end
+        end
+      end
+    end else if (read_decode.is_bank) begin
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        for (int w = 0; w < SWR_BANK_WORDS; w++) begin
+          if ((read_decode.bank == 2'(b)) && (read_decode.word == 8'(w))) begin
+            read_value = bank_q[b][w];
+          end
+        end
+      end
     end
     if (!read_decode.known) begin
       read_value = '0;

@@ -81,20 +81,22 @@ module swr_cfg_commit
   end
 
   // BANK CHOICE
-  logic [           1:0] state_q     [SWR_BANKS];
-  logic [           7:0] open_q      [SWR_BANKS];
+  logic [           1:0] state_q         [SWR_BANKS];
+  logic [           7:0] open_q          [SWR_BANKS];
   logic [ SWR_BANKS-1:0] match;
   logic [ SWR_BANKS-1:0] is_active;
   logic                  hit;
   logic [SWR_BANK_W-1:0] hit_bank;
   logic                  have_active;
   logic [SWR_BANK_W-1:0] active_bank;
+  logic                  active_id_match;
 
   always_comb begin
-    hit         = 1'b0;
-    hit_bank    = '0;
-    have_active = 1'b0;
-    active_bank = '0;
+    hit             = 1'b0;
+    hit_bank        = '0;
+    have_active     = 1'b0;
+    active_bank     = '0;
+    active_id_match = 1'b0;
     for (int b = SWR_BANKS - 1; b >= 0; b--) begin
       match[b]     = (state_q[b] == STATE_COMPLETE) && (bank_commit_id[b] == select_q);
       is_active[b] = (state_q[b] == STATE_ACTIVE);
@@ -103,8 +105,9 @@ module swr_cfg_commit
         hit_bank = SWR_BANK_W'(b);
       end
       if (is_active[b]) begin
-        have_active = 1'b1;
-        active_bank = SWR_BANK_W'(b);
+        have_active     = 1'b1;
+        active_bank     = SWR_BANK_W'(b);
+        active_id_match = bank_commit_id[b] == select_q;
       end
     end
   end
@@ -121,7 +124,7 @@ module swr_cfg_commit
     end else if (have_active) begin
       tag_valid = 1'b1;
       tag       = active_bank;
-      miss      = bank_commit_id[active_bank] != select_q;
+      miss      = !active_id_match;
     end else begin
       tag_valid = 1'b0;
       tag       = '0;
