@@ -200,3 +200,30 @@ async def banks_and_target_updates(dut):
     assert [bank for bank, _ in bench.reports].count(2) >= 3
     assert all(bank != 1 for bank, _ in bench.reports), "a bank with the loop disabled reported"
     assert bench.snaps[3][2] == [1, 2, 3, 4, 5, 6, 7, 8]
+
+
+@cocotb.test()
+async def tracks_shifts_over_three_sectors(dut):
+    """Shifts up to 0.15 T are tracked within 0.02 T after three 40,960-bit sectors.
+
+    The samples come from the loop's own shift model (levels next to a transition
+    moved by the shift, then the target) with white noise of 0.3 target units, so
+    this checks the integrator and its gain, not how well that model fits a real
+    head.
+    """
+    rng = random.Random(14)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 200, 48
+    bench.set_bank(0, make_bank(g1, g2, [0] * 8, en=1, shift=11))
+    await bench.load_targets(0)
+    shifts = [30, 10, -15, 38, -20, -10, 15, -26]
+    for sector in range(3):
+        await run_sector(bench, rng, 0, 5120, g1, g2, shifts, load=sector == 0, seq=sector, snap_en=1,
+                         noise=4.8)
+    bench.compare()
+    run2 = (shifts[1] + shifts[5]) / 2
+    final = bench.snaps[-1][2]
+    error = [abs(e - (s - run2)) / 256 for e, s in zip(final, shifts)]
+    cocotb.log.info(f"final estimates {final}, errors in T {[round(e, 4) for e in error]}")
+    assert max(error) <= 0.02, f"worst class is {max(error):.4f} T off"
