@@ -229,3 +229,107 @@ class Adapter:
     def close(self):
         self.previous = None
         self.word_number = 0
+
+
+# WORKING COPIES
+
+BUILD_CYCLES = 13
+
+
+class Copies:
+    """The three working copies of swr_ddnp at transaction level.
+
+    Each copy keeps its inputs and a list of table versions with the first request
+    issue cycle that sees each. Feed ctl() with every eq_det_ctl word, target() and
+    estimates() with the tagged updates, and decision() with every det_dec_word
+    word, all in cycle order.
+    """
+
+    def __init__(self, banks):
+        self.banks = banks
+        self.lfsr = Lfsr()
+        self.adapters = [None] * len(banks)
+        self.targets = [(0, 0)] * len(banks)
+        self.estimates = [[0] * 8 for _ in banks]
+        self.pending_target = [None] * len(banks)
+        self.pending_estimates = [None] * len(banks)
+        self.versions = [[] for _ in banks]
+        self.builder_free = 0
+        self.data_words = 0
+        self.snaps = []
+
+    def _build(self, bank, start):
+        adapter = self.adapters[bank]
+        table = Table(adapter.entries, *self.targets[bank], self.estimates[bank])
+        self.versions[bank].append((start + BUILD_CYCLES, table))
+        adapter.changed = False
+
+    def ctl(self, cycle, ctl):
+        if not (ctl.get("valid") and ctl.get("bank_load")):
+            return
+        bank = int(ctl["bank"])
+        par = self.banks[bank]
+        self.adapters[bank] = Adapter(bank_entries(par), par["ddnp"]["ctl"], self.lfsr)
+        self.targets[bank] = bank_target(par)
+        self.estimates[bank] = bank_estimates(par)
+        self.pending_target[bank] = None
+        self.pending_estimates[bank] = None
+        self._build(bank, cycle + 1)
+        self.builder_free = cycle + 1 + BUILD_CYCLES
+
+    def target(self, cycle, update):
+        if update.get("valid"):
+            self.pending_target[update["bank"]] = (wrap(update["tgt"][0], 10), wrap(update["tgt"][1], 10))
+
+    def estimates_update(self, cycle, update):
+        if update.get("valid"):
+            self.pending_estimates[update["bank"]] = [wrap(v, 8) for v in update["est"]]
+
+    def table_at(self, bank, cycle):
+        """The working table that a request issued in cycle sees."""
+        current = None
+        for start, table in self.versions[bank]:
+            if start <= cycle:
+                current = table
+        return current
+
+    def decision(self, cycle, word):
+        ctl = word["ctl"]
+        if not ctl.get("valid"):
+            return
+        bank = int(ctl["bank"])
+        adapter = self.adapters[bank]
+        if not ctl.get("empty") and adapter is not None:
+            hard = word["hard"]
+            hard = [(hard >> lane) & 1 for lane in range(8)] if isinstance(hard, int) else list(hard)
+            table = self.table_at(bank, cycle)
+            adapter.word(hard, [wrap(int(v), 6) for v in word["llr"]], [wrap(int(v), 8) for v in word["y"]],
+                         table.means)
+            self.data_words += 1
+        if ctl.get("close"):
+            if adapter is not None:
+                adapter.close()
+                if ctl.get("snap_en"):
+                    self.snaps.append((int(ctl["seq"]), bank, [dict(e) for e in adapter.entries]))
+        if ctl.get("close") or self.data_words == 16:
+            self._boundary(cycle + 1)
+
+    def _boundary(self, cycle):
+        self.data_words = 0
+        for bank in range(len(self.banks)):
+            adapter = self.adapters[bank]
+            if adapter is None:
+                continue
+            changed = adapter.changed
+            if self.pending_target[bank] is not None:
+                changed |= self.pending_target[bank] != self.targets[bank]
+                self.targets[bank] = self.pending_target[bank]
+                self.pending_target[bank] = None
+            if self.pending_estimates[bank] is not None:
+                changed |= self.pending_estimates[bank] != self.estimates[bank]
+                self.estimates[bank] = self.pending_estimates[bank]
+                self.pending_estimates[bank] = None
+            if changed:
+                start = max(cycle, self.builder_free)
+                self._build(bank, start)
+                self.builder_free = start + BUILD_CYCLES

@@ -281,6 +281,10 @@ class DetModel:
             steps = np.arange(first_step, STEPS)
             even = base + 2 * steps
             bm4[row, first_step:] = bm2[even][:, PATTERN_FIRST] + bm2[even + 1][:, PATTERN_SECOND]
+            for step in range(first_step, STEPS):
+                given = self.metric_sets.get((window.index, step))
+                if given is not None:
+                    bm4[row, step] = given
 
         results = {}
         for first_step in (WINDOW0_FIRST_STEP, 0):
@@ -296,8 +300,13 @@ class DetModel:
 
     # OUTPUT
 
-    def finish(self):
-        """Expected decision words, closes, requests and window schedule."""
+    def finish(self, metric_sets=None):
+        """Expected decision words, closes, requests and window schedule.
+
+        metric_sets can replace the metric set of any (window index, step), for runs
+        in which the tables change while windows are in flight.
+        """
+        self.metric_sets = metric_sets or {}
         out = []
         closes = []
         requests = {engine: [] for engine in range(ENGINES)}
@@ -306,6 +315,7 @@ class DetModel:
         slot_free = [0] * SLOTS
         last_launch = -1
         merge_free = 0
+        last_output = -1
         for sector in self.sectors:
             windows = self._windows(sector)
             for window in windows:
@@ -360,16 +370,21 @@ class DetModel:
                 sector_words[0]["ctl"]["sos"] = 1
                 sector_words[0]["ctl"]["bank_load"] = _ctl_get(sector.sos_ctl, "bank_load")
             out.extend(sector_words)
+            if sector_words and sector_words[-1]["cycle"] is not None:
+                last_output = sector_words[-1]["cycle"]
             if sector.close_ctl is None:
                 continue
             close = self._close_word(sector, not sector_words)
             if not windows:
-                close["cycle"] = max(sector.close_cycle + CLOSE_ALONE_DELAY, merge_free + MERGE_OUTPUT_DELAY)
+                close["cycle"] = max(sector.close_cycle + CLOSE_ALONE_DELAY, merge_free + MERGE_OUTPUT_DELAY,
+                                     last_output + 1)
             elif timing_exact and sector_words and sector_words[-1]["cycle"] is not None:
                 close["cycle"] = sector_words[-1]["cycle"] + 1
             else:
                 close["cycle"] = None
             out.append(close)
+            if close["cycle"] is not None:
+                last_output = close["cycle"]
             closes.append({"cycle": close["cycle"], "valid": 1, "bank": _ctl_get(sector.close_ctl, "bank"),
                            "seq": _ctl_get(sector.close_ctl, "seq")})
         return out, closes, requests, schedule

@@ -1,3 +1,6 @@
+import os
+import pickle
+
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
@@ -11,6 +14,10 @@ TARGET = (154, 38)            # g1 = 0.60, g2 = 0.15
 ENGINES = P["SWR_ENGINES"]
 DRAIN_CYCLES = 700            # longest window life after its last sample, with margin
 SNAP_HDR = PKG["swr_snap_hdr_t"]
+TGT_UPD = PKG["swr_tgt_upd_t"]
+LTS_UPD = PKG["swr_lts_upd_t"]
+SWITCH_EARLY = 3              # cycles before the model's table switch where the new table is accepted
+SWITCH_LATE = 12              # cycles after it where the old table is still accepted
 DDNP_SNAP = PKG["swr_ddnp_snap_t"]
 
 
@@ -77,22 +84,34 @@ class Bench:
             snap = DDNP_SNAP.unpack(resolve(str(dut.ddnp_cfg_snap.value), "ddnp_cfg_snap", cycle))
             self.snaps.append((cycle, header, snap))
 
-    async def run(self, cycles, expected_words, drain=DRAIN_CYCLES):
-        """Drive (word, sync) per cycle and stop when every expected word is out."""
+    async def run(self, cycles, expected_words, drain=DRAIN_CYCLES, updates=None):
+        """Drive (word, sync) per cycle and stop when every expected word is out.
+
+        updates maps a cycle to {"tgt": swr_tgt_upd_t dict} or {"est": swr_lts_upd_t dict}.
+        """
         dut = self.dut
+        updates = updates or {}
         for word, sync in cycles:
             self.sample()
             dut.eq_det_word.value = Y_WORD.pack(word) if word is not None else 0
             dut.itr_det_sync.value = SYNC_POS.pack(sync) if sync is not None else 0
+            update = updates.get(self.cycle, {})
+            dut.eq_ddnp_tgt.value = TGT_UPD.pack(update["tgt"]) if "tgt" in update else 0
+            dut.lts_ddnp_est.value = LTS_UPD.pack(update["est"]) if "est" in update else 0
             await FallingEdge(dut.clk)
             self.cycle += 1
         dut.eq_det_word.value = 0
         dut.itr_det_sync.value = 0
+        dut.eq_ddnp_tgt.value = 0
+        dut.lts_ddnp_est.value = 0
 
         # cycle watchdog
         for _ in range(drain):
             self.sample()
-            if len(self.words) >= expected_words and self.cycle > self.last_expected:
+            update = updates.get(self.cycle, {})
+            dut.eq_ddnp_tgt.value = TGT_UPD.pack(update["tgt"]) if "tgt" in update else 0
+            dut.lts_ddnp_est.value = LTS_UPD.pack(update["est"]) if "est" in update else 0
+            if len(self.words) >= expected_words and self.cycle > max(self.last_expected, max(updates, default=0)):
                 break
             await FallingEdge(dut.clk)
             self.cycle += 1
@@ -246,7 +265,7 @@ def compare_metrics(bench, model, log):
     return faults
 
 
-def compare_timing(bench, expected_words, expected_closes, expected_requests, log):
+def compare_timing(bench, expected_words, expected_closes, expected_requests, log, strict=True):
     faults = []
     for index, (seen, want) in enumerate(zip(bench.words, expected_words)):
         if want["cycle"] is not None and seen["cycle"] != want["cycle"]:
@@ -262,8 +281,8 @@ def compare_timing(bench, expected_words, expected_closes, expected_requests, lo
                     faults.append(f"engine {engine} window {want['window']} step {want['step']} request in "
                                   f"cycle {seen['cycle']}, expected {want['cycle']}")
                     break
-    for fault in faults[:10]:
-        log.error(fault)
+    for fault in faults[:10 if strict else 3]:
+        (log.error if strict else log.warning)(fault)
     return faults
 
 
@@ -282,7 +301,7 @@ async def check_run(dut, banks, plans, rng, timing=False, **options):
     faults += compare_closes(bench.closes, expected_closes, dut._log)
     faults += compare_requests(bench, expected_requests, dut._log)
     faults += compare_metrics(bench, model, dut._log)
-    timing_faults = compare_timing(bench, expected_words, expected_closes, expected_requests, dut._log)
+    timing_faults = compare_timing(bench, expected_words, expected_closes, expected_requests, dut._log, timing)
     if timing:
         faults += timing_faults
     elif timing_faults:
@@ -520,3 +539,163 @@ async def reset_in_mid_traffic(dut):
     faults += compare_closes(bench.closes, expected_closes, dut._log)
     faults += compare_requests(bench, expected_requests, dut._log)
     assert not faults, f"{len(faults)} faults after reset, first: {faults[0]}"
+
+
+# ADAPTING TABLES
+
+
+def dump(bench, name):
+    """Keep the observed traffic for offline debugging when SWR_DET_DUMP names a folder."""
+    folder = os.environ.get("SWR_DET_DUMP")
+    if folder:
+        with open(os.path.join(folder, f"{name}.pickle"), "wb") as handle:
+            pickle.dump({"words": bench.words, "closes": bench.closes, "requests": bench.requests,
+                         "sets": bench.sets, "snaps": bench.snaps}, handle)
+
+
+def versioned_metrics(bench, cycles, expected_requests, banks, updates, log):
+    """Check every metric set against the copy model's tables near its request.
+
+    Returns the faults, the copy model and the observed sets keyed by (window, step)
+    for the detector model.
+    """
+    copies = ddnp.Copies(banks)
+    events = []
+    for cycle, (word, _) in enumerate(cycles):
+        if word is not None:
+            events.append((cycle, 0, "ctl", word["ctl"]))
+    for cycle, update in (updates or {}).items():
+        for kind, value in update.items():
+            events.append((cycle, 1, kind, value))
+    for word in bench.words:
+        events.append((word["cycle"], 2, "decision", word))
+    for cycle, _, kind, value in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind == "ctl":
+            copies.ctl(cycle, value)
+        elif kind == "tgt":
+            copies.target(cycle, value)
+        elif kind == "est":
+            copies.estimates_update(cycle, value)
+        else:
+            copies.decision(cycle, value)
+
+    faults = []
+    metric_sets = {}
+    used = []
+    for engine in range(ENGINES):
+        for seen_list, want_list in zip(split_slots(bench.requests[engine]), split_slots(expected_requests[engine])):
+            for seen, want in zip(seen_list, want_list):
+                issue = seen["cycle"] - 1
+                bank = seen["bank"]
+                key = (seen["cycle"] + det.BM_LATENCY, engine)
+                if key not in bench.sets:
+                    faults.append(f"engine {engine}: no metric set sampled in cycle {key[0]}")
+                    continue
+                observed = [int(v) for v in BM_SET.unpack(bench.sets[key])]
+                y = [wrap(v, 8) for v in seen["y"]]
+                versions = copies.versions[bank]
+                allowed = [number for number, (start, _) in enumerate(versions)
+                           if start <= issue + SWITCH_EARLY
+                           and (number + 1 == len(versions) or versions[number + 1][0] > issue - SWITCH_LATE)]
+                matched = [number for number in allowed
+                           if observed == [int(v) for v in versions[number][1].bm4(y, seen["zero_info"])]]
+                if not matched:
+                    faults.append(f"engine {engine} window {want['window']} step {want['step']} cycle {key[0]}: "
+                                  f"metric set matches no table of bank {bank} in force near issue cycle {issue} "
+                                  f"(versions {allowed})")
+                else:
+                    used.append((issue, bank, matched))
+                metric_sets[(want["window"], want["step"])] = np.array(observed, np.int64)
+
+    # once a request has seen a new table, no later request of that bank sees an older one
+    newest = {}
+    for issue, bank, matched in sorted(used):
+        if max(matched) < newest.get(bank, (0, 0))[0]:
+            faults.append(f"bank {bank}: a request issued in cycle {issue} sees table version {max(matched)} after "
+                          f"one issued in cycle {newest[bank][1]} saw version {newest[bank][0]}")
+        if min(matched) > newest.get(bank, (0, 0))[0]:
+            newest[bank] = (min(matched), issue)
+    switches = {}
+    for issue, bank, matched in sorted(used):
+        if len(matched) == 1 and matched[0] > 0:
+            switches.setdefault((bank, matched[0]), issue)
+    for (bank, number), issue in sorted(switches.items()):
+        log.info(f"bank {bank} table version {number}: model switch at issue cycle {copies.versions[bank][number][0]}, "
+                 f"first request seeing only it issued in cycle {issue}")
+    for fault in faults[:8]:
+        log.error(fault)
+    return faults, copies, metric_sets
+
+
+async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None):
+    cycles = cycles or ds.schedule(plans, rng)
+    model = model_of(banks, cycles)
+    first_words, _, expected_requests, _ = model.finish()
+    bench = Bench(dut, banks)
+    bench.last_expected = max(w["cycle"] for w in first_words if w["cycle"] is not None)
+    await bench.reset()
+    stuck = await bench.run(cycles, len(first_words), updates=updates)
+    dump(bench, "adaptive" if updates is None else "updates")
+    faults, copies, metric_sets = versioned_metrics(bench, cycles, expected_requests, banks, updates, dut._log)
+    expected_words, expected_closes, _, _ = model.finish(metric_sets)
+    if stuck and len(bench.words) < len(expected_words):
+        faults.append(stuck)
+    faults += compare_words(bench.words, expected_words, dut._log)
+    faults += compare_closes(bench.closes, expected_closes, dut._log)
+    faults += compare_requests(bench, expected_requests, dut._log)
+    return bench, copies, faults
+
+
+@cocotb.test()
+async def adaptation_in_closed_loop(dut):
+    rng = np.random.default_rng(1304)
+    banks = plain_banks((48, 40, 33), shifts=(1, 1, 2), rng=rng)
+    for number, bank in enumerate(banks):
+        bank["ddnp"]["ctl"].update(pred_en=1, var_en=1, mean_en=0, mean_shift=2 + number, var_shift=1)
+    plans = []
+    previous = None
+    for seq, bank in enumerate((0, 0, 1, 2, 0, 1)):
+        plans.append(ds.build_sector(ds.SectorPlan(
+            int(banks[bank]["det"]["data_words"]), bank=bank, seq=seq, bank_load=int(bank != previous), snap_en=1,
+            target=TARGET, sigma=sigma_for(16.0), preamble_bits=192 + seq), rng))
+        previous = bank
+    bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng)
+
+    # the residual means stay put, so the adaptation reads the same means whatever the build timing
+    if len(bench.snaps) != len(copies.snaps):
+        faults.append(f"{len(bench.snaps)} snapshots, expected {len(copies.snaps)}")
+    for (cycle, header, snap), (seq, bank, entries) in zip(bench.snaps, copies.snaps):
+        seen = [ddnp.ENTRY.unpack(v) for v in snap["table_bits"]]
+        if (header["seq"], header["bank"]) != (seq, bank):
+            faults.append(f"snapshot header seq {header['seq']} bank {header['bank']}, expected {seq} {bank}")
+        elif seen != entries:
+            first = next(p for p in range(32) if seen[p] != entries[p])
+            faults.append(f"snapshot of seq {seq}: pattern {first} is {seen[first]}, expected {entries[first]}")
+    for fault in faults[-3:]:
+        dut._log.error(fault)
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+@cocotb.test()
+async def tagged_target_and_estimate_updates(dut):
+    rng = np.random.default_rng(1405)
+    banks = plain_banks(64, rng=rng)
+    plans = [ds.build_sector(ds.SectorPlan(64, bank=1, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                           sigma=sigma_for(18.0), preamble_bits=194), rng) for seq in range(2)]
+    cycles = ds.schedule(plans, rng)
+
+    # updates land inside the windows of the decision stream, each before a different boundary
+    out_cycles = [w["cycle"] for w in model_of(banks, cycles).finish()[0]]
+    updates = {
+        out_cycles[5]: {"tgt": {"valid": 1, "bank": 1, "tgt": [170 & 0x3FF, 30 & 0x3FF]}},
+        out_cycles[21]: {"est": {"valid": 1, "bank": 1, "est": [v & 0xFF for v in (12, -6, 20, 3, -9, 6, -14, 0)]}},
+        out_cycles[25]: {"tgt": {"valid": 1, "bank": 2, "tgt": [100, 100]}},
+        out_cycles[40]: {"est": {"valid": 1, "bank": 1, "est": [v & 0xFF for v in (-20, 5, 0, 0, 7, -5, 9, 30)]}},
+        out_cycles[41]: {"tgt": {"valid": 1, "bank": 1, "tgt": [140, 50]}},
+        out_cycles[70]: {"tgt": {"valid": 1, "bank": 1, "tgt": [150, 40]}},
+    }
+    bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng, cycles=cycles, updates=updates)
+    switches = len(copies.versions[1])
+    if switches != 5:
+        faults.append(f"bank 1 took {switches} table versions, expected 5")
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
