@@ -169,12 +169,23 @@ def main():
     (args.build / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
 
-    checks = [("line coverage", line_percent), ("branch coverage", branch_percent)]
-    passed = 0
-    for label, value in checks:
+    # An RTL file that no suite reached has no points at all, so it is listed
+    # apart and fails a run over every suite.
+    unreached = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.sv")
+                       if in_scope(str(p.relative_to(ROOT)))
+                       and str(p.relative_to(ROOT)) not in files)
+    for name in unreached:
+        print(f"{name}: no coverage points, no suite reached it")
+
+    checks = []
+    for label, value in (("line coverage", line_percent), ("branch coverage", branch_percent)):
         ok = value >= TARGET_PERCENT
-        passed += ok
+        checks.append(ok)
         print(f"{label}: {value:.1f}% against {TARGET_PERCENT:.0f}%: {'met' if ok else 'MISSED'}")
+    if not args.suites:
+        checks.append(not unreached)
+        print(f"RTL files no suite reached: {len(unreached)}")
+    passed = sum(checks)
     if not tests_ok:
         print("error: a suite failed or could not run under coverage")
     failed = len(checks) - passed + (0 if tests_ok else 1)
