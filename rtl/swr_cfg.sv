@@ -421,7 +421,28 @@ module swr_cfg
   end
 
   // READ MUX
-  logic [31:0] read_value;
+  // The regions are padded to powers of two with zero words, so the word
+  // select is a balanced tree and never indexes past an array.
+  logic [ 1:0][127:0][31:0] save_view;
+  logic [ 3:0][127:0][31:0] bank_view;
+  logic [31:0]              read_value;
+
+  for (genvar w = 0; w < 128; w++) begin : g_view
+    for (genvar s = 0; s < 2; s++) begin : g_save
+      if (w < SAVE_WORDS) begin : g_word
+        assign save_view[s][w] = save_words[s][w];
+      end else begin : g_pad
+        assign save_view[s][w] = '0;
+      end
+    end
+    for (genvar b = 0; b < 4; b++) begin : g_bank
+      if ((b < SWR_BANKS) && (w < SWR_BANK_WORDS)) begin : g_word
+        assign bank_view[b][w] = bank_q[b][w];
+      end else begin : g_pad
+        assign bank_view[b][w] = '0;
+      end
+    end
+  end
 
   always_comb begin
     read_value = '0;
@@ -458,21 +479,9 @@ module swr_cfg
         end
       endcase
     end else if (read_decode.is_save) begin
-      for (int s = 0; s < 2; s++) begin
-        for (int w = 0; w < SAVE_WORDS; w++) begin
-          if ((read_decode.save == s[0]) && (read_decode.word == 8'(w))) begin
-            read_value = save_words[s][w];
-          end
-        end
-      end
+      read_value = save_view[read_decode.save][read_decode.word[6:0]];
     end else if (read_decode.is_bank) begin
-      for (int b = 0; b < SWR_BANKS; b++) begin
-        for (int w = 0; w < SWR_BANK_WORDS; w++) begin
-          if ((read_decode.bank == 2'(b)) && (read_decode.word == 8'(w))) begin
-            read_value = bank_q[b][w];
-          end
-        end
-      end
+      read_value = bank_view[read_decode.bank][read_decode.word[6:0]];
     end
     if (!read_decode.known) begin
       read_value = '0;
