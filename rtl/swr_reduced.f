@@ -1,5 +1,10 @@
 // top: swr_top
+-GSWR_TAD_EN=0
+-GSWR_MON_EN=0
 rtl/swr_pkg.sv
+rtl/swr_det_pkg.sv
+rtl/swr_ddnp_pkg.sv
+rtl/swr_itr_pkg.sv
 rtl/macros/swr_fakeram_core.sv
 rtl/macros/swr_fakeregfile_core.sv
 rtl/macros/fakeram7_64x21.sv
@@ -17,3 +22,36 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/swr_reset_sync.sv
 rtl/swr_ram_1r1w.sv
 rtl/swr_ram_sp.sv
+rtl/swr_fe.sv
+rtl/swr_itr_taps.sv
+rtl/swr_itr_nco.sv
+rtl/swr_itr_interp.sv
+rtl/swr_itr_pack.sv
+rtl/swr_itr_acq.sv
+rtl/swr_itr_loop.sv
+rtl/swr_itr_sync.sv
+rtl/swr_itr_seq.sv
+rtl/swr_itr.sv
+rtl/swr_eq_hold.sv
+rtl/swr_eq_state.sv
+rtl/swr_eq.sv
+rtl/swr_det_framer.sv
+rtl/swr_det_slotbuf.sv
+rtl/swr_det_sched.sv
+rtl/swr_det_acs.sv
+rtl/swr_det_back.sv
+rtl/swr_det_engine.sv
+rtl/swr_det_delay.sv
+rtl/swr_det_merge.sv
+rtl/swr_det.sv
+rtl/swr_ddnp_build.sv
+rtl/swr_ddnp_lane.sv
+rtl/swr_ddnp_adapt.sv
+rtl/swr_ddnp.sv
+rtl/swr_lts.sv
+rtl/swr_cfg_commit.sv
+rtl/swr_cfg_save.sv
+rtl/swr_cfg.sv
+rtl/swr_out_buf.sv
+rtl/swr_out.sv
+rtl/swr_top.sv
