@@ -282,11 +282,11 @@ leading one of ``m4``, ``idx = (m4 >> (L - 5)) & 31`` and
 * ``CF = (tau30 >> 14) * 18274`` (u33). 18274 is ``rha(2^20 * K4 * (2/pi) / 60)``
   with ``K4 = 1.642484`` the CORDIC gain of four iterations, and 60 bits is the
   distance between the block centres.
-* ``cf = (CF * RT) >> (L + 16)`` (u20).
+* ``cf = (CF * RT) >> (L + 16)`` (u20) and ``cfp = (CF * RT * 281) >> (L + 23)``
+  (u22). 281/128 is (60 + 80.5)/64, which extrapolates from the centre of block
+  B (bit 79.5) to bit 160 and converts to NCO units.
 * ``wx = (uy * cf) >>> 8`` and ``wy = (ux * cf) >>> 8`` (s26).
-* ``wxp = (wx * 281) >>> 7`` and ``wyp = (wy * 281) >>> 7`` (s28). 281/128 is
-  (60 + 80.5)/64, which extrapolates from the centre of block B (bit 79.5) to
-  bit 160 and converts to NCO units.
+* ``wxp = (uy * cfp) >>> 8`` and ``wyp = (ux * cfp) >>> 8`` (s28).
 * ``tht = (thA * (tau30 >> 14)) >>> 8`` (s28), the phase of block A in NCO
   units.
 

@@ -1,0 +1,386 @@
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from itr_ref import Itr
+from swr_model import channel
+from swr_model.fixed import CTL, FB_WORD, PKG, SYNC_POS, X_WORD, Z_WORD
+
+ITR_PAR = PKG["swr_itr_par_t"]
+DET_PAR = PKG["swr_det_par_t"]
+SNAP_HDR = PKG["swr_snap_hdr_t"]
+ITR_SNAP = PKG["swr_itr_snap_t"]
+LANES = 8
+ONE = 1 << 24
+TAU_ONE = 1 << 30
+SEQ = 0x35
+SYNC_PATTERN = 0xE35A
+SYNC_LEN = 16
+
+
+def signed8(value):
+    return value - 256 if value & 0x80 else value
+
+
+# DRIVER
+
+
+def x_word(samples=None, **ctl):
+    fields = {"valid": 1, "seq": SEQ, "bank": 0}
+    fields.update(ctl)
+    if samples is None:
+        fields["empty"] = 1
+        samples = [0] * LANES
+    return X_WORD.pack(ctl=CTL.pack(fields), smp=[int(s) & 0xFF for s in samples])
+
+
+def fb_word(ahat=0, y=None, err=None, **ctl):
+    fields = {"valid": 1, "seq": SEQ, "bank": 0}
+    fields.update(ctl)
+    y = y or [0] * LANES
+    err = err or [0] * LANES
+    return FB_WORD.pack(ctl=CTL.pack(fields), ahat=ahat, y=[v & 0xFF for v in y],
+                        err=[v & 0x1FF for v in err])
+
+
+def itr_par(tau=TAU_ONE, acq_kp=0, acq_ki=0, trk_kp=0, trk_ki=0, window=60000, max_err=0,
+            pattern=SYNC_PATTERN, length=SYNC_LEN):
+    return ITR_PAR.pack(tau=tau, acq_kp_shift=acq_kp, acq_ki_shift=acq_ki, trk_kp_shift=trk_kp,
+                        trk_ki_shift=trk_ki, sync_pattern=pattern, sync_len=length,
+                        sync_max_err=max_err, sync_window=window)
+
+
+async def reset(dut, par, data_words=16):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.in_word.value = 0
+    dut.fb_word.value = 0
+    for bank in range(3):
+        getattr(dut, f"itr_par{bank}").value = par
+        getattr(dut, f"det_par{bank}").value = DET_PAR.pack(data_words=data_words)
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+class Run:
+    """Drives one input word and one returned word per cycle and records the outputs."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.words = []
+        self.syncs = []
+        self.snaps = []
+        self.cycle = 0
+
+    def sample(self):
+        word = Z_WORD.unpack(int(self.dut.out_word.value))
+        if word["ctl"]["valid"]:
+            self.words.append((self.cycle, word["ctl"], [signed8(v) for v in word["smp"]]))
+        pos = SYNC_POS.unpack(int(self.dut.sync_pos.value))
+        if pos["valid"]:
+            assert int(self.dut.sync_found.value) == 1, "sync pulse without the formatter pulse"
+            self.syncs.append((self.cycle, pos))
+        hdr = SNAP_HDR.unpack(int(self.dut.snap_hdr.value))
+        if hdr["valid"]:
+            self.snaps.append((self.cycle, hdr, ITR_SNAP.unpack(int(self.dut.snap.value))))
+
+    async def step(self, word=0, fb=0):
+        self.sample()
+        self.dut.in_word.value = word
+        self.dut.fb_word.value = fb
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+
+def expected_words(bits, close=None, status=None):
+    """Words formed from a bit list; close 'flush' pads and closes the last word."""
+    words = [bits[i:i + LANES] for i in range(0, len(bits) - len(bits) % LANES, LANES)]
+    rest = bits[len(words) * LANES:]
+    if close == "flush" and rest:
+        words.append(rest + [0] * (LANES - len(rest)))
+    return words
+
+
+def check_stream(run, bits, close_status):
+    words = [w for w in run.words if not w[1]["sos"]]
+    sos = [w for w in run.words if w[1]["sos"]]
+    assert len(sos) == 1 and sos[0][1]["empty"] == 1, "expected one control-only sos word"
+    assert run.words[0][1]["sos"], "the sos word must come first"
+    want = expected_words(bits, "flush")
+    data = [w for w in words if not w[1]["empty"]]
+    assert len(data) == len(want), f"{len(data)} words seen, {len(want)} expected"
+    for index, ((_, ctl, smp), exp) in enumerate(zip(data, want)):
+        assert smp == exp, f"word {index}: seen {smp}, expected {exp}"
+        assert ctl["preamble"] == 1, f"word {index} should be marked preamble"
+    closes = [w for w in words if w[1]["close"]]
+    assert len(closes) == 1, f"{len(closes)} close words"
+    assert closes[0] is words[-1], "the close must be the sector's last word"
+    for name, value in close_status.items():
+        assert closes[0][1]["status"][name] == value, f"close status {name}"
+
+
+def random_words(rng, count, low=-100, high=100):
+    return [[rng.randint(low, high) for _ in range(LANES)] for _ in range(count)]
+
+
+# TESTS
+
+
+@cocotb.test()
+async def frozen_tau_one_abort(dut):
+    """Loops frozen at tau 1.0: every sample is interpolated from phase zero; abort flushes."""
+    await reset(dut, itr_par())
+    rng = random.Random(1)
+    model = Itr(TAU_ONE)
+    run = Run(dut)
+    samples = random_words(rng, 30)
+    await run.step(x_word(sos=1, bank_load=1))
+    for smp in samples:
+        model.push(smp)
+        await run.step(x_word(smp))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0, "no_sync": 0})
+
+
+@cocotb.test()
+async def frozen_tau_fraction(dut):
+    """Loops frozen at tau 1.37: fewer instants than samples, packed across words."""
+    tau = int(1.37 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau))
+    rng = random.Random(2)
+    model = Itr(tau)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for smp in random_words(rng, 40):
+        model.push(smp)
+        await run.step(x_word(smp))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    check_stream(run, model.z, {"abort_rg": 1})
+
+
+async def phase_steps(dut, steps):
+    """tau 1.0 with tracking steps from returned words, applied at chosen words."""
+    kp = 1
+    await reset(dut, itr_par(trk_kp=kp))
+    rng = random.Random(3)
+    model = Itr(TAU_ONE)
+    run = Run(dut)
+    samples = random_words(rng, 60)
+    fb = {0: fb_word(sos=1, empty=1)}
+    updates = {}
+    for fb_index, (e, v) in steps.items():
+        y = [0] * LANES
+        err = [0] * LANES
+        err[3], y[3], y[4] = e, e, v
+        fb[fb_index] = fb_word(y=y, err=err)
+        m = e * v
+        updates[fb_index] = -((m << 9) >> kp)
+    # returned word w goes out in cycle 2 + w; its update lands before the decision in cycle w + 7
+    fb_cycle = {}
+    for w in range(1, 40):
+        fb_cycle[1 + w] = fb.get(w, fb_word())
+    fb_cycle[1] = fb[0]
+    await run.step(x_word(sos=1, bank_load=1), fb_cycle.get(0, 0))
+    nines = 0
+    for n, smp in enumerate(samples):
+        cycle = n + 1
+        for fb_index, delta in updates.items():
+            if cycle == (1 + fb_index) + 4:
+                model.adjust(d_delta=delta)
+        if model.push(smp) == 8 and model.p < 0:
+            nines += 1
+        await run.step(x_word(smp), fb_cycle.get(cycle, 0))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0})
+    return nines
+
+
+@cocotb.test()
+async def tau_one_phase_steps(dut):
+    """Backward then forward phase step at tau 1.0: nine instants fall in one word and carry."""
+    nines = await phase_steps(dut, {26: (255, 127), 32: (255, -127)})
+    assert nines > 0, "the backward step never produced a carried instant"
+
+
+@cocotb.test()
+async def overrun_closes(dut):
+    """A frequency far below tau 1.0 makes the carry grow until the sector closes with overrun."""
+    ki = 1
+    await reset(dut, itr_par(trk_ki=ki))
+    rng = random.Random(4)
+    model = Itr(TAU_ONE)
+    run = Run(dut)
+    samples = random_words(rng, 80)
+    e, v = 255, 127
+    y = [0] * LANES
+    err = [0] * LANES
+    err[3], y[3], y[4] = e, e, v
+    f_delta = -(((e * v) << 10) >> ki)
+    await run.step(x_word(sos=1, bank_load=1))
+    fb_index = 26
+    overrun_at = None
+    for n, smp in enumerate(samples):
+        cycle = n + 1
+        if cycle == 1:
+            fb = fb_word(sos=1, empty=1)
+        elif cycle == 1 + fb_index:
+            fb = fb_word(y=y, err=err)
+        else:
+            fb = fb_word()
+        if cycle == 1 + fb_index + 4:
+            model.adjust(f_delta=f_delta)
+        if overrun_at is None:
+            model.push(smp)
+            if model.overrun:
+                overrun_at = n
+        await run.step(x_word(smp), fb)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    assert overrun_at is not None, "the reference never overran"
+    check_stream(run, model.z, {"itr_overrun": 1, "abort_rg": 0})
+
+
+async def sync_case(dut, errors, max_err):
+    await reset(dut, itr_par(max_err=max_err, window=120), data_words=16)
+    rng = random.Random(5)
+    run = Run(dut)
+    mark_end = 192 + 37  # bit index of the mark's last bit
+    mark = [(SYNC_PATTERN >> (SYNC_LEN - 1 - i)) & 1 for i in range(SYNC_LEN)]
+    for _ in range(1000):
+        # random bits in which only the planted mark lies within the tolerance
+        bits = [rng.randint(0, 1) for _ in range(400)]
+        for i, b in enumerate(mark):
+            bits[mark_end - SYNC_LEN + 1 + i] = b
+        for i in rng.sample(range(SYNC_LEN), errors):
+            bits[mark_end - SYNC_LEN + 1 + i] ^= 1
+        if first_match(bits, 192, len(bits), max_err) == (mark_end if errors <= max_err else None):
+            break
+    else:
+        raise AssertionError("no clean bit sequence found")
+    await run.step(x_word(sos=1, bank_load=1))
+    samples = random_words(rng, 110)
+    for n, smp in enumerate(samples):
+        w = n - 1
+        if w < 0:
+            fb = fb_word(sos=1, empty=1)
+        else:
+            ahat = sum(bits[8 * w + lane] << lane for lane in range(LANES)) if 8 * w + 7 < len(bits) else 0
+            fb = fb_word(ahat=ahat)
+        await run.step(x_word(smp), fb)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    return run, mark_end, bits
+
+
+def first_match(bits, start, stop, max_err):
+    mark = [(SYNC_PATTERN >> (SYNC_LEN - 1 - i)) & 1 for i in range(SYNC_LEN)]
+    for k in range(max(start + SYNC_LEN - 1, SYNC_LEN - 1), stop):
+        window = bits[k - SYNC_LEN + 1:k + 1]
+        if sum(a != b for a, b in zip(window, mark)) <= max_err:
+            return k
+    return None
+
+
+@cocotb.test()
+async def sync_at_max_errors(dut):
+    """A mark with the largest tolerated number of bit errors is found; markers follow it."""
+    run, mark_end, bits = await sync_case(dut, errors=3, max_err=3)
+    k = first_match(bits, 192, 192 + 120, 3)
+    assert k is not None
+    assert len(run.syncs) == 1, f"{len(run.syncs)} sync pulses"
+    start = k + 1
+    pos = run.syncs[0][1]
+    assert (pos["word"], pos["lane"], pos["seq"]) == (start >> 3, start & 7, SEQ)
+    data = [w for w in run.words if not w[1]["empty"]]
+    last_data = start + 16 * 8 - 1
+    dend = [i for i, w in enumerate(data) if w[1]["dend"]]
+    assert dend == [last_data >> 3], f"dend on words {dend}"
+    assert data[last_data >> 3][1]["lane"] == last_data & 7
+    closes = [i for i, w in enumerate(run.words) if w[1]["close"]]
+    close_index = [i for i, w in enumerate(data) if w[1]["close"]]
+    assert close_index == [(last_data + 32) >> 3], f"close on words {close_index}"
+    assert len(closes) == 1 and run.words[closes[0]][1]["status"]["abort_rg"] == 0
+    sync_cycle = run.syncs[0][0]
+    for cycle, ctl, _ in run.words:
+        if not ctl["empty"]:
+            assert ctl["preamble"] == (1 if cycle <= sync_cycle else 0), f"preamble at cycle {cycle}"
+
+
+@cocotb.test()
+async def sync_one_error_too_many(dut):
+    """One error more than tolerated: no sync, and the window end closes with no_sync."""
+    run, mark_end, bits = await sync_case(dut, errors=4, max_err=3)
+    assert first_match(bits, 192, 192 + 120, 3) is None
+    assert run.syncs == [], "unexpected sync"
+    closes = [w for w in run.words if w[1]["close"]]
+    assert len(closes) == 1
+    ctl = closes[0][1]
+    assert ctl["empty"] == 1 and ctl["status"]["no_sync"] == 1 and ctl["status"]["abort_rg"] == 0
+
+
+@cocotb.test()
+async def servo_in_preamble(dut):
+    """A servo gate in the preamble suspends the sector; the first word after it restarts at phase zero."""
+    tau = int(1.05 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau))
+    rng = random.Random(6)
+    run = Run(dut)
+    first = Itr(tau)
+    second = Itr(tau)
+    await run.step(x_word(sos=1, bank_load=1))
+    for smp in random_words(rng, 9):
+        first.push(smp)
+        await run.step(x_word(smp))
+    await run.step(x_word(servo=1))
+    for smp in random_words(rng, 4):
+        await run.step(x_word(smp, servo=1))
+    await run.step(x_word(servo=0))
+    for smp in random_words(rng, 20):
+        second.push(smp)
+        await run.step(x_word(smp))
+    second.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    check_stream(run, first.z + second.z, {"abort_rg": 1, "abort_sg": 0})
+
+
+@cocotb.test()
+async def acquisition_bit_exact(dut):
+    """Feed-forward load at 1,000 ppm: the samples match the reference through the preamble loop."""
+    tau = round(1.001 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau, acq_kp=3))
+    rng = np.random.default_rng(7)
+    config = channel.ChannelConfig(ppm=1000.0, snr_db=24.0, tau=1.001)
+    readback = channel.readback(config=config, rng=rng, data_len=512)
+    model = Itr(tau, acq_kp=3)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for word in readback.adc.reshape(-1, LANES)[:40]:
+        smp = [int(v) for v in np.clip(word * 4, -128, 127)]
+        model.push(smp)
+        await run.step(x_word(smp))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    assert model.loaded and model.load is not None
+    check_stream(run, model.z, {"abort_rg": 1})
+    positions = np.array(model.positions, dtype=float) / ONE
+    instant = np.floor(positions * 64) / 64 + 1 / 128
+    label = np.round(readback.bit_at(instant)).astype(int)
+    error = (instant - readback.bit_time[label]) / readback.tau_true
+    dut._log.info("phase error at bit 160: %.4f T", error[160])

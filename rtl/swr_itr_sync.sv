@@ -1,0 +1,205 @@
+// Returned-word tracking and sync-mark search on the tentative decisions.
+module swr_itr_sync
+  import swr_pkg::*;
+  import swr_itr_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  swr_fb_word_t                                 eq_loop_fb,
+    input  logic                                         seq_sync_open,
+    input  logic            [SWR_SEQ_W-1:0]              seq_sync_seq,
+    input  swr_itr_bit_t                                 nco_preamble_end,
+    input  logic            [31:0]                       par_pattern,
+    input  logic            [5:0]                        par_len,
+    input  logic            [3:0]                        par_max_err,
+    input  logic            [15:0]                       par_window,
+    // captured returned word, valid in the cycle after it was on the port
+    output logic                                         sync_fb_use,
+    output swr_itr_bit_t                                 sync_fb_bit,
+    output logic            [SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
+    output logic            [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
+    // search result, registered
+    output swr_sync_pos_t                                itr_det_sync,
+    output logic                                         itr_fmt_sync_found,
+    output logic                                         sync_found,
+    output swr_itr_bit_t                                 sync_data_start,
+    output logic                                         sync_none
+);
+
+  localparam int unsigned HistW = 32 + SWR_LANES - 1;
+  localparam int unsigned CountW = 6;
+
+  // CAPTURE AND WORD COUNT
+  logic                 fb_sector_q;  // the returned sos of the open sector has passed
+  swr_itr_bit_t         fb_next_bit_q;
+  logic                 cap_use_q;
+  logic                 cap_search_q;
+  swr_itr_bit_t         cap_bit_q;
+  logic [SWR_LANES-1:0] cap_ahat_q;
+  logic [SWR_LANES-1:0][SWR_Y_W-1:0] cap_y_q;
+  logic [SWR_LANES-1:0][SWR_E_W-1:0] cap_err_q;
+  logic                 searched_q;  // a sync decision was made, or the window ended
+
+  logic                 fb_ours;
+  logic                 fb_data;
+
+  assign fb_ours = eq_loop_fb.ctl.valid && seq_sync_open && (eq_loop_fb.ctl.seq == seq_sync_seq);
+  assign fb_data = fb_ours && fb_sector_q && !eq_loop_fb.ctl.sos && !eq_loop_fb.ctl.empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_sector_q   <= 1'b0;
+      fb_next_bit_q <= '0;
+      cap_use_q     <= 1'b0;
+      cap_search_q  <= 1'b0;
+      cap_bit_q     <= '0;
+      cap_ahat_q    <= '0;
+      cap_y_q       <= '0;
+      cap_err_q     <= '0;
+    end else begin
+      if (!seq_sync_open) begin
+        fb_sector_q <= 1'b0;
+      end else if (fb_ours && eq_loop_fb.ctl.sos) begin
+        fb_sector_q   <= 1'b1;
+        fb_next_bit_q <= '0;
+      end else if (fb_data) begin
+        fb_next_bit_q <= fb_next_bit_q + swr_itr_bit_t'(SWR_LANES);
+      end
+      cap_use_q    <= fb_data && (eq_loop_fb.ctl.erase == '0);
+      cap_search_q <= fb_data;
+      if (fb_data) begin
+        cap_bit_q  <= fb_next_bit_q;
+        cap_ahat_q <= eq_loop_fb.ahat;
+        cap_y_q    <= eq_loop_fb.y;
+        cap_err_q  <= eq_loop_fb.err;
+      end
+    end
+  end
+
+  assign sync_fb_use = cap_use_q;
+  assign sync_fb_bit = cap_bit_q;
+  assign sync_fb_y   = cap_y_q;
+  assign sync_fb_err = cap_err_q;
+
+  // DECISION HISTORY, NEWEST IN BIT 0
+  logic [HistW-1:0] hist_q;
+  logic [HistW-1:0] hist_c;
+
+  always_comb begin
+    hist_c = hist_q << SWR_LANES;
+    for (int l = 0; l < SWR_LANES; l++) begin
+      hist_c[SWR_LANES-1-l] = cap_ahat_q[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else if (cap_search_q) begin
+      hist_q <= hist_c;
+    end
+  end
+
+  // MISMATCH COUNTS
+  logic [31:0] len_mask;
+
+  always_comb begin
+    len_mask = '0;
+    for (int b = 0; b < 32; b++) begin
+      len_mask[b] = b < int'(par_len);
+    end
+  end
+
+  logic         [SWR_LANES-1:0][CountW-1:0] miss_q;
+  logic         [SWR_LANES-1:0]             eligible_q;
+  logic                                     ends_q;
+  logic                                     stage_q;
+  swr_itr_bit_t                             stage_bit_q;
+
+  swr_itr_bit_t first_end;
+  swr_itr_bit_t last_end;
+
+  assign first_end = nco_preamble_end + swr_itr_bit_t'(par_len) - swr_itr_bit_t'(1);
+  assign last_end  = nco_preamble_end + swr_itr_bit_t'(par_window) - swr_itr_bit_t'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_q      <= '0;
+      eligible_q  <= '0;
+      ends_q      <= 1'b0;
+      stage_q     <= 1'b0;
+      stage_bit_q <= '0;
+    end else begin
+      stage_q     <= cap_search_q && !searched_q;
+      stage_bit_q <= cap_bit_q;
+      ends_q      <= (last_end >= cap_bit_q) && (last_end < cap_bit_q + swr_itr_bit_t'(SWR_LANES));
+      for (int l = 0; l < SWR_LANES; l++) begin
+        logic [31:0] window;
+        swr_itr_bit_t k;
+        logic [CountW-1:0] miss;
+        window = 32'(hist_c >> (SWR_LANES - 1 - l));
+        miss   = '0;
+        for (int b = 0; b < 32; b++) begin
+          miss = miss + CountW'(len_mask[b] && (window[b] != par_pattern[b]));
+        end
+        k             = cap_bit_q + swr_itr_bit_t'(l);
+        miss_q[l]     <= miss;
+        eligible_q[l] <= (k >= first_end) && (k <= last_end);
+      end
+    end
+  end
+
+  // MATCH AND FIRST LANE
+  logic [SWR_LANES-1:0] match_c;
+  logic                 any_c;
+  logic [2:0]           first_c;
+
+  always_comb begin
+    any_c   = 1'b0;
+    first_c = '0;
+    for (int l = 0; l < SWR_LANES; l++) begin
+      match_c[l] = eligible_q[l] && (miss_q[l] <= CountW'(par_max_err));
+    end
+    for (int l = SWR_LANES - 1; l >= 0; l--) begin
+      if (match_c[l]) begin
+        any_c   = 1'b1;
+        first_c = 3'(l);
+      end
+    end
+  end
+
+  swr_itr_bit_t data_start_c;
+  assign data_start_c = stage_bit_q + swr_itr_bit_t'(first_c) + swr_itr_bit_t'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      searched_q         <= 1'b0;
+      itr_det_sync       <= '0;
+      itr_fmt_sync_found <= 1'b0;
+      sync_found         <= 1'b0;
+      sync_data_start    <= '0;
+      sync_none          <= 1'b0;
+    end else begin
+      itr_det_sync.valid <= 1'b0;
+      itr_fmt_sync_found <= 1'b0;
+      sync_none          <= 1'b0;
+      if (!seq_sync_open || !fb_sector_q) begin
+        searched_q <= 1'b0;
+        sync_found <= 1'b0;
+      end else if (stage_q && !searched_q && any_c) begin
+        searched_q         <= 1'b1;
+        sync_found         <= 1'b1;
+        sync_data_start    <= data_start_c;
+        itr_det_sync.valid <= 1'b1;
+        itr_det_sync.seq   <= seq_sync_seq;
+        itr_det_sync.word  <= SWR_WCNT_W'(data_start_c >> 3);
+        itr_det_sync.lane  <= data_start_c[2:0];
+        itr_fmt_sync_found <= 1'b1;
+      end else if (stage_q && !searched_q && ends_q) begin
+        searched_q <= 1'b1;
+        sync_none  <= 1'b1;
+      end
+    end
+  end
+
+endmodule
