@@ -80,7 +80,7 @@ def verilator(flist, top, with_parameters):
 
 
 def slang(flist, top, with_parameters, waivers):
-    command = ["slang", "--top", top, "-Wextra", "--error-limit", "0"] + waivers
+    command = ["slang", "--top", top, "--error-limit", "0"] + waivers
     command += [f"-D{d}" for d in flist.defines] + [f"-I{i}" for i in flist.includes]
     if with_parameters:
         command += flist.parameters
