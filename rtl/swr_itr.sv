@@ -16,29 +16,29 @@ module swr_itr
 );
 
   // SEQUENCER
-  logic                                         seq_nco_push;
-  logic                                         seq_nco_clear;
-  logic                                         seq_nco_zero;
-  logic            [SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples;
-  logic            [SWR_LANES-1:0]              seq_nco_erase;
-  logic                                         seq_nco_zps;
-  logic                                         seq_nco_sector_start;
-  logic            [SWR_ITR_TAU_W-1:0]          seq_nco_tau;
-  logic                                         seq_nco_decide;
-  logic                                         seq_nco_sos;
-  swr_itr_flush_t                               seq_nco_flush;
-  swr_itr_sector_t                              seq_nco_sector;
-  logic                                         seq_open;
-  logic            [SWR_SEQ_W-1:0]              seq_seq;
-  swr_itr_par_t                                 par_itr;
-  logic            [SWR_DATA_WORDS_W-1:0]       par_data_words;
+  logic                                                seq_nco_push;
+  logic                                                seq_nco_clear;
+  logic                                                seq_nco_zero;
+  logic            [       SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples;
+  logic            [       SWR_LANES-1:0]              seq_nco_erase;
+  logic                                                seq_nco_zps;
+  logic                                                seq_nco_sector_start;
+  logic            [   SWR_ITR_TAU_W-1:0]              seq_nco_tau;
+  logic                                                seq_nco_decide;
+  logic                                                seq_nco_sos;
+  swr_itr_flush_t                                      seq_nco_flush;
+  swr_itr_sector_t                                     seq_nco_sector;
+  logic                                                seq_open;
+  logic            [       SWR_SEQ_W-1:0]              seq_seq;
+  swr_itr_par_t                                        par_itr;
+  logic            [SWR_DATA_WORDS_W-1:0]              par_data_words;
 
-  logic                                         nco_overrun;
-  logic                                         pack_close;
-  logic            [SWR_SEQ_W-1:0]              pack_close_seq;
-  logic                                         sync_found;
-  logic                                         sync_none;
-  swr_itr_bit_t                                 sync_data_start;
+  logic                                                nco_overrun;
+  logic                                                pack_close;
+  logic            [       SWR_SEQ_W-1:0]              pack_close_seq;
+  logic                                                sync_found;
+  logic                                                sync_none;
+  swr_itr_bit_t                                        sync_data_start;
 
   swr_itr_seq u_seq (
       .clk                 (clk),
@@ -69,22 +69,20 @@ module swr_itr
   );
 
   // NCO
-  logic                                                acq_nco_enable;
-  logic                                                acq_nco_ready;
-  logic signed    [SWR_ITR_POS_W-1:0]                  acq_nco_step;
-  logic signed    [SWR_ITR_TAU_W-1:0]                  acq_nco_fest;
-  logic signed    [SWR_ITR_UPD_W-1:0]                  loop_nco_phase;
-  logic signed    [SWR_ITR_UPD_W-1:0]                  loop_nco_freq;
-  swr_itr_slot_t                                       nco_slot;
-  logic           [SWR_LANES-1:0][SWR_ITR_BASE_W-1:0]  nco_base;
-  logic           [SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase;
-  logic           [SWR_ITR_HIST-1:0][SWR_X_W-1:0]      nco_window;
-  logic           [SWR_ITR_HIST-1:0]                   nco_window_erase;
-  logic                                                nco_load_miss;
-  logic signed    [SWR_ITR_FREQ_W-1:0]                 nco_freq;
-  swr_itr_bit_t                                        nco_sector_bits;
-  swr_itr_bit_t                                        nco_preamble_end;
-  logic                                                nco_epoch;
+  logic                                                    acq_nco_enable;
+  logic                                                    acq_nco_ready;
+  logic signed   [ SWR_ITR_POS_W-1:0]                      acq_nco_step;
+  logic signed   [ SWR_ITR_TAU_W-1:0]                      acq_nco_fest;
+  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase;
+  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq;
+  swr_itr_slot_t                                           nco_slot;
+  logic          [     SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base;
+  logic          [     SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase;
+  logic          [  SWR_ITR_HIST-1:0][        SWR_X_W-1:0] nco_window;
+  logic          [  SWR_ITR_HIST-1:0]                      nco_window_erase;
+  logic signed   [SWR_ITR_FREQ_W-1:0]                      nco_freq;
+  swr_itr_bit_t                                            nco_preamble_end;
+  logic                                                    nco_epoch;
 
   swr_itr_nco u_nco (
       .clk                 (clk),
@@ -102,7 +100,6 @@ module swr_itr
       .seq_nco_flush       (seq_nco_flush),
       .seq_nco_sector      (seq_nco_sector),
       .acq_nco_enable      (acq_nco_enable),
-      .acq_nco_ready       (acq_nco_ready),
       .acq_nco_step        (acq_nco_step),
       .acq_nco_fest        (acq_nco_fest),
       .loop_nco_phase      (loop_nco_phase),
@@ -113,9 +110,7 @@ module swr_itr
       .nco_window          (nco_window),
       .nco_window_erase    (nco_window_erase),
       .nco_overrun         (nco_overrun),
-      .nco_load_miss       (nco_load_miss),
       .nco_freq            (nco_freq),
-      .nco_sector_bits     (nco_sector_bits),
       .nco_preamble_end    (nco_preamble_end),
       .nco_epoch           (nco_epoch)
   );
@@ -139,7 +134,7 @@ module swr_itr
   );
 
   // ACQUISITION
-  logic                              acq_loop_valid;
+  logic                               acq_loop_valid;
   logic signed [SWR_ITR_MM_PRE_W-1:0] acq_loop_mm;
 
   swr_itr_acq u_acq (
@@ -147,7 +142,7 @@ module swr_itr
       .rst_n         (rst_n),
       .seq_acq_zps   (seq_nco_zps),
       .nco_epoch     (nco_epoch),
-      .par_tau       (par_itr.tau),
+      .par_tau       (par_itr.tau[31:14]),
       .par_ff_en     (par_itr.acq_kp_shift != '0),
       .interp_slot   (interp_slot),
       .interp_z      (interp_z),
@@ -160,10 +155,10 @@ module swr_itr
   );
 
   // SYNC SEARCH
-  logic                                        sync_fb_use;
-  swr_itr_bit_t                                sync_fb_bit;
-  logic         [SWR_LANES-1:0][SWR_Y_W-1:0]   sync_fb_y;
-  logic         [SWR_LANES-1:0][SWR_E_W-1:0]   sync_fb_err;
+  logic                                      sync_fb_use;
+  swr_itr_bit_t                              sync_fb_bit;
+  logic         [SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y;
+  logic         [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err;
 
   swr_itr_sync u_sync (
       .clk               (clk),
@@ -206,6 +201,10 @@ module swr_itr
       .loop_nco_phase  (loop_nco_phase),
       .loop_nco_freq   (loop_nco_freq)
   );
+
+  // Reserved bank fields and the acquisition's ready flag, which only the checker reads
+  logic unused_itr;
+  assign unused_itr = ^{par_itr.rsvd0, par_itr.rsvd1, acq_nco_ready};
 
   // PACKER
   swr_itr_pack u_pack (

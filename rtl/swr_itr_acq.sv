@@ -3,20 +3,20 @@ module swr_itr_acq
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         seq_acq_zps,
-    input  logic                                         nco_epoch,
-    input  logic            [SWR_ITR_TAU_W-1:0]          par_tau,
-    input  logic                                         par_ff_en,
-    input  swr_itr_slot_t                                interp_slot,
-    input  logic            [SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
-    output logic                                         acq_nco_enable,
-    output logic                                         acq_nco_ready,
-    output logic signed     [SWR_ITR_POS_W-1:0]          acq_nco_step,
-    output logic signed     [SWR_ITR_TAU_W-1:0]          acq_nco_fest,
-    output logic                                         acq_loop_valid,
-    output logic signed     [SWR_ITR_MM_PRE_W-1:0]       acq_loop_mm
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              seq_acq_zps,
+    input  logic                                              nco_epoch,
+    input  logic          [  SWR_ITR_TAU_W-1:14]              par_tau,         // tau in 2^-16
+    input  logic                                              par_ff_en,
+    input  swr_itr_slot_t                                     interp_slot,
+    input  logic          [       SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
+    output logic                                              acq_nco_enable,
+    output logic                                              acq_nco_ready,
+    output logic signed   [   SWR_ITR_POS_W-1:0]              acq_nco_step,
+    output logic signed   [   SWR_ITR_TAU_W-1:0]              acq_nco_fest,
+    output logic                                              acq_loop_valid,
+    output logic signed   [SWR_ITR_MM_PRE_W-1:0]              acq_loop_mm
 );
 
   localparam int unsigned AFirst = 4;
@@ -57,16 +57,16 @@ module swr_itr_acq
 
   function automatic logic [15:0] recip(input logic [4:0] idx);
     unique case (idx)
-      5'd0: return 16'd64528;
-      5'd1: return 16'd62602;
-      5'd2: return 16'd60787;
-      5'd3: return 16'd59075;
-      5'd4: return 16'd57456;
-      5'd5: return 16'd55924;
-      5'd6: return 16'd54471;
-      5'd7: return 16'd53092;
-      5'd8: return 16'd51782;
-      5'd9: return 16'd50534;
+      5'd0:  return 16'd64528;
+      5'd1:  return 16'd62602;
+      5'd2:  return 16'd60787;
+      5'd3:  return 16'd59075;
+      5'd4:  return 16'd57456;
+      5'd5:  return 16'd55924;
+      5'd6:  return 16'd54471;
+      5'd7:  return 16'd53092;
+      5'd8:  return 16'd51782;
+      5'd9:  return 16'd50534;
       5'd10: return 16'd49345;
       5'd11: return 16'd48210;
       5'd12: return 16'd47127;
@@ -88,9 +88,13 @@ module swr_itr_acq
       5'd28: return 16'd34664;
       5'd29: return 16'd34100;
       5'd30: return 16'd33554;
-      default: return 16'd33026;
+      5'd31: return 16'd33026;
     endcase
   endfunction
+
+  // Only decisions of this epoch count here
+  logic unused_slot;
+  assign unused_slot = ^{interp_slot.sos, interp_slot.flush, interp_slot.sector};
 
   // SLOT OF THIS EPOCH
   logic         slot_live;
@@ -100,20 +104,16 @@ module swr_itr_acq
   assign slot_first = interp_slot.acq_bit;
 
   // BLOCK TERMS
-  logic        [1:0]                    align_q;  // pattern alignment q of block A
-  logic signed [SWR_Z_W-1:0]            last_z_q;
-  group_t      [1:0]                    sum_r_c;
-  group_t      [1:0]                    sum_i_c;
-  group_t      [1:0]                    sum_mm_c;
-  logic                                 in_a_c;
-  logic                                 in_b_c;
-  logic                                 done_a_c;
-  logic                                 done_b_c;
-  logic                                 in_loop_c;
-
-  function automatic logic pattern_level(input logic [1:0] phase);
-    return phase[1];  // 1 where the reference r is -1
-  endfunction
+  logic        [        1:0] align_q;  // pattern alignment q of block A
+  logic signed [SWR_Z_W-1:0] last_z_q;
+  group_t      [        1:0] sum_r_c;
+  group_t      [        1:0] sum_i_c;
+  group_t      [        1:0] sum_mm_c;
+  logic                      in_a_c;
+  logic                      in_b_c;
+  logic                      done_a_c;
+  logic                      done_b_c;
+  logic                      in_loop_c;
 
   always_comb begin
     sum_r_c  = '0;
@@ -122,18 +122,20 @@ module swr_itr_acq
     in_a_c   = 1'b0;
     in_b_c   = 1'b0;
     for (int j = 0; j < SWR_LANES; j++) begin
-      swr_itr_bit_t              k;
-      logic signed [SWR_Z_W-1:0] z;
-      logic signed [SWR_Z_W-1:0] z_prev;
-      logic                      use_a;
-      logic                      use_b;
-      logic                      use_mm;
-      logic        [1:0]         phase;
-      logic        [1:0]         level_phase;
-      logic signed [TermW-1:0]   term;
+      swr_itr_bit_t               k;
+      logic signed  [SWR_Z_W-1:0] z;
+      logic signed  [SWR_Z_W-1:0] z_prev;
+      logic                       use_a;
+      logic                       use_b;
+      logic                       use_mm;
+      logic         [        1:0] phase;
+      logic         [        1:0] level_phase;
+      logic                       level_low;
+      logic                       prev_low;
+      logic signed  [  TermW-1:0] term;
 
-      k      = slot_first + swr_itr_bit_t'(j);
-      z      = signed'(interp_z[j]);
+      k = slot_first + swr_itr_bit_t'(j);
+      z = signed'(interp_z[j]);
       z_prev = (j == 0) ? last_z_q : signed'(interp_z[(j+SWR_LANES-1)%SWR_LANES]);
       use_a  = slot_live && (j < int'(interp_slot.count)) && (k >= swr_itr_bit_t'(AFirst)) &&
                (k <= swr_itr_bit_t'(ALast));
@@ -141,7 +143,7 @@ module swr_itr_acq
                (k <= swr_itr_bit_t'(BLast));
       use_mm = slot_live && (j < int'(interp_slot.count)) &&
                (slot_first >= swr_itr_bit_t'(LoopFirst)) && (k < swr_itr_bit_t'(PreambleBits));
-      phase  = k[1:0];
+      phase = k[1:0];
 
       // reference r = (+1, +1, -1, -1) and i = (+1, -1, -1, +1)
       if (use_a || use_b) begin
@@ -152,9 +154,12 @@ module swr_itr_acq
       in_b_c = in_b_c || use_b;
 
       // Mueller-Muller on the known pattern, a_k = r[(k + q) mod 4]
+      // a is -1 where (k + q) mod 4 is 2 or 3
       level_phase = phase + align_q;
-      term = pattern_level(level_phase) ? -TermW'(z_prev) : TermW'(z_prev);
-      term = term - (pattern_level(level_phase - 2'd1) ? -TermW'(z) : TermW'(z));
+      level_low   = level_phase[1];
+      prev_low    = level_phase[1] ^ !level_phase[0];
+      term = level_low ? -TermW'(z_prev) : TermW'(z_prev);
+      term = term - (prev_low ? -TermW'(z) : TermW'(z));
       if (use_mm) begin
         sum_mm_c[j/4] = sum_mm_c[j/4] + group_t'(term);
       end
@@ -264,29 +269,29 @@ module swr_itr_acq
     CoefReady
   } coef_state_e;
 
-  coef_state_e          coef_state_q;
-  cordic_t              cx_q;
-  cordic_t              cy_q;
-  angle_t               th_q;
-  unit_t                ux_q;
-  unit_t                uy_q;
-  logic        [20:0]   m4_q;
-  logic        [4:0]    lead_q;
-  logic        [15:0]   rt_q;
-  logic        [47:0]   pr_q;
-  logic        [19:0]   cf_q;
-  logic        [21:0]   cfp_q;
-  logic        [31:0]   cf_tau_q;
-  logic                 amp_ok_q;
-  logic signed [SWR_ITR_W_W-1:0]  wx_q;
-  logic signed [SWR_ITR_W_W-1:0]  wy_q;
+  coef_state_e                    coef_state_q;
+  cordic_t                        cx_q;
+  cordic_t                        cy_q;
+  angle_t                         th_q;
+  unit_t                          ux_q;
+  unit_t                          uy_q;
+  logic        [            20:0] m4_q;
+  logic        [             4:0] lead_q;
+  logic        [            15:0] rt_q;
+  logic        [            47:0] pr_q;
+  logic        [            19:0] cf_q;
+  logic        [            21:0] cfp_q;
+  logic        [            31:0] cf_tau_q;
+  logic                           amp_ok_q;
+  logic signed [ SWR_ITR_W_W-1:0] wx_q;
+  logic signed [ SWR_ITR_W_W-1:0] wy_q;
   logic signed [SWR_ITR_WP_W-1:0] wxp_q;
   logic signed [SWR_ITR_WP_W-1:0] wyp_q;
   logic signed [SWR_ITR_WP_W-1:0] tht_q;
 
-  logic        [1:0]    fold_q_c;
-  block_t               fold_x_c;
-  block_t               fold_y_c;
+  logic        [             1:0] fold_q_c;
+  block_t                         fold_x_c;
+  block_t                         fold_y_c;
 
   function automatic void fold(input block_t r, input block_t i, output logic [1:0] q,
                                output block_t x, output block_t y);
@@ -328,7 +333,7 @@ module swr_itr_acq
         x = -r;
         y = -i;
       end
-      default: begin
+      2'd3: begin
         x = -i;
         y = r;
       end
@@ -356,7 +361,7 @@ module swr_itr_acq
     ux_c   = ux_q;
     uy_c   = uy_q;
     iter_c = 0;
-    unique case (coef_state_q)
+    case (coef_state_q)
       CoefIter01: iter_c = 0;
       CoefIter23: iter_c = 2;
       CoefIter45: iter_c = 4;
@@ -425,7 +430,7 @@ module swr_itr_acq
       tht_q        <= '0;
       align_q      <= '0;
     end else begin
-      cf_tau_q <= 32'(18'(par_tau >> 14) * 32'(KF));
+      cf_tau_q <= 32'(par_tau) * KF;
       if (seq_acq_zps) begin
         coef_state_q <= CoefIdle;
         amp_ok_q     <= 1'b0;
@@ -483,23 +488,23 @@ module swr_itr_acq
             wy_q         <= SWR_ITR_W_W'((48'(ux_q) * $signed({28'd0, cf_q})) >>> 8);
             wxp_q        <= SWR_ITR_WP_W'((48'(uy_q) * $signed({26'd0, cfp_q})) >>> 8);
             wyp_q        <= SWR_ITR_WP_W'((48'(ux_q) * $signed({26'd0, cfp_q})) >>> 8);
-            tht_q        <= SWR_ITR_WP_W'((40'(th_q) * $signed({22'd0, par_tau[31:14]})) >>> 8);
+            tht_q        <= SWR_ITR_WP_W'((40'(th_q) * $signed({22'd0, par_tau})) >>> 8);
             coef_state_q <= CoefReady;
           end
-          default: ;
+          CoefReady: ;
         endcase
       end
     end
   end
 
   // BLOCK B PRODUCTS
-  block_t                   xb_c;
-  block_t                   yb_c;
-  logic                     prod_valid_q;
-  logic signed [39:0]       p_fx_q;
-  logic signed [39:0]       p_fy_q;
-  logic signed [41:0]       p_px_q;
-  logic signed [41:0]       p_py_q;
+  block_t             xb_c;
+  block_t             yb_c;
+  logic               prod_valid_q;
+  logic signed [39:0] p_fx_q;
+  logic signed [39:0] p_fy_q;
+  logic signed [41:0] p_px_q;
+  logic signed [41:0] p_py_q;
 
   always_comb begin
     rotate(align_q, r_b_q, i_b_q, xb_c, yb_c);

@@ -3,16 +3,16 @@ module swr_itr_interp
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  swr_itr_slot_t                                       nco_slot,
-    input  logic           [SWR_LANES-1:0][SWR_ITR_BASE_W-1:0]  nco_base,
-    input  logic           [SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase,
-    input  logic           [SWR_ITR_HIST-1:0][SWR_X_W-1:0]      nco_window,
-    input  logic           [SWR_ITR_HIST-1:0]                   nco_window_erase,
-    output swr_itr_slot_t                                       interp_slot,
-    output logic           [SWR_LANES-1:0][SWR_Z_W-1:0]         interp_z,
-    output logic           [SWR_LANES-1:0]                      interp_erase
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  swr_itr_slot_t                                         nco_slot,
+    input  logic          [   SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base,
+    input  logic          [   SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase,
+    input  logic          [SWR_ITR_HIST-1:0][        SWR_X_W-1:0] nco_window,
+    input  logic          [SWR_ITR_HIST-1:0]                      nco_window_erase,
+    output swr_itr_slot_t                                         interp_slot,
+    output logic          [   SWR_LANES-1:0][        SWR_Z_W-1:0] interp_z,
+    output logic          [   SWR_LANES-1:0]                      interp_erase
 );
 
   localparam int unsigned Depth = 4;
@@ -38,9 +38,9 @@ module swr_itr_interp
   end
 
   // SELECT
-  swr_itr_coef_row_t [SWR_LANES-1:0]                      coef;
+  swr_itr_coef_row_t [SWR_LANES-1:0]                                coef;
   logic              [SWR_LANES-1:0][SWR_ITR_TAPS-1:0][SWR_X_W-1:0] taps_c;
-  logic              [SWR_LANES-1:0]                      erase_c;
+  logic              [SWR_LANES-1:0]                                erase_c;
 
   for (genvar j = 0; j < SWR_LANES; j++) begin : g_table
     swr_itr_taps u_taps (

@@ -3,22 +3,22 @@ module swr_itr_loop
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                seq_loop_open,
-    input  swr_itr_bit_t                                        nco_preamble_end,
-    input  logic                                                sync_fb_use,
-    input  swr_itr_bit_t                                        sync_fb_bit,
-    input  logic            [SWR_LANES-1:0][SWR_Y_W-1:0]        sync_fb_y,
-    input  logic            [SWR_LANES-1:0][SWR_E_W-1:0]        sync_fb_err,
-    input  logic                                                acq_loop_valid,
-    input  logic signed     [SWR_ITR_MM_PRE_W-1:0]              acq_loop_mm,
-    input  logic            [3:0]                               par_acq_kp,
-    input  logic            [3:0]                               par_acq_ki,
-    input  logic            [3:0]                               par_trk_kp,
-    input  logic            [3:0]                               par_trk_ki,
-    output logic signed     [SWR_ITR_UPD_W-1:0]                 loop_nco_phase,
-    output logic signed     [SWR_ITR_UPD_W-1:0]                 loop_nco_freq
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             seq_loop_open,
+    input  swr_itr_bit_t                                     nco_preamble_end,
+    input  logic                                             sync_fb_use,
+    input  swr_itr_bit_t                                     sync_fb_bit,
+    input  logic         [       SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
+    input  logic         [       SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
+    input  logic                                             acq_loop_valid,
+    input  logic signed  [SWR_ITR_MM_PRE_W-1:0]              acq_loop_mm,
+    input  logic         [                 3:0]              par_acq_kp,
+    input  logic         [                 3:0]              par_acq_ki,
+    input  logic         [                 3:0]              par_trk_kp,
+    input  logic         [                 3:0]              par_trk_ki,
+    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_phase,
+    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_freq
 );
 
   localparam int unsigned ExpW = SWR_Y_W + 2;
@@ -36,10 +36,10 @@ module swr_itr_loop
   typedef logic signed [SWR_ITR_UPD_W-1:0] upd_t;
 
   // PRODUCTS
-  logic signed [SWR_E_W-1:0] prev_err_q;
-  exp_t                      prev_exp_q;
-  term_t [SWR_LANES-1:0]     term_q;
-  logic                      term_valid_q;
+  logic signed [  SWR_E_W-1:0] prev_err_q;
+  exp_t                        prev_exp_q;
+  term_t       [SWR_LANES-1:0] term_q;
+  logic                        term_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,18 +51,18 @@ module swr_itr_loop
       term_valid_q <= sync_fb_use && seq_loop_open;
       if (sync_fb_use && seq_loop_open) begin
         for (int l = 0; l < SWR_LANES; l++) begin
-          logic signed [SWR_E_W-1:0] err;
-          logic signed [SWR_E_W-1:0] err_prev;
-          exp_t                      level;
-          exp_t                      level_prev;
-          swr_itr_bit_t              k;
-          err         = signed'(sync_fb_err[l]);
-          level      = exp_t'(signed'(sync_fb_y[l])) - exp_t'(err);
-          err_prev    = (l == 0) ? prev_err_q : signed'(sync_fb_err[(l+SWR_LANES-1)%SWR_LANES]);
+          logic signed  [SWR_E_W-1:0] err;
+          logic signed  [SWR_E_W-1:0] err_prev;
+          exp_t                       level;
+          exp_t                       level_prev;
+          swr_itr_bit_t               k;
+          err = signed'(sync_fb_err[l]);
+          level = exp_t'(signed'(sync_fb_y[l])) - exp_t'(err);
+          err_prev = (l == 0) ? prev_err_q : signed'(sync_fb_err[(l+SWR_LANES-1)%SWR_LANES]);
           level_prev = (l == 0) ? prev_exp_q :
                         exp_t'(signed'(sync_fb_y[(l+SWR_LANES-1)%SWR_LANES])) -
                         exp_t'(signed'(sync_fb_err[(l+SWR_LANES-1)%SWR_LANES]));
-          k           = sync_fb_bit + swr_itr_bit_t'(l);
+          k = sync_fb_bit + swr_itr_bit_t'(l);
           if (k > nco_preamble_end) begin
             term_q[l] <= term_t'(err_prev * level) - term_t'(err * level_prev);
           end else begin
@@ -77,10 +77,10 @@ module swr_itr_loop
   end
 
   // SUMS
-  half_t [1:0]                        half_q;
-  logic                               half_valid_q;
+  half_t       [                  1:0] half_q;
+  logic                                half_valid_q;
   logic signed [SWR_ITR_MM_DATA_W-1:0] mm_q;
-  logic                               mm_valid_q;
+  logic                                mm_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,6 +116,6 @@ module swr_itr_loop
   assign pre_error = (acq_loop_valid && seq_loop_open) ? upd_t'(acq_loop_mm) : '0;
   assign trk_error = (mm_valid_q && seq_loop_open) ? upd_t'(mm_q) : '0;
   assign loop_nco_phase = gain(pre_error, PreGp, par_acq_kp) + gain(trk_error, TrkGp, par_trk_kp);
-  assign loop_nco_freq  = gain(pre_error, PreGi, par_acq_ki) + gain(trk_error, TrkGi, par_trk_ki);
+  assign loop_nco_freq = gain(pre_error, PreGi, par_acq_ki) + gain(trk_error, TrkGi, par_trk_ki);
 
 endmodule

@@ -3,42 +3,39 @@ module swr_itr_nco
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
     // history update at the end of this cycle
-    input  logic                                                 seq_nco_push,
-    input  logic                                                 seq_nco_clear,
-    input  logic                                                 seq_nco_zero,
-    input  logic            [SWR_LANES-1:0][SWR_X_W-1:0]         seq_nco_samples,
-    input  logic            [SWR_LANES-1:0]                      seq_nco_erase,
+    input  logic                                                      seq_nco_push,
+    input  logic                                                      seq_nco_clear,
+    input  logic                                                      seq_nco_zero,
+    input  logic            [     SWR_LANES-1:0][        SWR_X_W-1:0] seq_nco_samples,
+    input  logic            [     SWR_LANES-1:0]                      seq_nco_erase,
     // zero-phase start at the end of this cycle
-    input  logic                                                 seq_nco_zps,
-    input  logic                                                 seq_nco_sector_start,
-    input  logic            [SWR_ITR_TAU_W-1:0]                  seq_nco_tau,
+    input  logic                                                      seq_nco_zps,
+    input  logic                                                      seq_nco_sector_start,
+    input  logic            [ SWR_ITR_TAU_W-1:0]                      seq_nco_tau,
     // slot of this cycle
-    input  logic                                                 seq_nco_decide,
-    input  logic                                                 seq_nco_sos,
-    input  swr_itr_flush_t                                       seq_nco_flush,
-    input  swr_itr_sector_t                                      seq_nco_sector,
+    input  logic                                                      seq_nco_decide,
+    input  logic                                                      seq_nco_sos,
+    input  swr_itr_flush_t                                            seq_nco_flush,
+    input  swr_itr_sector_t                                           seq_nco_sector,
     // feed-forward load and loop updates at the end of this cycle
-    input  logic                                                 acq_nco_enable,
-    input  logic                                                 acq_nco_ready,
-    input  logic signed     [SWR_ITR_POS_W-1:0]                  acq_nco_step,
-    input  logic signed     [SWR_ITR_TAU_W-1:0]                  acq_nco_fest,
-    input  logic signed     [SWR_ITR_UPD_W-1:0]                  loop_nco_phase,
-    input  logic signed     [SWR_ITR_UPD_W-1:0]                  loop_nco_freq,
+    input  logic                                                      acq_nco_enable,
+    input  logic signed     [ SWR_ITR_POS_W-1:0]                      acq_nco_step,
+    input  logic signed     [ SWR_ITR_TAU_W-1:0]                      acq_nco_fest,
+    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase,
+    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq,
     // decision registered at the end of the decision cycle
-    output swr_itr_slot_t                                        nco_slot,
-    output logic            [SWR_LANES-1:0][SWR_ITR_BASE_W-1:0]  nco_base,
-    output logic            [SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase,
-    output logic            [SWR_ITR_HIST-1:0][SWR_X_W-1:0]      nco_window,
-    output logic            [SWR_ITR_HIST-1:0]                   nco_window_erase,
-    output logic                                                 nco_overrun,
-    output logic                                                 nco_load_miss,
-    output logic signed     [SWR_ITR_FREQ_W-1:0]                 nco_freq,
-    output swr_itr_bit_t                                         nco_sector_bits,
-    output swr_itr_bit_t                                         nco_preamble_end,
-    output logic                                                 nco_epoch
+    output swr_itr_slot_t                                             nco_slot,
+    output logic            [     SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base,
+    output logic            [     SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase,
+    output logic            [  SWR_ITR_HIST-1:0][        SWR_X_W-1:0] nco_window,
+    output logic            [  SWR_ITR_HIST-1:0]                      nco_window_erase,
+    output logic                                                      nco_overrun,
+    output logic signed     [SWR_ITR_FREQ_W-1:0]                      nco_freq,
+    output swr_itr_bit_t                                              nco_preamble_end,
+    output logic                                                      nco_epoch
 );
 
   localparam int unsigned Due = SWR_LANES + 1;
@@ -47,8 +44,6 @@ module swr_itr_nco
   localparam int unsigned PreambleBits = 192;
   localparam logic signed [SWR_ITR_POS_W-1:0] WordLen = SWR_ITR_POS_W'(8 << SWR_ITR_FRAC_W);
   localparam logic signed [SWR_ITR_POS_W-1:0] CarryLimit = -SWR_ITR_POS_W'(1 << SWR_ITR_FRAC_W);
-
-  typedef logic [SWR_ITR_STEP_W+3:0] mult_t;
 
   // HISTORY
   logic [SWR_ITR_HIST-1:0][SWR_X_W-1:0] hist_q;
@@ -66,29 +61,28 @@ module swr_itr_nco
       for (int i = 0; i < SWR_LANES; i++) begin
         hist_q[SWR_ITR_HIST-SWR_LANES+i] <=
             (seq_nco_push && !seq_nco_zero) ? seq_nco_samples[i] : '0;
-        hist_erase_q[SWR_ITR_HIST-SWR_LANES+i] <=
-            seq_nco_push && !seq_nco_zero && seq_nco_erase[i];
+        hist_erase_q[SWR_ITR_HIST-SWR_LANES+i] <= seq_nco_push && !seq_nco_zero && seq_nco_erase[i];
       end
     end
   end
 
   // STATE
-  swr_itr_pos_t                                   pos_q;
-  logic signed  [DeltaW-1:0]                      delta_q;
-  logic signed  [SWR_ITR_FREQ_W-1:0]              freq_q;
-  logic         [SWR_ITR_STEP_W-1:0]              tau_n_q;
-  logic         [Due-1:0][SWR_ITR_POS_W-1:0]      jt_q;
-  swr_itr_bit_t                                   acq_bits_q;
-  swr_itr_bit_t                                   sector_bits_q;
-  swr_itr_bit_t                                   preamble_end_q;
-  logic                                           loaded_q;
-  logic                                           epoch_q;
+  swr_itr_pos_t                                          pos_q;
+  logic signed  [         DeltaW-1:0]                    delta_q;
+  logic signed  [ SWR_ITR_FREQ_W-1:0]                    freq_q;
+  logic         [ SWR_ITR_STEP_W-1:0]                    tau_n_q;
+  logic         [            Due-1:0][SWR_ITR_POS_W-1:0] jt_q;
+  swr_itr_bit_t                                          acq_bits_q;
+  swr_itr_bit_t                                          sector_bits_q;
+  swr_itr_bit_t                                          preamble_end_q;
+  logic                                                  loaded_q;
+  logic                                                  epoch_q;
 
   // DECISION
-  swr_itr_pos_t [Due-1:0]       instant;
-  logic         [Due-1:0]       due;
-  logic         [SWR_ITR_COUNT_W-1:0] count;
-  swr_itr_pos_t                 pos_next;
+  swr_itr_pos_t [            Due-1:0]                    instant;
+  logic         [            Due-1:0]                    due;
+  logic         [SWR_ITR_COUNT_W-1:0]                    count;
+  swr_itr_pos_t                                          pos_next;
 
   always_comb begin
     for (int j = 0; j < Due; j++) begin
@@ -103,24 +97,22 @@ module swr_itr_nco
   end
 
   // TAU AND ITS MULTIPLES
-  logic signed [SWR_ITR_TAU_W:0]             tau_sum;
-  logic        [SWR_ITR_STEP_W-1:0]          tau_n_next;
-  logic        [SWR_ITR_STEP_W-1:0]          tau_n_start;
-  logic        [Due-1:0][SWR_ITR_POS_W-1:0]  jt_next;
-  logic        [Due-1:0][SWR_ITR_POS_W-1:0]  jt_start;
+  logic signed [   SWR_ITR_TAU_W:0]                    tau_sum;
+  logic        [SWR_ITR_STEP_W-1:0]                    tau_n_next;
+  logic        [SWR_ITR_STEP_W-1:0]                    tau_n_start;
+  logic        [           Due-1:0][SWR_ITR_POS_W-1:0] jt_next;
+  logic        [           Due-1:0][SWR_ITR_POS_W-1:0] jt_start;
 
   function automatic logic [SWR_ITR_POS_W-1:0] multiple(input logic [SWR_ITR_STEP_W-1:0] step,
-                                                        input int unsigned j);
-    mult_t value;
-    value = mult_t'(j) * mult_t'(step);
-    return value[SWR_ITR_POS_W-1:0];
+                                                        input logic [3:0] j);
+    return SWR_ITR_POS_W'(j) * SWR_ITR_POS_W'(step);
   endfunction
 
   always_comb begin
     tau_n_start = SWR_ITR_STEP_W'(seq_nco_tau >> 6);
     for (int j = 0; j < Due; j++) begin
-      jt_next[j]  = multiple(tau_n_q, j);
-      jt_start[j] = multiple(tau_n_start, j);
+      jt_next[j]  = multiple(tau_n_q, 4'(j));
+      jt_start[j] = multiple(tau_n_start, 4'(j));
     end
     tau_sum    = $signed({1'b0, seq_nco_tau}) + SWR_ITR_TAU_W'(freq_q);
     tau_n_next = SWR_ITR_STEP_W'(tau_sum >>> 6);
@@ -129,10 +121,10 @@ module swr_itr_nco
   // LOOP AND LOAD
   logic                              load;
   swr_itr_bit_t                      acq_bits_next;
-  logic signed [SWR_ITR_UPD_W+1:0]   delta_sum;
-  logic signed [DeltaW-1:0]          delta_next;
-  logic signed [SWR_ITR_UPD_W+1:0]   freq_sum;
-  logic signed [SWR_ITR_FREQ_W-1:0]  freq_next;
+  logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
+  logic signed  [        DeltaW-1:0] delta_next;
+  logic signed  [ SWR_ITR_UPD_W+1:0] freq_sum;
+  logic signed  [SWR_ITR_FREQ_W-1:0] freq_next;
 
   assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
   assign load = !loaded_q && (acq_bits_next >= swr_itr_bit_t'(LoadBit));
@@ -210,17 +202,15 @@ module swr_itr_nco
       nco_window       <= '0;
       nco_window_erase <= '0;
       nco_overrun      <= 1'b0;
-      nco_load_miss    <= 1'b0;
     end else begin
-      nco_slot.valid   <= seq_nco_decide || seq_nco_sos || (seq_nco_flush != SWR_ITR_FLUSH_NONE);
-      nco_slot.sos     <= seq_nco_sos;
-      nco_slot.epoch   <= epoch_q;
-      nco_slot.count   <= seq_nco_decide ? count : '0;
+      nco_slot.valid <= seq_nco_decide || seq_nco_sos || (seq_nco_flush != SWR_ITR_FLUSH_NONE);
+      nco_slot.sos <= seq_nco_sos;
+      nco_slot.epoch <= epoch_q;
+      nco_slot.count <= seq_nco_decide ? count : '0;
       nco_slot.acq_bit <= acq_bits_q;
-      nco_slot.sector  <= seq_nco_sector;
+      nco_slot.sector <= seq_nco_sector;
       nco_overrun      <= seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) &&
                           (pos_next < CarryLimit);
-      nco_load_miss    <= load && acq_nco_enable && !acq_nco_ready;
       if (seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && (pos_next < CarryLimit)) begin
         nco_slot.flush <= SWR_ITR_FLUSH_OVERRUN;
       end else begin
@@ -238,7 +228,6 @@ module swr_itr_nco
   end
 
   assign nco_freq         = freq_q;
-  assign nco_sector_bits  = sector_bits_q;
   assign nco_preamble_end = preamble_end_q;
   assign nco_epoch        = epoch_q;
 

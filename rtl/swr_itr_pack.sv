@@ -3,21 +3,21 @@ module swr_itr_pack
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  swr_itr_slot_t                                interp_slot,
-    input  logic            [SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
-    input  logic            [SWR_LANES-1:0]              interp_erase,
-    input  logic                                         sync_found,
-    input  swr_itr_bit_t                                 sync_data_start,
-    input  logic                                         sync_none,
-    input  logic            [SWR_DATA_WORDS_W-1:0]       par_data_words,
-    input  logic signed     [SWR_ITR_FREQ_W-1:0]         nco_freq,
-    output logic                                         pack_close,
-    output logic            [SWR_SEQ_W-1:0]              pack_close_seq,
-    output swr_z_word_t                                  itr_eq_word,
-    output swr_snap_hdr_t                                itr_cfg_snap_hdr,
-    output swr_itr_snap_t                                itr_cfg_snap
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  swr_itr_slot_t                                     interp_slot,
+    input  logic          [       SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
+    input  logic          [       SWR_LANES-1:0]              interp_erase,
+    input  logic                                              sync_found,
+    input  swr_itr_bit_t                                      sync_data_start,
+    input  logic                                              sync_none,
+    input  logic          [SWR_DATA_WORDS_W-1:0]              par_data_words,
+    input  logic signed   [  SWR_ITR_FREQ_W-1:0]              nco_freq,
+    output logic                                              pack_close,
+    output logic          [       SWR_SEQ_W-1:0]              pack_close_seq,
+    output swr_z_word_t                                       itr_eq_word,
+    output swr_snap_hdr_t                                     itr_cfg_snap_hdr,
+    output swr_itr_snap_t                                     itr_cfg_snap
 );
 
   localparam int unsigned Hold = 2 * SWR_LANES;
@@ -28,41 +28,45 @@ module swr_itr_pack
   typedef logic [SWR_ITR_BIT_W-4:0] word_idx_t;
 
   // SECTOR STATE
-  swr_itr_sector_t sector_q;
-  logic            closed_q;
-  swr_status_t     status_q;
-  word_idx_t       words_q;
-  logic            marks_q;   // data-end and close positions known
-  word_idx_t       dend_word_q;
-  logic [2:0]      dend_lane_q;
-  word_idx_t       close_word_q;
+  swr_itr_sector_t       sector_q;
+  logic                  closed_q;
+  swr_status_t           status_q;
+  word_idx_t             words_q;
+  logic                  marks_q;  // data-end and close positions known
+  word_idx_t             dend_word_q;
+  logic            [2:0] dend_lane_q;
+  word_idx_t             close_word_q;
 
   // DATA-END AND CLOSE POSITIONS
-  logic         synced_q;
-  logic         marks;
-  word_idx_t    dend_word;
-  logic [2:0]   dend_lane;
-  word_idx_t    close_word;
-  swr_itr_bit_t last_data;
-  swr_itr_bit_t last_tail;
+  logic                  synced_q;
+  logic                  marks;
+  word_idx_t             dend_word;
+  logic            [2:0] dend_lane;
+  word_idx_t             close_word;
+  swr_itr_bit_t          last_data;
+  swr_itr_bit_t          last_tail;
 
   assign last_data = sync_data_start + swr_itr_bit_t'({par_data_words, 3'b000}) - swr_itr_bit_t'(1);
   assign last_tail = last_data + swr_itr_bit_t'(TailBits);
-  assign marks      = marks_q || (sync_found && !closed_q);
-  assign dend_word  = marks_q ? dend_word_q : word_idx_t'(last_data >> 3);
-  assign dend_lane  = marks_q ? dend_lane_q : last_data[2:0];
+  assign marks = marks_q || (sync_found && !closed_q);
+  assign dend_word = marks_q ? dend_word_q : word_idx_t'(last_data >> 3);
+  assign dend_lane = marks_q ? dend_lane_q : last_data[2:0];
   assign close_word = marks_q ? close_word_q : word_idx_t'(last_tail >> 3);
 
+  // The packer follows slots in order and needs no epoch or preamble bit index
+  logic unused_slot;
+  assign unused_slot = ^{interp_slot.epoch, interp_slot.acq_bit};
+
   // HELD BITS
-  logic [Hold-1:0][SWR_Z_W-1:0] held_z_q;
-  logic [Hold-1:0]              held_erase_q;
-  logic [HeldW-1:0]             held_q;
+  logic [ Hold-1:0][SWR_Z_W-1:0] held_z_q;
+  logic [ Hold-1:0]              held_erase_q;
+  logic [HeldW-1:0]              held_q;
 
   // APPEND
-  logic [Hold-1:0][SWR_Z_W-1:0] buf_z;
-  logic [Hold-1:0]              buf_erase;
-  logic [HeldW-1:0]             total;
-  logic                         live;
+  logic [ Hold-1:0][SWR_Z_W-1:0] buf_z;
+  logic [ Hold-1:0]              buf_erase;
+  logic [HeldW-1:0]              total;
+  logic                          live;
 
   assign live = interp_slot.valid && !interp_slot.sos && !closed_q;
 
@@ -79,21 +83,23 @@ module swr_itr_pack
   end
 
   // WORDS OF THIS CYCLE
-  swr_z_word_t [1:0]    out_c;
-  logic        [1:0]    push_c;
-  logic                 close_c;
-  logic [HeldW-1:0]     held_next;
-  logic                 flush_c;
-  swr_status_t          status_c;
-  logic [Hold-1:0][SWR_Z_W-1:0] rest_z;
-  logic [Hold-1:0]              rest_erase;
+  swr_z_word_t [      1:0]              out_c;
+  logic        [      1:0]              push_c;
+  logic                                 close_c;
+  logic        [HeldW-1:0]              held_next;
+  logic                                 flush_c;
+  swr_status_t                          status_c;
+  logic        [ Hold-1:0][SWR_Z_W-1:0] rest_z;
+  logic        [ Hold-1:0]              rest_erase;
 
   function automatic swr_ctl_t base_ctl(input swr_itr_sector_t sector, input swr_status_t status,
-                                        input logic empty);
+                                        input logic empty, input logic sos);
     swr_ctl_t ctl;
     ctl                  = '0;
     ctl.valid            = 1'b1;
     ctl.empty            = empty;
+    ctl.sos              = sos;
+    ctl.bank_load        = sos && sector.bank_load;
     ctl.bank             = sector.bank;
     ctl.seq              = sector.seq;
     ctl.snap_en          = sector.snap_en;
@@ -113,25 +119,23 @@ module swr_itr_pack
     rest_erase = buf_erase;
 
     unique case (interp_slot.flush)
-      SWR_ITR_FLUSH_ABORT:   status_c.abort_rg = status_q.abort_rg || flush_c;
-      SWR_ITR_FLUSH_SERVO:   status_c.abort_sg = status_q.abort_sg || flush_c;
+      SWR_ITR_FLUSH_ABORT: status_c.abort_rg = status_q.abort_rg || flush_c;
+      SWR_ITR_FLUSH_SERVO: status_c.abort_sg = status_q.abort_sg || flush_c;
       SWR_ITR_FLUSH_OVERRUN: status_c.itr_overrun = status_q.itr_overrun || flush_c;
-      default: ;
+      SWR_ITR_FLUSH_NONE: ;
     endcase
 
     if (interp_slot.valid && interp_slot.sos) begin
-      out_c[0]               = '0;
-      out_c[0].ctl           = base_ctl(interp_slot.sector, '0, 1'b1);
-      out_c[0].ctl.sos       = 1'b1;
-      out_c[0].ctl.bank_load = interp_slot.sector.bank_load;
-      push_c[0]              = 1'b1;
-      held_next              = '0;
+      out_c[0]     = '0;
+      out_c[0].ctl = base_ctl(interp_slot.sector, '0, 1'b1, 1'b1);
+      push_c[0]    = 1'b1;
+      held_next    = '0;
     end else if (live) begin
       held_next = total;
 
       // full word
       if (total >= HeldW'(SWR_LANES)) begin
-        out_c[0].ctl          = base_ctl(sector_q, status_c, 1'b0);
+        out_c[0].ctl          = base_ctl(sector_q, status_c, 1'b0, 1'b0);
         out_c[0].ctl.preamble = !(synced_q || sync_found);
         for (int j = 0; j < SWR_LANES; j++) begin
           out_c[0].smp[j]       = buf_z[j];
@@ -156,7 +160,7 @@ module swr_itr_pack
       // flush of the remaining bits
       if (flush_c && !close_c) begin
         if (held_next != '0) begin
-          out_c[1].ctl          = base_ctl(sector_q, status_c, 1'b0);
+          out_c[1].ctl          = base_ctl(sector_q, status_c, 1'b0, 1'b0);
           out_c[1].ctl.preamble = !(synced_q || sync_found);
           for (int j = 0; j < SWR_LANES; j++) begin
             out_c[1].smp[j]       = (j < int'(held_next)) ? rest_z[j] : '0;
@@ -169,11 +173,11 @@ module swr_itr_pack
           out_c[1].ctl.close = 1'b1;
           push_c[1]          = 1'b1;
         end else if (push_c[0]) begin
-          out_c[0].ctl.close  = 1'b1;
+          out_c[0].ctl.close = 1'b1;
           out_c[0].ctl.status = status_c;
           out_c[0].ctl.status.bank_miss = sector_q.bank_miss;
         end else begin
-          out_c[1].ctl       = base_ctl(sector_q, status_c, 1'b1);
+          out_c[1].ctl       = base_ctl(sector_q, status_c, 1'b1, 1'b0);
           out_c[1].ctl.close = 1'b1;
           push_c[1]          = 1'b1;
         end
@@ -185,7 +189,7 @@ module swr_itr_pack
     if (sync_none && !closed_q && !close_c && !(interp_slot.valid && interp_slot.sos)) begin
       status_c.no_sync   = 1'b1;
       out_c[1]           = '0;
-      out_c[1].ctl       = base_ctl(sector_q, status_c, 1'b1);
+      out_c[1].ctl       = base_ctl(sector_q, status_c, 1'b1, 1'b0);
       out_c[1].ctl.close = 1'b1;
       push_c[1]          = 1'b1;
       close_c            = 1'b1;
@@ -243,7 +247,7 @@ module swr_itr_pack
 
   // OUTPUT QUEUE, HEAD ON THE PORT
   swr_z_word_t [Depth-1:0] queue_q;
-  logic        [1:0]       fill_q;
+  logic        [      1:0] fill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

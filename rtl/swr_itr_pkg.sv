@@ -45,13 +45,13 @@ package swr_itr_pkg;
 
   // One decision-pipeline slot: a decision, an sos token or a flush
   typedef struct packed {
-    logic                                      valid;
-    logic                                      sos;
-    swr_itr_flush_t                            flush;
-    logic                                      epoch;   // toggles at every zero-phase start
-    logic [SWR_ITR_COUNT_W-1:0]                count;
-    swr_itr_bit_t                              acq_bit; // first bit since the zero-phase start
-    swr_itr_sector_t                           sector;
+    logic                       valid;
+    logic                       sos;
+    swr_itr_flush_t             flush;
+    logic                       epoch;    // toggles at every zero-phase start
+    logic [SWR_ITR_COUNT_W-1:0] count;
+    swr_itr_bit_t               acq_bit;  // first bit since the zero-phase start
+    swr_itr_sector_t            sector;
   } swr_itr_slot_t;
 
   // ACQUISITION

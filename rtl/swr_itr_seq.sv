@@ -3,34 +3,34 @@ module swr_itr_seq
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  swr_x_word_t                                 fe_itr_word,
-    input  swr_banks_t                                  cfg_banks,
-    input  logic                                        nco_overrun,
-    input  logic                                        pack_close,
-    input  logic            [SWR_SEQ_W-1:0]             pack_close_seq,
-    input  logic                                        sync_found,
-    input  logic                                        sync_none,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  swr_x_word_t                                         fe_itr_word,
+    input  swr_banks_t                                          cfg_banks,
+    input  logic                                                nco_overrun,
+    input  logic                                                pack_close,
+    input  logic            [       SWR_SEQ_W-1:0]              pack_close_seq,
+    input  logic                                                sync_found,
+    input  logic                                                sync_none,
     // history and zero-phase start, at the end of this cycle
-    output logic                                        seq_nco_push,
-    output logic                                        seq_nco_clear,
-    output logic                                        seq_nco_zero,
-    output logic            [SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples,
-    output logic            [SWR_LANES-1:0]             seq_nco_erase,
-    output logic                                        seq_nco_zps,
-    output logic                                        seq_nco_sector_start,
-    output logic            [SWR_ITR_TAU_W-1:0]         seq_nco_tau,
+    output logic                                                seq_nco_push,
+    output logic                                                seq_nco_clear,
+    output logic                                                seq_nco_zero,
+    output logic            [       SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples,
+    output logic            [       SWR_LANES-1:0]              seq_nco_erase,
+    output logic                                                seq_nco_zps,
+    output logic                                                seq_nco_sector_start,
+    output logic            [   SWR_ITR_TAU_W-1:0]              seq_nco_tau,
     // slot of this cycle
-    output logic                                        seq_nco_decide,
-    output logic                                        seq_nco_sos,
-    output swr_itr_flush_t                              seq_nco_flush,
-    output swr_itr_sector_t                             seq_nco_sector,
+    output logic                                                seq_nco_decide,
+    output logic                                                seq_nco_sos,
+    output swr_itr_flush_t                                      seq_nco_flush,
+    output swr_itr_sector_t                                     seq_nco_sector,
     // sector state and parameters
-    output logic                                        seq_open,
-    output logic            [SWR_SEQ_W-1:0]             seq_seq,
-    output swr_itr_par_t                                par_itr,
-    output logic            [SWR_DATA_WORDS_W-1:0]      par_data_words
+    output logic                                                seq_open,
+    output logic            [       SWR_SEQ_W-1:0]              seq_seq,
+    output swr_itr_par_t                                        par_itr,
+    output logic            [SWR_DATA_WORDS_W-1:0]              par_data_words
 );
 
   swr_ctl_t ctl;
@@ -38,10 +38,14 @@ module swr_itr_seq
   logic     sample;
   logic     load;
 
-  assign ctl    = fe_itr_word.ctl;
-  assign sos    = ctl.valid && ctl.sos;
+  assign ctl = fe_itr_word.ctl;
+
+  // Markers that only later units place
+  logic unused_ctl;
+  assign unused_ctl = ^{ctl.lane, ctl.close, ctl.dend, ctl.preamble, ctl.status[7:6], ctl.status[4:0]};
+  assign sos = ctl.valid && ctl.sos;
   assign sample = ctl.valid && !ctl.empty && !ctl.servo && !ctl.abort;
-  assign load   = sos && ctl.bank_load;
+  assign load = sos && ctl.bank_load;
 
   // STATE
   logic            open_q;
@@ -86,12 +90,12 @@ module swr_itr_seq
     end else if (open_next && ctl.valid) begin
       if (ctl.abort || (ctl.servo && sync_found)) begin
         // flush with a zero look-ahead word
-        seq_nco_push   = pending_q;
-        seq_nco_zero   = 1'b1;
-        decide_next    = pending_q;
-        flush_next     = ctl.abort ? SWR_ITR_FLUSH_ABORT : SWR_ITR_FLUSH_SERVO;
-        open_next      = 1'b0;
-        pending_next   = 1'b0;
+        seq_nco_push = pending_q;
+        seq_nco_zero = 1'b1;
+        decide_next  = pending_q;
+        flush_next   = ctl.abort ? SWR_ITR_FLUSH_ABORT : SWR_ITR_FLUSH_SERVO;
+        open_next    = 1'b0;
+        pending_next = 1'b0;
       end else if (ctl.servo) begin
         // servo gate in the preamble or sync search
         suspended_next = 1'b1;
@@ -147,8 +151,8 @@ module swr_itr_seq
   assign seq_seq        = sector_q.seq;
 
   // PARAMETERS
-  swr_itr_par_t                par_q;
-  logic [SWR_DATA_WORDS_W-1:0] data_words_q;
+  swr_itr_par_t                        par_q;
+  logic         [SWR_DATA_WORDS_W-1:0] data_words_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

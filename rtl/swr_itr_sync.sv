@@ -3,45 +3,45 @@ module swr_itr_sync
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  swr_fb_word_t                                 eq_loop_fb,
-    input  logic                                         seq_sync_open,
-    input  logic            [SWR_SEQ_W-1:0]              seq_sync_seq,
-    input  swr_itr_bit_t                                 nco_preamble_end,
-    input  logic            [31:0]                       par_pattern,
-    input  logic            [5:0]                        par_len,
-    input  logic            [3:0]                        par_max_err,
-    input  logic            [15:0]                       par_window,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  swr_fb_word_t                               eq_loop_fb,
+    input  logic                                       seq_sync_open,
+    input  logic          [SWR_SEQ_W-1:0]              seq_sync_seq,
+    input  swr_itr_bit_t                               nco_preamble_end,
+    input  logic          [         31:0]              par_pattern,
+    input  logic          [          5:0]              par_len,
+    input  logic          [          3:0]              par_max_err,
+    input  logic          [         15:0]              par_window,
     // captured returned word, valid in the cycle after it was on the port
-    output logic                                         sync_fb_use,
-    output swr_itr_bit_t                                 sync_fb_bit,
-    output logic            [SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
-    output logic            [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
+    output logic                                       sync_fb_use,
+    output swr_itr_bit_t                               sync_fb_bit,
+    output logic          [SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
+    output logic          [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
     // search result, registered
-    output swr_sync_pos_t                                itr_det_sync,
-    output logic                                         itr_fmt_sync_found,
-    output logic                                         sync_found,
-    output swr_itr_bit_t                                 sync_data_start,
-    output logic                                         sync_none
+    output swr_sync_pos_t                              itr_det_sync,
+    output logic                                       itr_fmt_sync_found,
+    output logic                                       sync_found,
+    output swr_itr_bit_t                               sync_data_start,
+    output logic                                       sync_none
 );
 
   localparam int unsigned HistW = 32 + SWR_LANES - 1;
   localparam int unsigned CountW = 6;
 
   // CAPTURE AND WORD COUNT
-  logic                 fb_sector_q;  // the returned sos of the open sector has passed
-  swr_itr_bit_t         fb_next_bit_q;
-  logic                 cap_use_q;
-  logic                 cap_search_q;
-  swr_itr_bit_t         cap_bit_q;
+  logic fb_sector_q;  // the returned sos of the open sector has passed
+  swr_itr_bit_t fb_next_bit_q;
+  logic cap_use_q;
+  logic cap_search_q;
+  swr_itr_bit_t cap_bit_q;
   logic [SWR_LANES-1:0] cap_ahat_q;
   logic [SWR_LANES-1:0][SWR_Y_W-1:0] cap_y_q;
   logic [SWR_LANES-1:0][SWR_E_W-1:0] cap_err_q;
-  logic                 searched_q;  // a sync decision was made, or the window ended
+  logic searched_q;  // a sync decision was made, or the window ended
 
-  logic                 fb_ours;
-  logic                 fb_data;
+  logic fb_ours;
+  logic fb_data;
 
   assign fb_ours = eq_loop_fb.ctl.valid && seq_sync_open && (eq_loop_fb.ctl.seq == seq_sync_seq);
   assign fb_data = fb_ours && fb_sector_q && !eq_loop_fb.ctl.sos && !eq_loop_fb.ctl.empty;
@@ -116,8 +116,8 @@ module swr_itr_sync
   logic                                     stage_q;
   swr_itr_bit_t                             stage_bit_q;
 
-  swr_itr_bit_t first_end;
-  swr_itr_bit_t last_end;
+  swr_itr_bit_t                             first_end;
+  swr_itr_bit_t                             last_end;
 
   assign first_end = nco_preamble_end + swr_itr_bit_t'(par_len) - swr_itr_bit_t'(1);
   assign last_end  = nco_preamble_end + swr_itr_bit_t'(par_window) - swr_itr_bit_t'(1);
@@ -142,7 +142,7 @@ module swr_itr_sync
         for (int b = 0; b < 32; b++) begin
           miss = miss + CountW'(len_mask[b] && (window[b] != par_pattern[b]));
         end
-        k             = cap_bit_q + swr_itr_bit_t'(l);
+        k = cap_bit_q + swr_itr_bit_t'(l);
         miss_q[l]     <= miss;
         eligible_q[l] <= (k >= first_end) && (k <= last_end);
       end
@@ -152,7 +152,7 @@ module swr_itr_sync
   // MATCH AND FIRST LANE
   logic [SWR_LANES-1:0] match_c;
   logic                 any_c;
-  logic [2:0]           first_c;
+  logic [          2:0] first_c;
 
   always_comb begin
     any_c   = 1'b0;

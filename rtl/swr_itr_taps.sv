@@ -2,22 +2,22 @@
 module swr_itr_taps
   import swr_itr_pkg::*;
 (
-    input  logic [SWR_ITR_PHASE_W-1:0] phase,
-    output swr_itr_coef_row_t          coef
+    input  logic              [SWR_ITR_PHASE_W-1:0] phase,
+    output swr_itr_coef_row_t                       coef
 );
 
   always_comb begin
     unique case (phase)
-      6'd0: coef = {12'sd1, -12'sd2, 12'sd7, 12'sd1023, -12'sd7, 12'sd2};
-      6'd1: coef = {12'sd2, -12'sd7, 12'sd21, 12'sd1022, -12'sd20, 12'sd6};
-      6'd2: coef = {12'sd3, -12'sd12, 12'sd36, 12'sd1019, -12'sd33, 12'sd11};
-      6'd3: coef = {12'sd4, -12'sd16, 12'sd52, 12'sd1015, -12'sd45, 12'sd14};
-      6'd4: coef = {12'sd6, -12'sd21, 12'sd68, 12'sd1010, -12'sd57, 12'sd18};
-      6'd5: coef = {12'sd7, -12'sd26, 12'sd84, 12'sd1005, -12'sd68, 12'sd22};
-      6'd6: coef = {12'sd8, -12'sd32, 12'sd101, 12'sd1000, -12'sd78, 12'sd25};
-      6'd7: coef = {12'sd10, -12'sd37, 12'sd119, 12'sd992, -12'sd88, 12'sd28};
-      6'd8: coef = {12'sd11, -12'sd42, 12'sd136, 12'sd985, -12'sd97, 12'sd31};
-      6'd9: coef = {12'sd13, -12'sd48, 12'sd154, 12'sd976, -12'sd105, 12'sd34};
+      6'd0:  coef = {12'sd1, -12'sd2, 12'sd7, 12'sd1023, -12'sd7, 12'sd2};
+      6'd1:  coef = {12'sd2, -12'sd7, 12'sd21, 12'sd1022, -12'sd20, 12'sd6};
+      6'd2:  coef = {12'sd3, -12'sd12, 12'sd36, 12'sd1019, -12'sd33, 12'sd11};
+      6'd3:  coef = {12'sd4, -12'sd16, 12'sd52, 12'sd1015, -12'sd45, 12'sd14};
+      6'd4:  coef = {12'sd6, -12'sd21, 12'sd68, 12'sd1010, -12'sd57, 12'sd18};
+      6'd5:  coef = {12'sd7, -12'sd26, 12'sd84, 12'sd1005, -12'sd68, 12'sd22};
+      6'd6:  coef = {12'sd8, -12'sd32, 12'sd101, 12'sd1000, -12'sd78, 12'sd25};
+      6'd7:  coef = {12'sd10, -12'sd37, 12'sd119, 12'sd992, -12'sd88, 12'sd28};
+      6'd8:  coef = {12'sd11, -12'sd42, 12'sd136, 12'sd985, -12'sd97, 12'sd31};
+      6'd9:  coef = {12'sd13, -12'sd48, 12'sd154, 12'sd976, -12'sd105, 12'sd34};
       6'd10: coef = {12'sd14, -12'sd53, 12'sd173, 12'sd967, -12'sd113, 12'sd36};
       6'd11: coef = {12'sd16, -12'sd59, 12'sd192, 12'sd957, -12'sd121, 12'sd39};
       6'd12: coef = {12'sd18, -12'sd64, 12'sd211, 12'sd945, -12'sd127, 12'sd41};
@@ -72,7 +72,6 @@ module swr_itr_taps
       6'd61: coef = {12'sd11, -12'sd33, 12'sd1019, 12'sd36, -12'sd12, 12'sd3};
       6'd62: coef = {12'sd6, -12'sd20, 12'sd1022, 12'sd21, -12'sd7, 12'sd2};
       6'd63: coef = {12'sd2, -12'sd7, 12'sd1023, 12'sd7, -12'sd2, 12'sd1};
-      default: coef = '0;
     endcase
   end
 

@@ -59,8 +59,8 @@ def render(rows):
         "module swr_itr_taps",
         "  import swr_itr_pkg::*;",
         "(",
-        "    input  logic [SWR_ITR_PHASE_W-1:0] phase,",
-        "    output swr_itr_coef_row_t          coef",
+        "    input  logic              [SWR_ITR_PHASE_W-1:0] phase,",
+        "    output swr_itr_coef_row_t                       coef",
         ");",
         "",
         "  always_comb begin",
@@ -70,9 +70,9 @@ def render(rows):
         fields = ", ".join(
             f"{'-' if c < 0 else ''}12'sd{abs(c)}" for c in reversed(codes)
         )
-        lines.append(f"      6'd{phase}: coef = {{{fields}}};")
+        label = f"6'd{phase}:"
+        lines.append(f"      {label:<6} coef = {{{fields}}};")
     lines += [
-        "      default: coef = '0;",
         "    endcase",
         "  end",
         "",

@@ -2,21 +2,21 @@
 module tb_itr
   import swr_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic [  $bits(swr_x_word_t)-1:0]  in_word,
-    input  logic [ $bits(swr_fb_word_t)-1:0]  fb_word,
-    input  logic [ $bits(swr_itr_par_t)-1:0]  itr_par0,
-    input  logic [ $bits(swr_itr_par_t)-1:0]  itr_par1,
-    input  logic [ $bits(swr_itr_par_t)-1:0]  itr_par2,
-    input  logic [ $bits(swr_det_par_t)-1:0]  det_par0,
-    input  logic [ $bits(swr_det_par_t)-1:0]  det_par1,
-    input  logic [ $bits(swr_det_par_t)-1:0]  det_par2,
-    output logic [  $bits(swr_z_word_t)-1:0]  out_word,
-    output logic [$bits(swr_sync_pos_t)-1:0]  sync_pos,
-    output logic                              sync_found,
-    output logic [$bits(swr_snap_hdr_t)-1:0]  snap_hdr,
-    output logic [$bits(swr_itr_snap_t)-1:0]  snap
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [  $bits(swr_x_word_t)-1:0] in_word,
+    input  logic [ $bits(swr_fb_word_t)-1:0] fb_word,
+    input  logic [ $bits(swr_itr_par_t)-1:0] itr_par0,
+    input  logic [ $bits(swr_itr_par_t)-1:0] itr_par1,
+    input  logic [ $bits(swr_itr_par_t)-1:0] itr_par2,
+    input  logic [ $bits(swr_det_par_t)-1:0] det_par0,
+    input  logic [ $bits(swr_det_par_t)-1:0] det_par1,
+    input  logic [ $bits(swr_det_par_t)-1:0] det_par2,
+    output logic [  $bits(swr_z_word_t)-1:0] out_word,
+    output logic [$bits(swr_sync_pos_t)-1:0] sync_pos,
+    output logic                             sync_found,
+    output logic [$bits(swr_snap_hdr_t)-1:0] snap_hdr,
+    output logic [$bits(swr_itr_snap_t)-1:0] snap
 );
 
   swr_banks_t    banks;
