@@ -97,9 +97,11 @@ def feed_forward(block_a, block_b, tau30):
     lead = m4.bit_length() - 1
     index = (m4 >> (lead - 5)) & 31
     reciprocal = rha(2**21 / (32 + index + 0.5))
-    cf = ((tau30 >> 14) * CF_GAIN * reciprocal) >> (lead + 16)
+    scale = (tau30 >> 14) * CF_GAIN * reciprocal
+    cf = scale >> (lead + 16)
+    cfp = (scale * EXTRAPOLATE) >> (lead + 23)
     wx, wy = (uy * cf) >> 8, (ux * cf) >> 8
-    wxp, wyp = (wx * EXTRAPOLATE) >> 7, (wy * EXTRAPOLATE) >> 7
+    wxp, wyp = (uy * cfp) >> 8, (ux * cfp) >> 8
     theta_nco = (theta * (tau30 >> 14)) >> 8
     result.update(
         fest=(xb * wx + yb * wy) >> 8,
