@@ -22,7 +22,8 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 # valid, enable, count, pointer, select, handshake or marker.
 CONTROL_NAME = re.compile(
     r"(state|valid|_en(_|$)|^en_|enable|count|cnt|ptr|pointer|sel|select|ready|req|ack|"
-    r"grant|stall|busy|full|empty|sos|close|dend|abort|preamble|servo|sync|last|first|"
+    r"grant|accept|issue|stall|busy|full|empty|sos|close|dend|abort|preamble|servo|sync|last|"
+    r"first|"
     r"start|done|load|flush|marker|commit|slot|window)")
 IDENTIFIER = re.compile(r"\b[A-Za-z_]\w*\b")
 KEYWORDS = {"if", "else", "case", "begin", "end", "assign", "always_ff", "always_comb",
@@ -45,7 +46,9 @@ def is_candidate(code):
         return False
     if not re.search(r"(?<![=!<>])=(?!=)|<=|\bif\s*\(|\bcase\s*\(|\?", code):
         return False
-    # Generate conditions and parameter arithmetic are not logic.
+    # Reset tests, generate conditions and parameter arithmetic are not logic.
+    if re.search(r"\bif\s*\(\s*!?\s*rst_n\s*\)", code):
+        return False
     start, end = mutable_span(code)
     names = [n for n in IDENTIFIER.findall(code[start:end]) if n not in KEYWORDS]
     return any(not n.isupper() for n in names) or not names
@@ -110,6 +113,19 @@ def inside_brackets(code, position):
     return code[:position].count("[") > code[:position].count("]")
 
 
+def cast_widths(code):
+    """Spans of parenthesized widths of casts, as in (WIDTH + 2)'(value)."""
+    spans, opened = [], []
+    for index, char in enumerate(code):
+        if char == "(":
+            opened.append(index)
+        elif char == ")" and opened:
+            start = opened.pop()
+            if code[index + 1:index + 2] == "'":
+                spans.append((start, index))
+    return spans
+
+
 def faults(code):
     """Every (operator, new line) that changes the code, in the fixed order."""
     start, end = mutable_span(code)
@@ -117,6 +133,8 @@ def faults(code):
     for name, pattern, replacement in OPERATORS:
         for match in pattern.finditer(code, start, end):
             if inside_brackets(code, match.start()):
+                continue
+            if any(first < match.start() < last for first, last in cast_widths(code)):
                 continue
             new = code[:match.start()] + replacement(match) + code[match.end():]
             if new != code:
