@@ -22,9 +22,8 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 # valid, enable, count, pointer, select, handshake or marker.
 CONTROL_NAME = re.compile(
     r"(state|valid|_en(_|$)|^en_|enable|count|cnt|ptr|pointer|sel|select|ready|req|ack|"
-    r"grant|accept|issue|stall|busy|full|empty|sos|close|dend|abort|preamble|servo|sync|last|"
-    r"first|"
-    r"start|done|load|flush|marker|commit|slot|window)")
+    r"grant|accept|issue|stall|busy|full|empty|sos|close|dend|abort|preamble|servo|sync|"
+    r"last|first|start|done|load|flush|marker|commit|slot|window)")
 IDENTIFIER = re.compile(r"\b[A-Za-z_]\w*\b")
 KEYWORDS = {"if", "else", "case", "begin", "end", "assign", "always_ff", "always_comb",
             "posedge", "negedge", "or", "and", "not", "unique", "priority", "logic"}
