@@ -18,6 +18,7 @@ module swr_cfg_chk
     // Commit controller
     input logic                              start,
     input logic                              hit,
+    input logic        [ SWR_BANKS-1:0]      match,
     input logic        [SWR_BANK_W-1:0]      hit_bank,
     input logic        [ SWR_BANKS-1:0][1:0] bank_state,
     input logic        [ SWR_BANKS-1:0][7:0] open_count,
@@ -39,6 +40,7 @@ module swr_cfg_chk
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_COMPLETE = 2'd1;
   localparam logic [1:0] STATE_ACTIVE = 2'd2;
   localparam logic [1:0] STATE_DRAINING = 2'd3;
 
@@ -65,7 +67,17 @@ module swr_cfg_chk
   cancel_loses :
   assert property (cmd_touch && cmd_cancel && start && hit && (hit_bank == cmd_bank) |-> cmd_error);
 
+  lowest_match :
+  assert property (start && hit |-> match[hit_bank]
+                   && ((match & ((SWR_BANKS'(1) << hit_bank) - 1'b1)) == '0));
+
   for (genvar b = 0; b < SWR_BANKS; b++) begin : g_bank
+    complete_kept :
+    assert property ((bank_state[b] == STATE_COMPLETE)
+                     && !(start && hit && (hit_bank == SWR_BANK_W'(b)))
+                     && !(cmd_touch && cmd_cancel && !cmd_error && (cmd_bank == SWR_BANK_W'(b)))
+                     |=> bank_state[b] == STATE_COMPLETE);
+
     protected_bank :
     assert property (bank_state[b] != STATE_IDLE |=> $stable(cfg_banks[b]));
 
@@ -148,6 +160,7 @@ bind swr_cfg swr_cfg_chk #(
     .read_done_q(read_done_q),
     .start(u_commit.start),
     .hit(u_commit.hit),
+    .match(u_commit.match),
     .hit_bank(u_commit.hit_bank),
     .bank_state(bank_state),
     .open_count(open_count),

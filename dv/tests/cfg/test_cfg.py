@@ -769,3 +769,21 @@ async def random_traffic(dut):
         await env.close(sector["bank"])
     await env.edge(4)
     env.finish()
+
+
+@cocotb.test()
+async def counters_saturate(dut):
+    env = await setup(dut)
+    await env.edge()
+    dut.done.value = 1
+    dut.done_status.value = 0x01
+    dut.discard.value = 1
+    await env.edge(0x10004)
+    dut.done.value = 0
+    dut.discard.value = 0
+    assert await env.read(ADDRESS["CNT_NO_SYNC"]) == 0xFFFF
+    assert await env.read(ADDRESS["CNT_DISCARD"]) == 0x10004
+    assert await env.read(ADDRESS["CNT_OVERFLOW"]) == 0
+    await env.cmd(0, clear=1)
+    assert await env.read(ADDRESS["CNT_NO_SYNC"]) == 0
+    env.finish()
