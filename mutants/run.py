@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import code_part, read_table  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
-COPIED = ["rtl", "dv", "tools", "lint"]
+SKIPPED = {".git", "build"}
 
 
 def landed_units(path):
@@ -57,10 +57,14 @@ def copy_tree(source, target):
     if target.exists():
         shutil.rmtree(target)
     target.mkdir(parents=True)
-    for name in COPIED:
-        if (source / name).exists():
-            shutil.copytree(source / name, target / name,
+    for entry in source.iterdir():
+        if entry.name in SKIPPED:
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, target / entry.name,
                             ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+        else:
+            shutil.copy2(entry, target / entry.name)
 
 
 def baseline(root, build_root, suite, name):
