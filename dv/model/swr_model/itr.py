@@ -272,6 +272,7 @@ class Itr:
     def _enqueue(self, cycle, word):
         word["placed"] = cycle
         word["sector"] = self.sector
+        word["status"] = dict(self.sector["status"])
         self.queue.append(word)
 
     def _at(self, cycle, action):
@@ -280,7 +281,7 @@ class Itr:
     def _port(self, cycle, word):
         sector = word.pop("sector")
         ctl = word["ctl"]
-        ctl["status"] = dict(sector["status"])
+        ctl["status"] = word.pop("status")
         if not ctl["empty"]:
             ctl["preamble"] = int(sector["sync_cycle"] is None or cycle <= sector["sync_cycle"])
         word["cycle"] = cycle
@@ -368,7 +369,6 @@ class Itr:
         self.new_P = positions[count] - 8 * ONE
         self.decided = True
         if self.new_P < -ONE and flush is None:
-            self.sector["status"]["itr_overrun"] = 1
             self.closed = True
             flush = "itr_overrun"
         self.packer_in[cycle + 5] = (bits, flush)
@@ -396,14 +396,20 @@ class Itr:
             if self.packer:
                 formed.append(self.packer)
             closing = True
-            self.sector["status"][flush] = 1
+        else:
+            flush = None
         if closing:
             self.packer = []
             self.done = True
             self.closed = True
         for index, group in enumerate(formed):
-            self._enqueue(cycle, self._sample_word(group, close=closing and index == len(formed) - 1))
+            last = closing and index == len(formed) - 1
+            if last and flush:
+                self.sector["status"][flush] = 1
+            self._enqueue(cycle, self._sample_word(group, close=last))
         if closing and not formed:
+            if flush:
+                self.sector["status"][flush] = 1
             self._enqueue(cycle, {"ctl": self._ctl(1, close=1), "samples": [0] * LANES, "bits": []})
 
     def _sample_word(self, group, close=False):
