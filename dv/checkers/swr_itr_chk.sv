@@ -1,0 +1,108 @@
+// Assertions on timing recovery: sector framing, single close, sync pulses, queue and load timing.
+module swr_itr_chk
+  import swr_pkg::*;
+  import swr_itr_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input swr_x_word_t          fe_itr_word,
+    input swr_z_word_t          itr_eq_word,
+    input swr_sync_pos_t        itr_det_sync,
+    input logic                 itr_fmt_sync_found,
+    input logic                 seq_open,
+    input swr_itr_slot_t        nco_slot,
+    input logic                 nco_load,
+    input logic                 acq_nco_enable,
+    input logic                 acq_nco_ready,
+    input logic          [ 4:0] pack_held,
+    input logic          [ 1:0] pack_fill,
+    input logic          [ 1:0] pack_push,
+    input logic                 pack_marks_new,
+    input logic          [16:0] pack_words,
+    input logic          [16:0] pack_dend_word
+);
+
+  swr_ctl_t in_ctl;
+  swr_ctl_t out_ctl;
+  assign in_ctl  = fe_itr_word.ctl;
+  assign out_ctl = itr_eq_word.ctl;
+
+  // OUTPUT FRAMING
+  logic out_closed_q;
+  logic synced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_closed_q <= 1'b1;
+      synced_q     <= 1'b0;
+    end else begin
+      if (out_ctl.valid && out_ctl.sos) begin
+        out_closed_q <= 1'b0;
+      end else if (out_ctl.valid && out_ctl.close) begin
+        out_closed_q <= 1'b1;
+      end
+      if (in_ctl.valid && in_ctl.sos) begin
+        synced_q <= 1'b0;
+      end else if (itr_det_sync.valid) begin
+        synced_q <= 1'b1;
+      end
+    end
+  end
+
+  output_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_ctl.valid));
+
+  output_ctl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_ctl.valid |-> !$isunknown(itr_eq_word));
+
+  sos_is_control_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ctl.valid && out_ctl.sos |-> out_ctl.empty && !out_ctl.close);
+
+  nothing_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ctl.valid && !out_ctl.sos |-> !out_closed_q);
+
+  no_gate_markers_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ctl.valid |-> !out_ctl.servo && !out_ctl.abort);
+
+  preamble_only_on_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ctl.valid && out_ctl.empty |-> !out_ctl.preamble && !out_ctl.dend);
+
+  empty_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ctl.valid && out_ctl.empty |-> itr_eq_word.smp == '0 && out_ctl.erase == '0);
+
+  // SECTOR STARTS AND SYNC
+  start_on_closed_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ctl.valid && in_ctl.sos |-> !seq_open);
+
+  sync_pulses_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) itr_det_sync.valid == itr_fmt_sync_found);
+
+  one_sync_per_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) itr_det_sync.valid |-> !synced_q);
+
+  markers_before_their_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_marks_new |-> pack_words <= pack_dend_word);
+
+  // DECISIONS, PACKER AND QUEUE
+  decision_at_most_eight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nco_slot.valid |-> nco_slot.count <= SWR_ITR_COUNT_W'(SWR_LANES));
+
+  packer_holds_fifteen :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_held < 5'd16);
+
+  queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    3'(pack_fill) - 3'(pack_fill != '0) + 3'(pack_push[0]) + 3'(pack_push[1]) <= 3'd3);
+
+  load_after_block_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nco_load && acq_nco_enable |-> acq_nco_ready);
+
+endmodule
