@@ -75,6 +75,17 @@ module swr_cfg_save
   end
 
   // BUFFER STATE
+  // Both increments are formed ahead of the write decode, which then only selects.
+  logic [15:0] count_plus_one[2];
+  logic [15:0] count_plus_two[2];
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      count_plus_one[s] = count_q[s] + 16'd1;
+      count_plus_two[s] = count_q[s] + 16'd2;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < 2; s++) begin
@@ -97,7 +108,9 @@ module swr_cfg_save
         end
         if (|accept[s]) begin
           written_q[s] <= last[s] ? '0 : (written_q[s] | accept[s]);
-          count_q[s]   <= count_q[s] + 16'(first[s]) + 16'(last[s]);
+        end
+        if (first[s] || last[s]) begin
+          count_q[s] <= (first[s] && last[s]) ? count_plus_two[s] : count_plus_one[s];
         end
         if (first[s]) begin
           sector_seq_q[s]  <= grant_seq_q[s];
