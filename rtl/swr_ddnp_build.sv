@@ -32,8 +32,8 @@ module swr_ddnp_build
 
   localparam logic [4:0] CNT_TAPS = 5'd12;
   localparam logic [4:0] CNT_C = 5'd13;
-  localparam logic [4:0] CNT_IVAR = 5'd15;
-  localparam logic [4:0] CNT_LVAR = 5'd16;
+  localparam logic [4:0] CNT_IVAR = 5'd14;
+  localparam logic [4:0] CNT_LVAR = 5'd15;
 
   typedef logic signed [V_W-1:0] level_t;
   typedef logic signed [SWR_TGT_W-1:0] tap_t;

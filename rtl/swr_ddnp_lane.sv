@@ -121,10 +121,23 @@ module swr_ddnp_lane
   end
 
   // STAGE 3: SQUARE
-  logic                  valid_s3;
-  logic [SWR_BANK_W-1:0] bank_s3;
-  logic [           1:0] zero_s3;
-  sq_t                   sq_s3    [DDNP_TERMS];
+  // The per-pattern fields of the later stages are picked and registered one stage
+  // ahead, so the multiply and the final sums start from flops and not from the
+  // copy mux, whose table bits each drive six lanes.
+  bytes_t                  ivar_d;
+  logic                    valid_s3;
+  logic   [           1:0] zero_s3;
+  logic   [SWR_BANK_W-1:0] bank_s3;
+  sq_t                     sq_s3    [DDNP_TERMS];
+  bytes_t                  ivar_s3;
+
+  always_comb begin
+    case (bank_s2)
+      2'd1: ivar_d = work[1].ivar;
+      2'd2: ivar_d = work[2].ivar;
+      default: ivar_d = work[0].ivar;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +151,7 @@ module swr_ddnp_lane
     if (valid_s2) begin
       bank_s3 <= bank_s2;
       zero_s3 <= zero_s2;
+      ivar_s3 <= ivar_d;
       for (int t = 0; t < DDNP_TERMS; t++) begin
         sq_s3[t] <= DDNP_SQ_W'(mag_s2[t]) * DDNP_SQ_W'(mag_s2[t]);
       end
@@ -145,17 +159,17 @@ module swr_ddnp_lane
   end
 
   // STAGE 4: INVERSE VARIANCE
-  bytes_t                  ivar_s3;
-  logic                    valid_s4;
-  logic   [           1:0] zero_s4;
-  logic   [SWR_BANK_W-1:0] bank_s4;
-  prod_t                   prod_s4  [DDNP_TERMS];
+  bytes_t       lvar_d;
+  logic         valid_s4;
+  logic   [1:0] zero_s4;
+  prod_t        prod_s4  [DDNP_TERMS];
+  bytes_t       lvar_s4;
 
   always_comb begin
     case (bank_s3)
-      2'd1: ivar_s3 = work[1].ivar;
-      2'd2: ivar_s3 = work[2].ivar;
-      default: ivar_s3 = work[0].ivar;
+      2'd1: lvar_d = work[1].lvar;
+      2'd2: lvar_d = work[2].lvar;
+      default: lvar_d = work[0].lvar;
     endcase
   end
 
@@ -169,8 +183,8 @@ module swr_ddnp_lane
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      bank_s4 <= bank_s3;
       zero_s4 <= zero_s3;
+      lvar_s4 <= lvar_d;
       for (int t = 0; t < DDNP_TERMS; t++) begin
         prod_s4[t] <= DDNP_PROD_W'(sq_s3[t]) * DDNP_PROD_W'(ivar_s3[t%SWR_PATTERNS]);
       end
@@ -178,8 +192,7 @@ module swr_ddnp_lane
   end
 
   // STAGE 5: LOG-VARIANCE AND RADIX-4 SUM
-  bytes_t                     lvar_s4;
-  logic        [SWR_BM_W-1:0] bm2_d   [DDNP_TERMS];
+  logic        [SWR_BM_W-1:0] bm2_d [DDNP_TERMS];
   swr_bm_set_t                bm4_d;
 
   always_comb begin
@@ -187,11 +200,6 @@ module swr_ddnp_lane
     logic [DDNP_PROD_W-6:0] total;
     logic [  SWR_BM4_W-1:0] older;
     logic [  SWR_BM4_W-1:0] newer;
-    case (bank_s4)
-      2'd1: lvar_s4 = work[1].lvar;
-      2'd2: lvar_s4 = work[2].lvar;
-      default: lvar_s4 = work[0].lvar;
-    endcase
     for (int t = 0; t < DDNP_TERMS; t++) begin
       scaled   = (DDNP_PROD_W-6)'((prod_s4[t] + DDNP_PROD_W'(64)) >> 7);
       total    = (DDNP_PROD_W-5)'(scaled) + (DDNP_PROD_W-5)'(lvar_s4[t%SWR_PATTERNS]);

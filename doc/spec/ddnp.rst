@@ -256,12 +256,12 @@ eight class estimates and the bank's DDNP control word. A table builder turns
 the inputs of one copy into its working table. It takes four patterns a cycle
 through a five-stage pipeline into a shadow table. Twelve cycles after the build
 starts, the shadow replaces the working table in a staggered way that follows the
-lane pipeline: ``w1``, ``w2`` and the means first, ``c`` one cycle later, ``ivar``
-three and ``lvar`` four cycles later. A request issued 13 or more cycles after the
-build started sees the new table in every field, and an earlier request sees the
-old table in every field. A request never sees a mix. The builder is free again
-17 cycles after a start, so the next build starts 18 cycles after the one before
-it at the earliest.
+lane pipeline: ``w1``, ``w2`` and the means first, then ``c``, ``ivar`` and ``lvar``
+one cycle apart. A request issued 13 or more cycles after the build started sees
+the new table in every field, and an earlier request sees the old table in every
+field. A request never sees a mix. The builder is free again 16 cycles after a
+start, so the next build starts 17 cycles after the one before it at the
+earliest.
 
 Loading
 ~~~~~~~
@@ -273,9 +273,9 @@ the copy of the word's tag takes the entries and control word from
 estimates from ``cfg_banks[tag].lts.est``. Updates still pending for that bank are
 dropped. The build of the copy starts in the next cycle and aborts any build that
 has not reached its swap, which is queued again. A swap under way is finished
-first, which delays the start by up to 4 cycles. Requests on that bank therefore
+first, which delays the start by up to 3 cycles. Requests on that bank therefore
 see the loaded table when they are issued 14 or more cycles after the load word,
-and always from 18 cycles. The first data window of the sector cannot start
+and always from 17 cycles. The first data window of the sector cannot start
 earlier, because the preamble alone puts 24 words between the load word and data
 bit 0.
 
@@ -394,14 +394,14 @@ Every multiply is registered on its own. The lane pipeline is:
      - ``c``
    * - 3
      - ``e^2`` on the 7-bit magnitude
-     -
+     - ``ivar``, registered for stage 4
    * - 4
      - ``e^2 ivar``, 14 by 8 bits
-     - ``ivar``
+     - ``lvar``, registered for stage 5
    * - 5
      - rounding, ``lvar``, saturation and the radix-4 sum, into the output
        register
-     - ``lvar``
+     -
 
 A lane has 64 radix-2 terms, 32 patterns for bit ``k`` and 32 for bit ``k+1``. We
 share what does not depend on the pattern or the bit:
@@ -416,6 +416,36 @@ share what does not depend on the pattern or the bit:
 
 The multiplies that remain per term are the 7-bit square and the 14 by 8 product
 with ``ivar``. For the six lanes that is 384 squarers, 384 multipliers of 14 by 8
-bits and 768 recoded products, with about 76 pipeline flops per term (29,000 in
-all). The three working copies, their inputs and the shadow table hold about
-15,000 flops. The builder has 32 multipliers of 10 by 14 and 8 by 10 bits.
+bits and 768 recoded products, with about 80 pipeline flops per term. The three
+working copies, their inputs and the shadow table hold about 15,000 flops. The
+builder has 32 multipliers of 10 by 14 and 8 by 10 bits.
+
+We synthesized the unit alone at the slow corner, with 120 ps of input delay on
+the requests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cells
+     - area (um2)
+   * - six lanes
+     - 377,550
+     - 50,518
+   * - table builder
+     - 15,542
+     - 2,453
+   * - adaptation
+     - 4,889
+     - 688
+   * - copies, schedule and snapshot
+     - 53,000
+     - 7,886
+   * - whole unit (52,655 registers)
+     - 450,856
+     - 61,545
+
+The layout estimate meets the 2,083 ps clock with 10 ps to spare. The tightest
+paths are the tap products from the request port and the product with ``ivar``,
+so the request must leave a register in the detector with little logic after
+it.

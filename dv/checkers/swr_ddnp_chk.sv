@@ -65,10 +65,10 @@ module swr_ddnp_chk
   // STAGGERED SWAP
   swap_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    swap_taps |-> ##1 swap_c ##2 swap_ivar ##1 swap_lvar);
+    swap_taps |-> ##1 swap_c ##1 swap_ivar ##1 swap_lvar);
 
   swap_bank_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_taps |-> ##1 $stable(swap_bank) [* 4]);
+  assert property (@(posedge clk) disable iff (!rst_n) swap_taps |-> ##1 $stable(swap_bank) [* 3]);
 
   swap_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

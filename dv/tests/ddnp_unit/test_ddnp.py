@@ -22,7 +22,7 @@ SET_W = BM_SET.width
 LOAD_TO_USE = 14       # request cycles after the load word that see the loaded table
 BOUNDARY_TO_START = 9  # build start after the decision word that ends a window
 BUILD_TO_USE = 13
-BUILD_SPACING = 18
+BUILD_SPACING = 17
 
 
 # TABLES AND BANKS
@@ -377,7 +377,7 @@ async def load_aborts_build(dut):
     build1 = load1 + 1
     build0 = build1 + BUILD_SPACING         # bank 0 is built again after bank 1
     load2 = build0 + 13                     # lands in the swap of bank 0
-    build2 = build0 + 17
+    build2 = build0 + 16
 
     def extra(now):
         for bank, cycle in ((0, load0), (1, load1), (2, load2)):
