@@ -157,6 +157,12 @@ With ``accepted`` the set of accepted writes in a cycle:
 A grant needs the buffer not busy, and ``last`` needs it busy, so both never
 meet on one buffer.
 
+The snapshot headers go through the sequence compare, the mask update and the
+sixteen-bit count in one cycle, so every unit must drive its header from a
+register. Synthesized alone with the top-level input delay of 30 % of the
+period, the unit meets 2,083 ps only by the layout estimate (ideal-clock WNS
+about -180 ps, on ``SEQCNT``).
+
 Interrupts and counters
 -----------------------
 

@@ -115,6 +115,15 @@ With an empty buffer and ``tready`` high, a beat whose word arrives in cycle
 the port register. A beat waits longer only when the next beat of its sector
 has not arrived yet, which ADC bubbles and a close on a later word can cause.
 
+Timing
+------
+
+The store decision, the record update and the held-beat count are all formed
+from ``det_dec_word`` in the cycle it arrives, so the word must come straight
+from a register in the detector merge. Synthesized alone with the top-level
+input delay of 30 % of the period, the unit meets 2,083 ps only by the layout
+estimate (ideal-clock WNS about -200 ps, on the held-beat count).
+
 Reset
 -----
 
