@@ -121,9 +121,9 @@ into ``rtl/swr_itr_taps.sv`` by ``rtl/gen/swr_itr_taps.py``.
 Samples and history
 -------------------
 
-Only sample words of the sector enter the datapath: words with ``valid`` set,
-``empty`` clear and ``servo`` clear, from the sector's ``sos`` word on, while the
-sector is open. The sample history holds the three newest of these words, W-2,
+Only sample words of the sector enter the datapath: words with ``valid`` set and
+``empty``, ``servo`` and ``abort`` clear, from the sector's ``sos`` word on, while
+the sector is open. The sample history holds the three newest of these words, W-2,
 W-1 and W (W newest), with their erasure flags. Index n of the history runs from
 -8 to 15, where index 0 is sample 0 of W-1. At a zero-phase start the history is
 cleared to zero, so the first instants read zero samples before the sector's
@@ -136,7 +136,7 @@ Positions are in units of 2^-24 sample (NCO units), relative to sample 0 of
 W-1. The NCO state is
 
 * ``P``, the position of the oldest pending instant, s30,
-* ``D``, the phase correction waiting for the next decision, s30,
+* ``D``, the phase correction waiting for the next decision, s27, saturated,
 * ``freq``, the loop integrator, s32 in 2^-30 sample per bit, saturated to
   [-2^23, 2^23 - 1],
 * ``tau_n = (tau30 + freq) >>> 6``, the step in NCO units, and ``J_j = j * tau_n``
@@ -154,7 +154,7 @@ base sample ``b_j = t_j >>> 24`` (-1 to 7) and the phase
 ``p_j = (t_j >>> 18) & 63``. At the end of the decision cycle
 
 * ``P = t_count - 8 * 2^24``,
-* ``D`` takes the corrections that arrive in that cycle, or zero,
+* ``D`` takes the corrections that arrive in that cycle, or zero (see Loop),
 * ``tau_n`` and ``J_j`` are written as defined above, from the ``freq`` held in
   that cycle and the ``tau_n`` held in that cycle respectively.
 
@@ -293,7 +293,9 @@ leading one of ``m4``, ``idx = (m4 >> (L - 5)) & 31`` and
 **Frequency and phase.** When block B is complete,
 
 * ``fest = (xB * wx + yB * wy) >>> 8``, the drift in 2^-30 sample per bit,
-* ``step = tht + ((xB * wxp + yB * wyp) >>> 8)``, the phase at bit 160.
+  kept as s32,
+* ``step = (xB * wxp + yB * wyp + (tht << 8)) >>> 8``, the phase at bit 160 in
+  NCO units, kept as s30.
 
 For the decision d that computed bit 95, the four products are registered at
 the end of d+7, and ``fest`` and ``step`` are formed in d+8 and held.
@@ -312,13 +314,50 @@ takes nine cycles from its last decision. At one decision a cycle, bit 95 is
 decided in the decision that holds bits 88 to 95 and the load decision holds
 bits 160 to 167.
 
+Acquisition accuracy
+--------------------
+
+We ran the reference of this chapter (``dv/tests/itr_unit/itr_ref.py``) on the
+synthetic channel with its defaults (PW50 of 2 T, 0.02 T position jitter,
+tau 1.001) at +1,000 and -1,000 ppm, random initial phase, 100 sectors each,
+with ``acq_kp_shift`` = 3 and the other shifts zero. The error is the
+interpolated instant of bit 160 (phase quantization included) against the bit's
+nominal centre. The RTL matches the reference bit for bit on the acquisition
+test of the bring-up suite, which is one such sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR
+     - RMS error at bit 160
+     - largest error
+   * - no noise
+     - 0.021 T
+     - 0.063 T
+   * - 28 dB
+     - 0.035 T
+     - 0.105 T
+   * - 24 dB
+     - 0.048 T
+     - 0.114 T
+   * - 20 dB
+     - 0.075 T
+     - 0.189 T
+
+The error is set by the noise in the two 32-bit block phases, scaled by the
+extrapolation from the centre of block B to bit 160. The target of 0.05 T RMS is
+met from about 24 dB. A longer distance between the blocks would need block B's
+measurement ahead of the interpolators, on the raw samples, which this design
+does not do.
+
 Loop
 ----
 
 The Mueller-Muller timing error of bit k is positive when the instants are late.
 
-* In the preamble, from the load decision's first bit up to bit 191, on the
-  unit's own samples: ``e_k = z_(k-1) * a_k - z_k * a_(k-1)``.
+* In the preamble, on the unit's own samples of the decisions whose first bit is
+  153 or later, for bits up to 191: ``e_k = z_(k-1) * a_k - z_k * a_(k-1)``.
+  The first decision of that kind is the load decision.
 * After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
   v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
 
@@ -329,18 +368,26 @@ sums of lanes 0-3 and 4-7 at f+2, and ``m`` (s24) at f+3. At the end of d+7 or
 f+4, with the acquisition shifts in the preamble and the tracking shifts after
 it,
 
-* ``D = D - ((m <<< GP) >>> kp_shift)`` when ``kp_shift`` is nonzero,
-* ``freq = sat(freq - ((m <<< GI) >>> ki_shift), 24)`` when ``ki_shift`` is
-  nonzero,
+* the phase update ``-((m <<< GP) >>> kp_shift)``, or zero when ``kp_shift``
+  is zero,
+* the frequency update ``-((m <<< GI) >>> ki_shift)``, or zero when
+  ``ki_shift`` is zero,
 
-with GP = 14, GI = 16 in the preamble and GP = 9, GI = 10 after it. When D is
-updated in a decision cycle, the decision uses the old D and the update is kept
-for the next one. The feed-forward load and a loop update at the same edge add.
+with GP = 14, GI = 16 in the preamble and GP = 9, GI = 10 after it. At every
+edge, with ``dp`` and ``df`` the sums of the updates that land there (a
+preamble and a returned update can land together),
 
-A returned word is used when ``ctl.valid`` is set, ``ctl.empty`` and every
-``ctl.erase`` bit are clear, its ``ctl.seq`` is the open sector's, and the
-sector has not closed. Returned words are counted from the returned ``sos`` word
-of the sector, so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. The returned
+* ``D = sat((decision ? 0 : D) + dp - (load ? step : 0), 27)``,
+* ``freq = sat((load ? -fest : freq) + df, 24)``,
+
+where ``decision`` is set when the cycle made a decision, which then used the old
+D, and ``load`` is the feed-forward load.
+
+Returned words are counted from the returned ``sos`` word of the open sector,
+so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
+``ctl.valid`` is set, ``ctl.empty`` is clear, its ``ctl.seq`` is the open
+sector's and the sector has not closed at the input. The sync search reads every
+counted word, and the loop reads those whose ``ctl.erase`` bits are all clear. The returned
 error runs from bit PB+1, where PB is the bit index of preamble bit 192 after the
 last zero-phase start. Lane 0 of a word pairs with lane 7 of the previous used
 word. The loop delay is 8 cycles in the preamble and about 21 after it.
@@ -405,12 +452,16 @@ Every sector has exactly one close, the first of these to reach the packer.
      - a control-only word
      - ``no_sync``
 
-A flush decides W-1 with a zero look-ahead word in place of W, or nothing if no
-sample word is pending, and on overrun it is the overrunning decision itself.
+A flush decides the newest sample word, which still waits for its look-ahead,
+with a zero word in place of the look-ahead. If no word waits, it decides
+nothing. On overrun the flush is the overrunning decision itself. The samples
+of an ``abort`` or servo word never enter the history.
 In its packer cycle the held bits form a full word if there are 8, then the rest
 form a word padded with zero samples in the upper lanes, and the last word
 formed carries the close. If no bit is held, the close is a control-only word. A
-flush therefore puts up to two words into the queue in one cycle.
+flush therefore puts up to two words into the queue in one cycle. If the word
+that holds the last tail bit is formed in a flush cycle, the normal close takes
+that word and the rest of the flush is dropped.
 
 A no-sync close is placed in the queue in cycle f+3 of the returned word that
 ended the search, after the word formed in that cycle if there is one. Decided
@@ -424,9 +475,9 @@ the ``abort`` word first) and is flagged by the checker.
 Snapshot
 --------
 
-When the close word of a sector with ``snap_en`` leaves on ``itr_eq_word`` in
-cycle o, ``itr_cfg_snap_hdr`` is valid in cycle o+1 with the sector's ``seq`` and
-``bank``, and ``itr_cfg_snap.freq`` holds ``freq`` as it stood at the end of o.
+When the close word of a sector with ``snap_en`` is on ``itr_eq_word`` in cycle
+o, ``itr_cfg_snap_hdr`` is valid in cycle o+1 with the sector's ``seq`` and
+``bank``, and ``itr_cfg_snap.freq`` holds the ``freq`` of cycle o, sign-extended.
 
 Reset
 -----
