@@ -273,6 +273,8 @@ def ranges_check(banks, plan, record, context, log=print):
     problems, _, _ = check_units(banks, plan, record)
     assert_clean(problems)
     count = context["sectors"]
+    closes = closes_of(record)
+    assert len(closes) == count and not any(any(w[1]["status"][bit] for bit in NORMAL_END) for w in closes)
     assert [len(record.snaps[unit]) for unit in ("fe", "itr", "eq")] == [count] * 3
     for cycle, _, snap in record.snaps["fe"]:
         base = chain.signed([snap["base"]], 12)[0]
