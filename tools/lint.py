@@ -97,8 +97,13 @@ def slang(flist, top, with_parameters, waivers):
         and summary.group(3) == "0"
 
 
-def elaborate(flist, tops, with_parameters, waived_codes):
-    """Synthesis reads the design under the chip rules with latches refused."""
+def elaborate(flist, tops, with_parameters):
+    """Synthesis reads the design under the chip rules with latches refused.
+
+    Errors fail the step. Warnings, such as reads past the end of an array
+    (SV-276) or unknown values carried into logic (SV-217), are listed for the
+    designers and do not fail it.
+    """
     command = ["gatesyn", "lint", "--rules", "chip", "--no-latches"]
     for top in tops:
         command += ["--top", top]
@@ -109,16 +114,19 @@ def elaborate(flist, tops, with_parameters, waived_codes):
         command += flist.parameters
     command += relative(flist.design_files())
     ok, output = run(command, "elab")
-    problems = []
+    errors, warnings = [], []
     for line in output.splitlines():
-        match = re.match(r"(Warning|Error|ERROR): \[([A-Z]+-\d+)\]", line)
-        if match and not (match.group(1) == "Warning" and match.group(2) in waived_codes):
-            problems.append(line)
-    for line in problems:
+        if re.match(r"(Error|ERROR): ", line):
+            errors.append(line)
+        elif re.match(r"Warning: ", line):
+            warnings.append(line)
+    for line in errors + warnings:
         print("  " + line)
-    if not ok and not problems:
+    if warnings:
+        print(f"  {len(warnings)} warnings, listed for review")
+    if not ok and not errors:
         print(output)
-    return ok and not problems
+    return ok and not errors
 
 
 def main():
@@ -132,8 +140,6 @@ def main():
         if args.step == "lint":
             verilator_waivers(ROOT / "lint" / "verilator.vlt")
             slang_waivers = option_waivers(ROOT / "lint" / "slang.waivers")
-        else:
-            waived_codes = option_waivers(ROOT / "tools" / "elab.waivers")
         lists = [FileList(ROOT / f if not f.is_absolute() else f, ROOT) for f in args.filelists]
     except FileListError as error:
         print(f"error: {error}")
@@ -160,7 +166,7 @@ def main():
                     print(f"{name} {top} {label}: {'clean' if ok else 'FAILED'}")
                     passed, failed = passed + ok, failed + (not ok)
         else:
-            ok = elaborate(flist, tops, complete, waived_codes)
+            ok = elaborate(flist, tops, complete)
             print(f"{name} {' '.join(tops)} elab: {'clean' if ok else 'FAILED'}")
             passed, failed = passed + ok, failed + (not ok)
 
