@@ -123,7 +123,7 @@ def elaborate(flist, tops, with_parameters):
     for line in errors + warnings:
         print("  " + line)
     if warnings:
-        print(f"  {len(warnings)} warnings, listed for review")
+        print(f"  {len(warnings)} warning{'' if len(warnings) == 1 else 's'}, listed for review")
     if not ok and not errors:
         print(output)
     return ok and not errors
