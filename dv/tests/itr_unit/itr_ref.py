@@ -101,6 +101,8 @@ class Itr:
         self.tau_n = tau30 >> 6
         self.jt = [j * self.tau_n for j in range(9)]
         self.hist = [0] * 24
+        self.hist_erase = [0] * 24
+        self.erase = []
         self.words = 0
         self.bits = 0
         self.z = []
@@ -118,9 +120,10 @@ class Itr:
         self.d += d_delta
         self.freq = sat(self.freq + f_delta, 24)
 
-    def push(self, samples):
+    def push(self, samples, erase=0):
         """Enter one sample word; returns the number of instants decided."""
         self.hist = self.hist[8:] + [int(s) for s in samples]
+        self.hist_erase = self.hist_erase[8:] + [(erase >> lane) & 1 for lane in range(8)]
         self.words += 1
         self.cycle += 1
         count = 0
@@ -148,6 +151,7 @@ class Itr:
         for j in range(count):
             base, phase = t[j] >> 24, (t[j] >> 18) & 63
             self.z.append(interpolate(self.hist, base, phase))
+            self.erase.append(self.hist_erase[base + 8] | self.hist_erase[base + 9])
             self.positions.append(base_word * ONE + t[j])
         self.bits += count
         self.p = t[count] - 8 * ONE

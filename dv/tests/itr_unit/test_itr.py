@@ -384,3 +384,68 @@ async def acquisition_bit_exact(dut):
     label = np.round(readback.bit_at(instant)).astype(int)
     error = (instant - readback.bit_time[label]) / readback.tau_true
     dut._log.info("phase error at bit 160: %.4f T", error[160])
+
+
+@cocotb.test()
+async def bubbles_and_erasures(dut):
+    """Input gaps and control-only words leave the frozen output unchanged; erasures follow the instants."""
+    tau = int(1.13 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau))
+    rng = random.Random(8)
+    model = Itr(tau)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for smp in random_words(rng, 40):
+        for _ in range(rng.choice((0, 0, 1, 3))):
+            await run.step(x_word() if rng.random() < 0.5 else 0)
+        erase = rng.getrandbits(8) if rng.random() < 0.3 else 0
+        model.push(smp, erase)
+        await run.step(x_word(smp, erase=erase))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    check_stream(run, model.z, {"abort_rg": 1})
+    data = [w for w in run.words if not w[1]["empty"]]
+    flags = model.erase + [0] * (LANES * len(data) - len(model.erase))
+    for index, (_, ctl, _) in enumerate(data):
+        want = sum(flags[LANES * index + lane] << lane for lane in range(LANES))
+        assert ctl["erase"] == want, f"word {index}: erase {ctl['erase']:02x}, expected {want:02x}"
+
+
+@cocotb.test()
+async def bank_switch_and_snapshot(dut):
+    """A second sector on another bank reloads tau; the first sector's close writes its snapshot."""
+    tau0, tau1 = int(1.02 * TAU_ONE), int(1.41 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau0))
+    dut.itr_par1.value = itr_par(tau=tau1)
+    rng = random.Random(9)
+    run = Run(dut)
+    first, second = Itr(tau0), Itr(tau1)
+    await run.step(x_word(sos=1, bank_load=1, snap_en=1))
+    for smp in random_words(rng, 20):
+        first.push(smp)
+        await run.step(x_word(smp, snap_en=1))
+    first.push([0] * LANES)
+    await run.step(x_word(abort=1, snap_en=1))
+    await run.idle(2)
+    await run.step(x_word(sos=1, bank_load=1, bank=1, seq=SEQ + 1))
+    for smp in random_words(rng, 20):
+        second.push(smp)
+        await run.step(x_word(smp, bank=1, seq=SEQ + 1))
+    second.push([0] * LANES)
+    await run.step(x_word(abort=1, bank=1, seq=SEQ + 1))
+    await run.idle(16)
+    sectors = {}
+    for word in run.words:
+        sectors.setdefault(word[1]["seq"], []).append(word)
+    assert sorted(sectors) == [SEQ, SEQ + 1]
+    for seq, model in ((SEQ, first), (SEQ + 1, second)):
+        part = Run(dut)
+        part.words = sectors[seq]
+        check_stream(part, model.z, {"abort_rg": 1})
+    assert [w[1]["bank"] for w in sectors[SEQ + 1]] == [1] * len(sectors[SEQ + 1])
+    assert len(run.snaps) == 1, f"{len(run.snaps)} snapshots"
+    cycle, hdr, snap = run.snaps[0]
+    close_cycle = [w[0] for w in sectors[SEQ] if w[1]["close"]][0]
+    assert (hdr["seq"], hdr["bank"], snap["freq"]) == (SEQ, 0, 0)
+    assert cycle == close_cycle + 1, f"snapshot in cycle {cycle}, close in {close_cycle}"
