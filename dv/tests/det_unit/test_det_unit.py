@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from swr_model.fixed import BANKS, CLOSE, CTL, DEC_WORD, SYNC_POS, Y_WORD, wrap
 
@@ -99,11 +99,17 @@ class Bench:
 
     async def start(self, banks):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        dut.rst_n.value = 0
+        # Reset falls before the first clock edge, so no flop starts from a
+        # random state under the simulator's random initialization.
+        dut.clk.value = 0
+        dut.rst_n.value = 1
         dut.cfg_banks.value = BANKS.pack(banks)
         dut.eq_det_word.value = 0
         dut.itr_det_sync.value = 0
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         await ClockCycles(dut.clk, 3)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
