@@ -135,13 +135,13 @@ class Bench:
             if close["valid"]:
                 self.closes.append(dict(close, cycle=self.cycle))
 
-    async def drive(self, sectors, rng=None, bubble=0.0, gap=8):
+    async def drive(self, sectors, rng=None, bubble=0.0, gap=8, sync_delay=SYNC_DELAY):
         """Present the sectors' words, one per cycle unless a bubble comes first."""
         dut = self.dut
         for number, sector in enumerate(sectors):
             sync_index = None
             if not sector.no_sync:
-                sync_index = min(1 + sector.start_word + SYNC_DELAY, len(sector.words) - 1)
+                sync_index = min(1 + sector.start_word + sync_delay, len(sector.words) - 1)
             for index, word in enumerate(sector.words):
                 while rng is not None and rng.random() < bubble:
                     await FallingEdge(dut.clk)
@@ -322,4 +322,21 @@ async def back_to_back_sectors(dut):
                for seq in range(8)]
     await bench.drive(sectors, gap=1)
     await bench.drain(sectors, limit=4000)
+    assert check_sectors(dut._log, bench, sectors) == 0
+
+
+@cocotb.test()
+async def sync_early_and_late(dut):
+    """Sync positions from one word before the data start to the latest allowed, 23 words after."""
+    rng = random.Random(7)
+    data_words = 48
+    delays = (-1, 0, 11, 12, 20, 23)
+    bench = Bench(dut)
+    await bench.start(make_banks(data_words))
+    sectors = [Sector(rng, 8 * data_words, seq=number, lead=(3 * number) % 8,
+                      bank_load=int(number == 0))
+               for number in range(len(delays))]
+    for sector, delay in zip(sectors, delays):
+        await bench.drive([sector], sync_delay=delay)
+    await bench.drain(sectors)
     assert check_sectors(dut._log, bench, sectors) == 0
