@@ -12,6 +12,8 @@ PARS = {unit: PKG[f"swr_{unit}_par_t"] for unit in UNITS}
 SNAP_HDR = PKG["swr_snap_hdr_t"]
 SNAPS = {unit: PKG[f"swr_{unit}_snap_t"] for unit in ("fe", "itr", "eq")}
 SECTOR = PKG["swr_sector_t"]
+LTS_UPD = PKG["swr_lts_upd_t"]
+ERASE_DELAY = 4
 
 ACCURACY_SNR_DB = 18.5  # floating-point detector BER of 1e-3 on the default channel
 ACQ_SHIFTS = (2, 8)
@@ -23,8 +25,10 @@ TRK_SHIFTS = (2, 6)
 
 def make_bank(fir, target, tau=1.001, data_words=64, acq=ACQ_SHIFTS, trk=TRK_SHIFTS, sync_pattern=channel.DEFAULT_SYNC,
               sync_len=channel.DEFAULT_SYNC_LEN, sync_max_err=0, sync_window=64, fe_loops=False, lms=False,
-              gain_init=1024, base_init=0, asym_alpha=0, lms_shift=8, tgt_shift=10):
+              gain_init=1024, base_init=0, asym_alpha=0, lms_shift=8, tgt_shift=10, lts=None):
     bank = BANK.zero()
+    if lts is not None:
+        bank["lts"]["est"] = [int(e) & 0xFF for e in lts]
     bank["fe"].update(gain_init=gain_init, base_init=base_init & 0xFFF, asym_alpha=asym_alpha & 0xFF,
                       gain_en=int(fe_loops), base_en=int(fe_loops), gain_shift=6, base_shift=4)
     bank["itr"].update(tau=int(round(tau * 2**30)), acq_kp_shift=acq[0], acq_ki_shift=acq[1],
@@ -122,7 +126,11 @@ def load_banks(dut, banks):
 
 
 async def drive(dut, plan, record, first_cycle=0, watchdog=None):
-    """One plan entry a cycle; outputs are read in the same cycle as the inputs are set."""
+    """One plan entry a cycle; outputs are read in the same cycle as the inputs are set.
+
+    A step's ``erase`` flags belong to its ADC word and reach the front end four
+    cycles later, and its ``lts`` (bank, estimates) drives lts_eq_est for one cycle.
+    """
     limit = watchdog if watchdog is not None else len(plan) + 100
     assert len(plan) <= limit, f"watchdog: plan of {len(plan)} cycles exceeds {limit}"
     for offset, step in enumerate(plan):
@@ -133,8 +141,16 @@ async def drive(dut, plan, record, first_cycle=0, watchdog=None):
         dut.read_gate.value = step["rg"]
         dut.servo_gate.value = step["sg"]
         dut.sector.value = SECTOR.pack(step["sector"]) if step["sector"] else 0
+        dut.tad_erase.value = plan[offset - ERASE_DELAY].get("erase", 0) if offset >= ERASE_DELAY else 0
+        update = step.get("lts")
+        dut.lts_est.value = LTS_UPD.pack(valid=1, bank=update[0], est=update[1]) if update else 0
         await FallingEdge(dut.clk)
     return first_cycle + len(plan)
+
+
+def lts_updates(plan, first_cycle=0):
+    return [(first_cycle + offset, step["lts"][0], step["lts"][1]) for offset, step in enumerate(plan)
+            if step.get("lts")]
 
 
 def sample(dut, cycle, record):
@@ -174,7 +190,8 @@ def fe_expected(banks, plan, feedback, first_cycle=0):
     out = []
     for offset, step in enumerate(plan):
         cycle = first_cycle + offset
-        word = model.cycle(cycle, step["valid"], step["adc"], step["rg"], step["sg"], step["sector"])
+        word = model.cycle(cycle, step["valid"], step["adc"], step["rg"], step["sg"], step["sector"],
+                           step.get("erase", 0))
         if word is not None:
             out.append((cycle + fe.LATENCY, word[0], word[1]))
     return out, model
@@ -205,7 +222,7 @@ def chain_expected(banks, plan, first_cycle=0, rounds=400):
     for _ in range(rounds):
         fe_words, fe_model = fe_expected(banks, plan, feedback, first_cycle)
         itr_words, itr_model = itr_expected(banks, fe_words, feedback)
-        det, new_feedback, eq_model = eq_expected(banks, itr_words)
+        det, new_feedback, eq_model = eq_expected(banks, itr_words, lts_updates(plan, first_cycle))
         if new_feedback == feedback:
             return dict(fe=fe_words, itr=itr_words, det=det, fb=feedback, models=(fe_model, itr_model, eq_model))
         feedback = new_feedback

@@ -15,9 +15,10 @@ def within(words, end):
     return [word for word in words if word[0] < end]
 
 
-def check_units(banks, plan, record, lts_updates=()):
+def check_units(banks, plan, record):
     """Each unit against its model, fed with the inputs that the unit saw."""
     end = len(plan)
+    lts_updates = chain.lts_updates(plan)
     problems = []
     fe_words, _ = chain.fe_expected(banks, plan, record.fb)
     problems.append(chain.compare("front end", record.fe, within(fe_words, end)))
@@ -89,13 +90,18 @@ def make_sector(config, seed, data_len=None, fields=None, data=None, **plan_opti
 
 
 def frozen_build():
+    """Two sectors on two banks with ADC bubbles, erased words, class estimates and an estimate update."""
     fir, target = TAPS
     frozen = dict(acq=(0, 0), trk=(0, 0))
-    banks = [chain.make_bank(fir, target, data_words=64, **frozen),
+    banks = [chain.make_bank(fir, target, data_words=64, lts=[12, 0, -9, 20, -15, 0, 7, -25], **frozen),
              chain.make_bank(fir, target, tau=1.003, data_words=32, sync_window=48, **frozen),
              chain.make_bank(fir, target, **frozen)]
     first_readback, first = make_sector(channel.ChannelConfig(snr_db=24.0, phase=0.05), 1, 512,
                                         bubbles=(7, 20, 21, 40))
+    for index, flags in ((50, 0x81), (51, 0xFF), (70, 0x10)):
+        first[index]["erase"] = flags
+    first[60]["lts"] = (0, [30, -4, 0, 0, 9, 0, 0, -30])
+    first[61]["lts"] = (2, [50] * 8)
     second_readback, second = make_sector(channel.ChannelConfig(snr_db=24.0, phase=0.1, tau=1.003), 2, 256,
                                           chain.sector_fields(seq=2, bank=1), lead=2)
     return banks, first + second, dict(readbacks=[first_readback, second_readback])
@@ -265,7 +271,12 @@ def ranges_build(sectors=6):
     plan = []
     for index in range(sectors):
         fields = chain.sector_fields(seq=index + 1, bank_load=int(index == 0))
-        plan += make_sector(config, 60 + index, 4096, fields)[1]
+        part = make_sector(config, 60 + index, 4096, fields)[1]
+        if index == 1:
+            # erased words in the data freeze every loop for their bits
+            for word in range(100, 140):
+                part[word]["erase"] = 0xFF if word % 3 else 0x0F
+        plan += part
     return banks, plan, dict(sectors=sectors)
 
 
@@ -274,7 +285,8 @@ def ranges_check(banks, plan, record, context, log=print):
     assert_clean(problems)
     count = context["sectors"]
     closes = closes_of(record)
-    assert len(closes) == count and not any(any(w[1]["status"][bit] for bit in NORMAL_END) for w in closes)
+    ends = [(w[1]["seq"], [bit for bit in NORMAL_END if w[1]["status"][bit]]) for w in closes]
+    assert len(closes) == count and not any(bits for _, bits in ends), f"sector closes {ends}"
     assert [len(record.snaps[unit]) for unit in ("fe", "itr", "eq")] == [count] * 3
     for cycle, _, snap in record.snaps["fe"]:
         base = chain.signed([snap["base"]], 12)[0]
@@ -305,7 +317,7 @@ async def run(dut, scenario):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_frozen_loops_bit_exact(dut):
-    """Random data with every loop frozen, ADC bubbles, and two sectors on two banks."""
+    """Random data with every loop frozen."""
     banks, plan, record, context = await run(dut, frozen_build())
     frozen_check(banks, plan, record, context)
 
