@@ -205,11 +205,22 @@ module swr_lts
     end
   end
 
+  // The bits and flags of the history are reset because they choose the class of
+  // every later sum, and an unknown class would reach the accumulators in a
+  // netlist started from X.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_bits <= '0;
+      hist_live <= '0;
+    end else if (dec_data) begin
+      hist_bits <= {det_dec_word.hard, hist_bits[2*SWR_LANES-1:SWR_LANES]};
+      hist_live <= {word_live, hist_live[2*SWR_LANES-1:SWR_LANES]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (dec_data) begin
-      hist_bits <= {det_dec_word.hard, hist_bits[2*SWR_LANES-1:SWR_LANES]};
-      hist_y    <= {det_dec_word.y, hist_y[2*SWR_LANES-1:SWR_LANES]};
-      hist_live <= {word_live, hist_live[2*SWR_LANES-1:SWR_LANES]};
+      hist_y <= {det_dec_word.y, hist_y[2*SWR_LANES-1:SWR_LANES]};
     end
   end
 
@@ -540,10 +551,12 @@ module swr_lts
   logic signed [ACC_W:0] step_u2_value[SWR_LTS_CLASSES];
   acc_t loaded_u2[SWR_LTS_CLASSES];
 
+  // A load word brings no transitions, so its step is zero whatever the gain, and
+  // the gain in force can be used for every word.
   assign step_u1  = marked_u1 && mark_u1.window_end;
   assign load_u1  = marked_u1 && mark_u1.load;
-  assign en_u1    = load_u1 ? mark_u1.en : loop_en;
-  assign shift_u1 = load_u1 ? mark_u1.shift : loop_shift;
+  assign en_u1    = loop_en;
+  assign shift_u1 = loop_shift;
 
   always_comb begin
     logic signed [SWR_LTS_W:0] run2_sum;
@@ -551,7 +564,7 @@ module swr_lts
       delta_d[c] = (DELTA_W'(total_u1[c]) <<< 10) >>> shift_u1;
     end
     run2_d = delta_d[1] + delta_d[5];
-    mean_d = (run2_d + ((round_up && !load_u1) ? DELTA_W'(1) : DELTA_W'(0))) >>> 1;
+    mean_d = (run2_d + (round_up ? DELTA_W'(1) : DELTA_W'(0))) >>> 1;
     run2_sum = (SWR_LTS_W + 1)'($signed(mark_u1.est[1])) +
         (SWR_LTS_W + 1)'($signed(mark_u1.est[5]));
     for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
