@@ -88,7 +88,7 @@ class SectorPlan:
     expected: dict = field(default_factory=dict)
 
 
-def sector_rows(plan):
+def sector_rows(plan, tag=None):
     """Per-cycle formatter and ADC inputs of one sector, with the ADC word index of each row."""
     words = plan.readback.words
     count = len(words) if plan.words is None else plan.words
@@ -102,7 +102,7 @@ def sector_rows(plan):
         if index in plan.bubbles:
             rows.append(dict(idle_row(plan.head, plan.zone), rg=1, sg=servo))
         rows.append(dict(valid=1, adc=[int(v) for v in words[index]], rg=1, sg=servo, head=plan.head,
-                         zone=plan.zone, word=index))
+                         zone=plan.zone, word=index, tag=tag))
     rows += [idle_row(plan.head, plan.zone) for _ in range(plan.gap)]
     return rows
 
@@ -115,7 +115,7 @@ def model_rows(rows, decisions):
     """Rows for the chain model, with each sector-start decision on the cycle the gates start it."""
     out = []
     pending = deque(decisions)
-    armed, started = True, False
+    armed = True
     for row in rows:
         row = dict(row)
         if not row["rg"]:
@@ -173,6 +173,7 @@ class TopEnv:
         self.adc_cycles = []        # (cycle, ADC word index) of every row with adc_valid
         self.driven = []            # every row as driven, with its cycle
         self.record_rows = False
+        self.rows_driven = 0
         self.errors = []
         self.reset_cycles = 0
         self.ready_rate = 1.0
@@ -259,7 +260,7 @@ class TopEnv:
     def _sample(self, cycle):
         dut = self.dut
         if read_int(dut.m_axis_tvalid) and read_int(dut.m_axis_tready):
-            self.beats.append(Beat(cycle + 1, read_int(dut.m_axis_tdata), read_int(dut.m_axis_tuser),
+            self.beats.append(Beat(cycle, read_int(dut.m_axis_tdata), read_int(dut.m_axis_tuser),
                                    read_int(dut.m_axis_tlast)))
         if read_int(dut.fmt_sector_done):
             self.dones.append((cycle, read_int(dut.fmt_sector_status), read_int(dut.fmt_sector_seq)))
@@ -275,9 +276,10 @@ class TopEnv:
         dut.fmt_servo_gate.value = row["sg"]
         dut.fmt_head.value = row["head"]
         dut.fmt_zone.value = row["zone"]
-        # the row is registered at the next rising edge, which starts cycle + 1
+        # the row is taken at the rising edge that ends this cycle, as is a beat seen here
+        self.rows_driven += 1
         if row["valid"] and "word" in row:
-            self.adc_cycles.append((cycle + 1, row.get("sector_index"), row["word"]))
+            self.adc_cycles.append((cycle, row.get("tag"), row["word"]))
         if self.record_rows:
             self.driven.append(row)
         if not self.rows:
