@@ -4,7 +4,7 @@ import pickle
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from swr_model import ddnp, det
 from swr_model import det_stream as ds
@@ -42,13 +42,16 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+
+        # reset goes low before the first clock edge, so no flop starts from a random value
         dut.rst_n.value = 0
         dut.cfg_banks.value = BANKS.pack(self.banks)
         dut.eq_det_word.value = 0
         dut.itr_det_sync.value = 0
         dut.eq_ddnp_tgt.value = 0
         dut.lts_ddnp_est.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
