@@ -28,9 +28,11 @@ def module_cells(path):
     cells = {}
     module = None
     for line in path.read_text().splitlines():
-        header = re.match(r"=== (\S+) ===", line)
+        header = re.match(r"=== (.+?) ===", line)
         if header:
-            module = header.group(1)
+            # The closing "design hierarchy" section sums the whole design.
+            name = header.group(1)
+            module = None if " " in name else name
             continue
         total = re.match(r"\s*(\d+)\s+([\d.]+)\s+cells\s*$", line)
         if module and total:
