@@ -134,15 +134,15 @@ module swr_itr
   );
 
   // ACQUISITION
-  logic                               acq_loop_valid;
-  logic signed [SWR_ITR_MM_PRE_W-1:0] acq_loop_mm;
+  logic                           acq_loop_valid;
+  logic signed [1:0][SWR_Z_W+2:0] acq_loop_group;
 
   swr_itr_acq u_acq (
       .clk           (clk),
       .rst_n         (rst_n),
       .seq_acq_zps   (seq_nco_zps),
       .nco_epoch     (nco_epoch),
-      .par_tau       (par_itr.tau[31:14]),
+      .par_tau       (par_itr.tau[30:14]),
       .par_ff_en     (par_itr.acq_kp_shift != '0),
       .interp_slot   (interp_slot),
       .interp_z      (interp_z),
@@ -151,7 +151,7 @@ module swr_itr
       .acq_nco_step  (acq_nco_step),
       .acq_nco_fest  (acq_nco_fest),
       .acq_loop_valid(acq_loop_valid),
-      .acq_loop_mm   (acq_loop_mm)
+      .acq_loop_group(acq_loop_group)
   );
 
   // SYNC SEARCH
@@ -193,7 +193,7 @@ module swr_itr
       .sync_fb_y       (sync_fb_y),
       .sync_fb_err     (sync_fb_err),
       .acq_loop_valid  (acq_loop_valid),
-      .acq_loop_mm     (acq_loop_mm),
+      .acq_loop_group  (acq_loop_group),
       .par_acq_kp      (par_itr.acq_kp_shift),
       .par_acq_ki      (par_itr.acq_ki_shift),
       .par_trk_kp      (par_itr.trk_kp_shift),
@@ -204,7 +204,7 @@ module swr_itr
 
   // Reserved bank fields and the acquisition's ready flag, which only the checker reads
   logic unused_itr;
-  assign unused_itr = ^{par_itr.rsvd0, par_itr.rsvd1, acq_nco_ready};
+  assign unused_itr = ^{par_itr.rsvd0, par_itr.rsvd1, acq_nco_ready, par_itr.tau[31]};
 
   // PACKER
   swr_itr_pack u_pack (

@@ -3,20 +3,20 @@ module swr_itr_acq
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              seq_acq_zps,
-    input  logic                                              nco_epoch,
-    input  logic          [  SWR_ITR_TAU_W-1:14]              par_tau,         // tau in 2^-16
-    input  logic                                              par_ff_en,
-    input  swr_itr_slot_t                                     interp_slot,
-    input  logic          [       SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
-    output logic                                              acq_nco_enable,
-    output logic                                              acq_nco_ready,
-    output logic signed   [   SWR_ITR_POS_W-1:0]              acq_nco_step,
-    output logic signed   [   SWR_ITR_TAU_W-1:0]              acq_nco_fest,
-    output logic                                              acq_loop_valid,
-    output logic signed   [SWR_ITR_MM_PRE_W-1:0]              acq_loop_mm
+    input logic clk,
+    input logic rst_n,
+    input logic seq_acq_zps,
+    input logic nco_epoch,
+    input logic [SWR_ITR_TAU_W-2:14] par_tau,  // tau in 2^-16, below 2
+    input logic par_ff_en,
+    input swr_itr_slot_t interp_slot,
+    input logic [SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
+    output logic acq_nco_enable,
+    output logic acq_nco_ready,
+    output logic signed [SWR_ITR_POS_W-1:0] acq_nco_step,
+    output logic signed [SWR_ITR_TAU_W-1:0] acq_nco_fest,
+    output logic acq_loop_valid,
+    output logic signed [1:0][SWR_Z_W+2:0] acq_loop_group
 );
 
   localparam int unsigned AFirst = 4;
@@ -25,11 +25,11 @@ module swr_itr_acq
   localparam int unsigned BLast = 95;
   localparam int unsigned LoopFirst = 153;
   localparam int unsigned PreambleBits = 192;
-  localparam int unsigned CordicW = 21;
+  localparam int unsigned CordicW = 19;
   localparam int unsigned AngleW = 18;
   localparam int unsigned UnitW = 16;
   localparam int unsigned Iterations = 10;
-  localparam int unsigned KF = 18274;
+  localparam int unsigned KF = 18274;  // rha(2^20 * K4 * (2/pi) / 60)
   localparam int unsigned Extrapolate = 281;
   localparam int unsigned UnitStart = 9949;
   localparam int unsigned AmplitudeMin = 1 << 13;
@@ -210,88 +210,25 @@ module swr_itr_acq
       grp_done_b_q <= done_b_c;
       grp_loop_q   <= in_loop_c;
       if (slot_live) begin
-        last_z_q <= signed'(interp_z[interp_slot.count-SWR_ITR_COUNT_W'(1)]);
+        last_z_q <= signed'(interp_z[3'(interp_slot.count-SWR_ITR_COUNT_W'(1))]);
       end
     end
   end
 
-  // STAGE 2: BLOCK ACCUMULATORS AND PREAMBLE ERROR
-  block_t r_a_q;
-  block_t i_a_q;
-  block_t r_b_q;
-  block_t i_b_q;
-  logic   done_a_q;
-  logic   done_b_q;
+  assign acq_loop_valid = grp_loop_q;
+  assign acq_loop_group = grp_mm_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_a_q          <= '0;
-      i_a_q          <= '0;
-      r_b_q          <= '0;
-      i_b_q          <= '0;
-      done_a_q       <= 1'b0;
-      done_b_q       <= 1'b0;
-      acq_loop_valid <= 1'b0;
-      acq_loop_mm    <= '0;
-    end else if (seq_acq_zps) begin
-      r_a_q          <= '0;
-      i_a_q          <= '0;
-      r_b_q          <= '0;
-      i_b_q          <= '0;
-      done_a_q       <= 1'b0;
-      done_b_q       <= 1'b0;
-      acq_loop_valid <= 1'b0;
-    end else begin
-      if (grp_a_q) begin
-        r_a_q <= r_a_q + block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]);
-        i_a_q <= i_a_q + block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]);
-      end
-      if (grp_b_q) begin
-        r_b_q <= r_b_q + block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]);
-        i_b_q <= i_b_q + block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]);
-      end
-      done_a_q       <= grp_done_a_q;
-      done_b_q       <= grp_done_b_q;
-      acq_loop_valid <= grp_loop_q;
-      acq_loop_mm    <= SWR_ITR_MM_PRE_W'(grp_mm_q[0]) + SWR_ITR_MM_PRE_W'(grp_mm_q[1]);
-    end
-  end
-
-  // FOLD AND CORDIC
-  typedef enum logic [2:0] {
-    CoefIdle,
-    CoefIter01,
-    CoefIter23,
-    CoefIter45,
-    CoefIter67,
-    CoefIter89,
-    CoefWeights,
-    CoefReady
-  } coef_state_e;
-
-  coef_state_e                    coef_state_q;
-  cordic_t                        cx_q;
-  cordic_t                        cy_q;
-  angle_t                         th_q;
-  unit_t                          ux_q;
-  unit_t                          uy_q;
-  logic        [            20:0] m4_q;
-  logic        [             4:0] lead_q;
-  logic        [            15:0] rt_q;
-  logic        [            47:0] pr_q;
-  logic        [            19:0] cf_q;
-  logic        [            21:0] cfp_q;
-  logic        [            31:0] cf_tau_q;
-  logic                           amp_ok_q;
-  logic signed [ SWR_ITR_W_W-1:0] wx_q;
-  logic signed [ SWR_ITR_W_W-1:0] wy_q;
-  logic signed [SWR_ITR_WP_W-1:0] wxp_q;
-  logic signed [SWR_ITR_WP_W-1:0] wyp_q;
-  logic signed [SWR_ITR_WP_W-1:0] tht_q;
-
-  logic        [             1:0] fold_q_c;
-  block_t                         fold_x_c;
-  block_t                         fold_y_c;
+  // STAGE 2: BLOCK ACCUMULATORS AND THE FOLD OF BLOCK A
+  block_t       r_a_q;
+  block_t       i_a_q;
+  block_t       r_b_q;
+  block_t       i_b_q;
+  logic         done_b_q;
+  block_t       r_a_c;
+  block_t       i_a_c;
+  logic   [1:0] fold_q_c;
+  block_t       fold_x_c;
+  block_t       fold_y_c;
 
   function automatic void fold(input block_t r, input block_t i, output logic [1:0] q,
                                output block_t x, output block_t y);
@@ -341,16 +278,89 @@ module swr_itr_acq
   endfunction
 
   always_comb begin
-    fold(r_a_q, i_a_q, fold_q_c, fold_x_c, fold_y_c);
+    r_a_c = r_a_q + (grp_a_q ? block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]) : '0);
+    i_a_c = i_a_q + (grp_a_q ? block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]) : '0);
+    fold(r_a_c, i_a_c, fold_q_c, fold_x_c, fold_y_c);
   end
 
-  // Two CORDIC iterations a cycle
-  cordic_t cx_c;
-  cordic_t cy_c;
-  angle_t  th_c;
-  unit_t   ux_c;
-  unit_t   uy_c;
-  int      iter_c;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_a_q    <= '0;
+      i_a_q    <= '0;
+      r_b_q    <= '0;
+      i_b_q    <= '0;
+      done_b_q <= 1'b0;
+    end else if (seq_acq_zps) begin
+      r_a_q    <= '0;
+      i_a_q    <= '0;
+      r_b_q    <= '0;
+      i_b_q    <= '0;
+      done_b_q <= 1'b0;
+    end else begin
+      r_a_q <= r_a_c;
+      i_a_q <= i_a_c;
+      if (grp_b_q) begin
+        r_b_q <= r_b_q + block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]);
+        i_b_q <= i_b_q + block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]);
+      end
+      done_b_q <= grp_done_b_q;
+    end
+  end
+
+  // STATIC PRODUCTS OF TAU
+  // tau changes only at a bank load, long before block A ends, so these settle in time.
+  logic [16:0] tau16_q;
+  logic [23:0] cf_hi_q;
+  logic [23:0] cf_lo_q;
+  logic [31:0] cf_tau_q;
+  logic [40:0] cfp_tau_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tau16_q   <= '0;
+      cf_hi_q   <= '0;
+      cf_lo_q   <= '0;
+      cf_tau_q  <= '0;
+      cfp_tau_q <= '0;
+    end else begin
+      tau16_q   <= par_tau;
+      cf_hi_q   <= 24'(tau16_q[16:8]) * 24'(KF);
+      cf_lo_q   <= 24'(tau16_q[7:0]) * 24'(KF);
+      cf_tau_q  <= (32'(cf_hi_q) << 8) + 32'(cf_lo_q);
+      cfp_tau_q <= 41'(cf_tau_q) * 41'(Extrapolate);
+    end
+  end
+
+  // CORDIC, TWO ITERATIONS A CYCLE
+  typedef enum logic [2:0] {
+    CoefIdle,
+    CoefIter01,
+    CoefIter23,
+    CoefIter45,
+    CoefIter67,
+    CoefIter89,
+    CoefWeights,
+    CoefReady
+  } coef_state_e;
+
+  coef_state_e        coef_state_q;
+  cordic_t            cx_q;
+  cordic_t            cy_q;
+  angle_t             th_q;
+  unit_t              ux_q;
+  unit_t              uy_q;
+  logic        [17:0] m4_q;
+  logic        [ 4:0] lead_q;
+  logic        [15:0] rt_q;
+  logic               amp_ok_q;
+  logic               weights_ok_q;
+
+  cordic_t            cx_c;
+  cordic_t            cy_c;
+  angle_t             th_c;
+  unit_t              ux_c;
+  unit_t              uy_c;
+  int                 iter_c;
 
   always_comb begin
     cordic_t x_t;
@@ -377,7 +387,7 @@ module swr_itr_acq
         u_t  = ux_c - (uy_c >>> (iter_c + n));
         uy_c = uy_c + (ux_c >>> (iter_c + n));
         ux_c = u_t;
-        th_c = th_c - angle_t'(Angle[iter_c+n]);
+        th_c = th_c - angle_t'(Angle[(iter_c+n)%Iterations]);
       end else begin
         x_t  = cx_c + (cy_c >>> (iter_c + n));
         cy_c = cy_c - (cx_c >>> (iter_c + n));
@@ -385,7 +395,7 @@ module swr_itr_acq
         u_t  = ux_c + (uy_c >>> (iter_c + n));
         uy_c = uy_c - (ux_c >>> (iter_c + n));
         ux_c = u_t;
-        th_c = th_c + angle_t'(Angle[iter_c+n]);
+        th_c = th_c + angle_t'(Angle[(iter_c+n)%Iterations]);
       end
     end
   end
@@ -396,16 +406,49 @@ module swr_itr_acq
 
   always_comb begin
     lead_c = '0;
-    for (int b = 0; b < 21; b++) begin
+    for (int b = 0; b < 18; b++) begin
       if (m4_q[b]) begin
         lead_c = 5'(b);
       end
     end
-    idx_c = 5'((m4_q >> (lead_c - 5'd5)) & 21'd31);
+    idx_c = 5'((m4_q >> (lead_c - 5'd5)) & 18'd31);
   end
 
-  logic [57:0] pr_ext_c;
-  assign pr_ext_c = 58'(pr_q) * 58'(Extrapolate);
+  // COEFFICIENTS
+  logic [31:0] pr_a_q;  // CF[31:16] * RT
+  logic [31:0] pr_b_q;  // CF[15:0] * RT
+  logic [24:0] pr_c_q;  // CFP[40:32] * RT
+  logic [31:0] pr_d_q;  // CFP[31:16] * RT
+  logic [31:0] pr_e_q;  // CFP[15:0] * RT
+  logic [18:0] cf_q;
+  logic [20:0] cfp_q;
+
+  logic [47:0] pr_c;
+  logic [56:0] prp_c;
+  assign pr_c  = (48'(pr_a_q) << 16) + 48'(pr_b_q);
+  assign prp_c = (57'(pr_c_q) << 32) + (57'(pr_d_q) << 16) + 57'(pr_e_q);
+
+  // Weights in two steps: products with the upper and lower parts of cf, then their sum
+  logic signed [26:0] wxa_q;
+  logic signed [25:0] wxb_q;
+  logic signed [26:0] wya_q;
+  logic signed [25:0] wyb_q;
+  logic signed [26:0] wxpa_q;
+  logic signed [25:0] wxpb_q;
+  logic signed [26:0] wypa_q;
+  logic signed [25:0] wypb_q;
+  logic signed [26:0] tha_q;
+  logic signed [26:0] thb_q;
+
+  logic signed [SWR_ITR_W_W-1:0] wx_q;
+  logic signed [SWR_ITR_W_W-1:0] wy_q;
+  logic signed [SWR_ITR_WP_W-1:0] wxp_q;
+  logic signed [SWR_ITR_WP_W-1:0] wyp_q;
+  logic signed [SWR_ITR_POS_W-1:0] tht_q;
+
+  function automatic logic signed [26:0] part(input unit_t u, input logic [10:0] c);
+    return 27'(u) * $signed({16'd0, c});
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,93 +461,109 @@ module swr_itr_acq
       m4_q         <= '0;
       lead_q       <= '0;
       rt_q         <= '0;
-      pr_q         <= '0;
+      amp_ok_q     <= 1'b0;
+      weights_ok_q <= 1'b0;
+      align_q      <= '0;
+      pr_a_q       <= '0;
+      pr_b_q       <= '0;
+      pr_c_q       <= '0;
+      pr_d_q       <= '0;
+      pr_e_q       <= '0;
       cf_q         <= '0;
       cfp_q        <= '0;
-      cf_tau_q     <= '0;
-      amp_ok_q     <= 1'b0;
+      wxa_q        <= '0;
+      wxb_q        <= '0;
+      wya_q        <= '0;
+      wyb_q        <= '0;
+      wxpa_q       <= '0;
+      wxpb_q       <= '0;
+      wypa_q       <= '0;
+      wypb_q       <= '0;
+      tha_q        <= '0;
+      thb_q        <= '0;
       wx_q         <= '0;
       wy_q         <= '0;
       wxp_q        <= '0;
       wyp_q        <= '0;
       tht_q        <= '0;
+    end else if (seq_acq_zps) begin
+      coef_state_q <= CoefIdle;
+      amp_ok_q     <= 1'b0;
+      weights_ok_q <= 1'b0;
       align_q      <= '0;
     end else begin
-      cf_tau_q <= 32'(par_tau) * KF;
-      if (seq_acq_zps) begin
-        coef_state_q <= CoefIdle;
-        amp_ok_q     <= 1'b0;
-        align_q      <= '0;
-      end else begin
-        unique case (coef_state_q)
-          CoefIdle: begin
-            if (done_a_q) begin
-              align_q      <= fold_q_c;
-              cx_q         <= cordic_t'(fold_x_c) <<< 4;
-              cy_q         <= cordic_t'(fold_y_c) <<< 4;
-              th_q         <= '0;
-              ux_q         <= unit_t'(UnitStart);
-              uy_q         <= '0;
-              coef_state_q <= CoefIter01;
-            end
+      unique case (coef_state_q)
+        CoefIdle: begin
+          if (grp_done_a_q) begin
+            align_q      <= fold_q_c;
+            cx_q         <= cordic_t'(fold_x_c) <<< 4;
+            cy_q         <= cordic_t'(fold_y_c) <<< 4;
+            th_q         <= '0;
+            ux_q         <= unit_t'(UnitStart);
+            uy_q         <= '0;
+            coef_state_q <= CoefIter01;
           end
-          CoefIter01, CoefIter45, CoefIter67: begin
-            cx_q         <= cx_c;
-            cy_q         <= cy_c;
-            th_q         <= th_c;
-            ux_q         <= ux_c;
-            uy_q         <= uy_c;
-            coef_state_q <= coef_state_e'(coef_state_q + 3'd1);
-            if (coef_state_q == CoefIter45) begin
-              lead_q   <= lead_c;
-              rt_q     <= recip(idx_c);
-              amp_ok_q <= m4_q >= 21'(AmplitudeMin);
-            end
-            if (coef_state_q == CoefIter67) begin
-              pr_q <= 48'(cf_tau_q) * 48'(rt_q);
-            end
+        end
+        CoefIter01, CoefIter23, CoefIter45, CoefIter67, CoefIter89: begin
+          cx_q         <= cx_c;
+          cy_q         <= cy_c;
+          th_q         <= th_c;
+          ux_q         <= ux_c;
+          uy_q         <= uy_c;
+          coef_state_q <= coef_state_e'(coef_state_q + 3'd1);
+          if (coef_state_q == CoefIter23) begin
+            m4_q <= 18'(cx_c);
           end
-          CoefIter23: begin
-            cx_q         <= cx_c;
-            cy_q         <= cy_c;
-            th_q         <= th_c;
-            ux_q         <= ux_c;
-            uy_q         <= uy_c;
-            m4_q         <= 21'(cx_c);
-            coef_state_q <= CoefIter45;
+          if (coef_state_q == CoefIter45) begin
+            lead_q   <= lead_c;
+            rt_q     <= recip(idx_c);
+            amp_ok_q <= m4_q >= 18'(AmplitudeMin);
           end
-          CoefIter89: begin
-            cx_q         <= cx_c;
-            cy_q         <= cy_c;
-            th_q         <= th_c;
-            ux_q         <= ux_c;
-            uy_q         <= uy_c;
-            cf_q         <= 20'(pr_q >> (6'(lead_q) + 6'd16));
-            cfp_q        <= 22'(pr_ext_c >> (6'(lead_q) + 6'd23));
-            coef_state_q <= CoefWeights;
+          if (coef_state_q == CoefIter67) begin
+            pr_a_q <= 32'(cf_tau_q[31:16]) * 32'(rt_q);
+            pr_b_q <= 32'(cf_tau_q[15:0]) * 32'(rt_q);
+            pr_c_q <= 25'(cfp_tau_q[40:32]) * 25'(rt_q);
+            pr_d_q <= 32'(cfp_tau_q[31:16]) * 32'(rt_q);
+            pr_e_q <= 32'(cfp_tau_q[15:0]) * 32'(rt_q);
           end
-          CoefWeights: begin
-            wx_q         <= SWR_ITR_W_W'((48'(uy_q) * $signed({28'd0, cf_q})) >>> 8);
-            wy_q         <= SWR_ITR_W_W'((48'(ux_q) * $signed({28'd0, cf_q})) >>> 8);
-            wxp_q        <= SWR_ITR_WP_W'((48'(uy_q) * $signed({26'd0, cfp_q})) >>> 8);
-            wyp_q        <= SWR_ITR_WP_W'((48'(ux_q) * $signed({26'd0, cfp_q})) >>> 8);
-            tht_q        <= SWR_ITR_WP_W'((40'(th_q) * $signed({22'd0, par_tau})) >>> 8);
-            coef_state_q <= CoefReady;
+          if (coef_state_q == CoefIter89) begin
+            cf_q  <= 19'(pr_c >> (6'(lead_q) + 6'd16));
+            cfp_q <= 21'(prp_c >> (6'(lead_q) + 6'd23));
           end
-          CoefReady: ;
-        endcase
-      end
+        end
+        CoefWeights: begin
+          wxa_q        <= part(uy_q, 11'(cf_q[18:10]));
+          wxb_q        <= 26'(part(uy_q, {1'b0, cf_q[9:0]}));
+          wya_q        <= part(ux_q, 11'(cf_q[18:10]));
+          wyb_q        <= 26'(part(ux_q, {1'b0, cf_q[9:0]}));
+          wxpa_q       <= part(uy_q, cfp_q[20:10]);
+          wxpb_q       <= 26'(part(uy_q, {1'b0, cfp_q[9:0]}));
+          wypa_q       <= part(ux_q, cfp_q[20:10]);
+          wypb_q       <= 26'(part(ux_q, {1'b0, cfp_q[9:0]}));
+          tha_q        <= 27'(th_q) * $signed({18'd0, tau16_q[16:8]});
+          thb_q        <= 27'(th_q) * $signed({19'd0, tau16_q[7:0]});
+          coef_state_q <= CoefReady;
+        end
+        CoefReady: begin
+          wx_q <= SWR_ITR_W_W'(((37'(wxa_q) <<< 10) + 37'(wxb_q)) >>> 16);
+          wy_q <= SWR_ITR_W_W'(((37'(wya_q) <<< 10) + 37'(wyb_q)) >>> 16);
+          wxp_q <= SWR_ITR_WP_W'(((37'(wxpa_q) <<< 10) + 37'(wxpb_q)) >>> 16);
+          wyp_q <= SWR_ITR_WP_W'(((37'(wypa_q) <<< 10) + 37'(wypb_q)) >>> 16);
+          tht_q <= SWR_ITR_POS_W'(((36'(tha_q) <<< 8) + 36'(thb_q)) >>> 8);
+          weights_ok_q <= 1'b1;
+        end
+      endcase
     end
   end
 
   // BLOCK B PRODUCTS
-  block_t             xb_c;
-  block_t             yb_c;
-  logic               prod_valid_q;
-  logic signed [39:0] p_fx_q;
-  logic signed [39:0] p_fy_q;
-  logic signed [41:0] p_px_q;
-  logic signed [41:0] p_py_q;
+  block_t                          xb_c;
+  block_t                          yb_c;
+  logic                            prod_valid_q;
+  logic signed [SWR_ITR_TAU_W-1:0] p_fx_q;
+  logic signed [SWR_ITR_TAU_W-1:0] p_fy_q;
+  logic signed [             33:0] p_px_q;
+  logic signed [             33:0] p_py_q;
 
   always_comb begin
     rotate(align_q, r_b_q, i_b_q, xb_c, yb_c);
@@ -519,22 +578,17 @@ module swr_itr_acq
       p_py_q       <= '0;
     end else if (seq_acq_zps) begin
       prod_valid_q <= 1'b0;
-    end else if (done_b_q && (coef_state_q == CoefReady)) begin
+    end else if (done_b_q && weights_ok_q) begin
       prod_valid_q <= 1'b1;
-      p_fx_q       <= 40'(xb_c) * 40'(wx_q);
-      p_fy_q       <= 40'(yb_c) * 40'(wy_q);
-      p_px_q       <= 42'(xb_c) * 42'(wxp_q);
-      p_py_q       <= 42'(yb_c) * 42'(wyp_q);
+      p_fx_q       <= SWR_ITR_TAU_W'(xb_c) * SWR_ITR_TAU_W'(wx_q);
+      p_fy_q       <= SWR_ITR_TAU_W'(yb_c) * SWR_ITR_TAU_W'(wy_q);
+      p_px_q       <= 34'(xb_c) * 34'(wxp_q);
+      p_py_q       <= 34'(yb_c) * 34'(wyp_q);
     end
   end
 
-  logic signed [40:0] fest_sum;
-  logic signed [43:0] step_sum;
-
-  assign fest_sum       = 41'(p_fx_q) + 41'(p_fy_q);
-  assign step_sum       = 44'(p_px_q) + 44'(p_py_q) + (44'(tht_q) <<< 8);
-  assign acq_nco_fest   = SWR_ITR_TAU_W'(fest_sum >>> 8);
-  assign acq_nco_step   = SWR_ITR_POS_W'(step_sum >>> 8);
+  assign acq_nco_fest   = p_fx_q + p_fy_q;
+  assign acq_nco_step   = SWR_ITR_POS_W'(p_px_q + p_py_q + 34'(tht_q));
   assign acq_nco_ready  = prod_valid_q;
   assign acq_nco_enable = par_ff_en && amp_ok_q;
 

@@ -3,22 +3,22 @@ module swr_itr_loop
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             seq_loop_open,
-    input  swr_itr_bit_t                                     nco_preamble_end,
-    input  logic                                             sync_fb_use,
-    input  swr_itr_bit_t                                     sync_fb_bit,
-    input  logic         [       SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
-    input  logic         [       SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
-    input  logic                                             acq_loop_valid,
-    input  logic signed  [SWR_ITR_MM_PRE_W-1:0]              acq_loop_mm,
-    input  logic         [                 3:0]              par_acq_kp,
-    input  logic         [                 3:0]              par_acq_ki,
-    input  logic         [                 3:0]              par_trk_kp,
-    input  logic         [                 3:0]              par_trk_ki,
-    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_phase,
-    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_freq
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          seq_loop_open,
+    input  swr_itr_bit_t                                  nco_preamble_end,
+    input  logic                                          sync_fb_use,
+    input  swr_itr_bit_t                                  sync_fb_bit,
+    input  logic         [    SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
+    input  logic         [    SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
+    input  logic                                          acq_loop_valid,
+    input  logic signed  [              1:0][SWR_Z_W+2:0] acq_loop_group,
+    input  logic         [              3:0]              par_acq_kp,
+    input  logic         [              3:0]              par_acq_ki,
+    input  logic         [              3:0]              par_trk_kp,
+    input  logic         [              3:0]              par_trk_ki,
+    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_phase,
+    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq
 );
 
   localparam int unsigned ExpW = SWR_Y_W + 2;
@@ -77,26 +77,18 @@ module swr_itr_loop
   end
 
   // SUMS
-  half_t       [                  1:0] half_q;
-  logic                                half_valid_q;
-  logic signed [SWR_ITR_MM_DATA_W-1:0] mm_q;
-  logic                                mm_valid_q;
+  half_t [1:0] half_q;
+  logic        half_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_q       <= '0;
       half_valid_q <= 1'b0;
-      mm_q         <= '0;
-      mm_valid_q   <= 1'b0;
     end else begin
       half_valid_q <= term_valid_q;
-      mm_valid_q   <= half_valid_q && seq_loop_open;
       if (term_valid_q) begin
         half_q[0] <= half_t'(term_q[0]) + half_t'(term_q[1]) + half_t'(term_q[2]) + half_t'(term_q[3]);
         half_q[1] <= half_t'(term_q[4]) + half_t'(term_q[5]) + half_t'(term_q[6]) + half_t'(term_q[7]);
-      end
-      if (half_valid_q) begin
-        mm_q <= SWR_ITR_MM_DATA_W'(half_q[0]) + SWR_ITR_MM_DATA_W'(half_q[1]);
       end
     end
   end
@@ -113,9 +105,20 @@ module swr_itr_loop
   upd_t pre_error;
   upd_t trk_error;
 
-  assign pre_error = (acq_loop_valid && seq_loop_open) ? upd_t'(acq_loop_mm) : '0;
-  assign trk_error = (mm_valid_q && seq_loop_open) ? upd_t'(mm_q) : '0;
-  assign loop_nco_phase = gain(pre_error, PreGp, par_acq_kp) + gain(trk_error, TrkGp, par_trk_kp);
-  assign loop_nco_freq = gain(pre_error, PreGi, par_acq_ki) + gain(trk_error, TrkGi, par_trk_ki);
+  assign pre_error = acq_loop_valid ? upd_t'(signed'(acq_loop_group[0])) + upd_t'(signed'(acq_loop_group[1])) : '0;
+  assign trk_error = half_valid_q ? upd_t'(half_q[0]) + upd_t'(half_q[1]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_nco_phase <= '0;
+      loop_nco_freq  <= '0;
+    end else if (!seq_loop_open) begin
+      loop_nco_phase <= '0;
+      loop_nco_freq  <= '0;
+    end else begin
+      loop_nco_phase <= gain(pre_error, PreGp, par_acq_kp) + gain(trk_error, TrkGp, par_trk_kp);
+      loop_nco_freq  <= gain(pre_error, PreGi, par_acq_ki) + gain(trk_error, TrkGi, par_trk_ki);
+    end
+  end
 
 endmodule

@@ -56,10 +56,8 @@ package swr_itr_pkg;
 
   // ACQUISITION
   localparam int unsigned SWR_ITR_BLOCK_W = 14;  // block sums
-  localparam int unsigned SWR_ITR_W_W = 26;  // frequency weights
-  localparam int unsigned SWR_ITR_WP_W = 28;  // phase weights
-  localparam int unsigned SWR_ITR_MM_PRE_W = 13;
-  localparam int unsigned SWR_ITR_MM_DATA_W = 24;
+  localparam int unsigned SWR_ITR_W_W = 18;  // frequency weights
+  localparam int unsigned SWR_ITR_WP_W = 20;  // phase weights
   localparam int unsigned SWR_ITR_UPD_W = 40;  // loop updates before saturation
 
 endpackage

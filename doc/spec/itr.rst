@@ -279,23 +279,22 @@ late. ``m4``, the value of x after iterations 0 to 3, measures the amplitude, an
 leading one of ``m4``, ``idx = (m4 >> (L - 5)) & 31`` and
 ``RT = rha(2^21 / (32 + idx + 0.5))`` (u16):
 
-* ``CF = (tau30 >> 14) * 18274`` (u33). 18274 is ``rha(2^20 * K4 * (2/pi) / 60)``
+* ``CF = (tau30 >> 14) * 18274`` (u32). 18274 is ``rha(2^20 * K4 * (2/pi) / 60)``
   with ``K4 = 1.642484`` the CORDIC gain of four iterations, and 60 bits is the
   distance between the block centres.
-* ``cf = (CF * RT) >> (L + 16)`` (u20) and ``cfp = (CF * RT * 281) >> (L + 23)``
-  (u22). 281/128 is (60 + 80.5)/64, which extrapolates from the centre of block
+* ``cf = (CF * RT) >> (L + 16)`` (u19) and ``cfp = (CF * 281 * RT) >> (L + 23)``
+  (u21). 281/128 is (60 + 80.5)/64, which extrapolates from the centre of block
   B (bit 79.5) to bit 160 and converts to NCO units.
-* ``wx = (uy * cf) >>> 8`` and ``wy = (ux * cf) >>> 8`` (s26).
-* ``wxp = (uy * cfp) >>> 8`` and ``wyp = (ux * cfp) >>> 8`` (s28).
-* ``tht = (thA * (tau30 >> 14)) >>> 8`` (s28), the phase of block A in NCO
+* ``wx = (uy * cf) >>> 16`` and ``wy = (ux * cf) >>> 16`` (s18).
+* ``wxp = (uy * cfp) >>> 16`` and ``wyp = (ux * cfp) >>> 16`` (s20).
+* ``tht = (thA * (tau30 >> 14)) >>> 8`` (s30), the phase of block A in NCO
   units.
 
 **Frequency and phase.** When block B is complete,
 
-* ``fest = (xB * wx + yB * wy) >>> 8``, the drift in 2^-30 sample per bit,
-  kept as s32,
-* ``step = (xB * wxp + yB * wyp + (tht << 8)) >>> 8``, the phase at bit 160 in
-  NCO units, kept as s30.
+* ``fest = xB * wx + yB * wy`` (s32), the drift in 2^-30 sample per bit,
+* ``step = xB * wxp + yB * wyp + tht`` (s30), the phase at bit 160 in NCO
+  units.
 
 For the decision d that computed bit 95, the four products are registered at
 the end of d+7, and ``fest`` and ``step`` are formed in d+8 and held.
@@ -303,7 +302,9 @@ the end of d+7, and ``fest`` and ``step`` are formed in d+8 and held.
 **Load.** The load takes place at the end of the first cycle after which the
 next decision's first bit is 153 or later. That cycle is never before d+8,
 because a decision holds at most 8 bits. At that edge ``freq = sat(-fest, 24)``
-and ``D = D - step``. The load decision then holds bit 160 or an earlier bit,
+and ``D = sat(-step, 27)``, in place of any loop update (none can land there,
+because the preamble loop starts with the load decision and the returned error
+after bit 192). The load decision then holds bit 160 or an earlier bit,
 and the new frequency is used from the third decision after the load (see NCO).
 The load is skipped when ``acq_kp_shift`` is zero or ``m4 < 2^13``. Block A's
 alignment is kept in every case.
@@ -361,12 +362,12 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
 * After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
   v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
 
-For the preamble error, a decision's terms are added at the end of d+5 (two
-groups of four lanes) and d+6 (``m``, s13). For the returned error, the products
-of a word on ``eq_loop_fb`` in cycle f are registered at the end of f+1, the
-sums of lanes 0-3 and 4-7 at f+2, and ``m`` (s24) at f+3. At the end of d+7 or
-f+4, with the acquisition shifts in the preamble and the tracking shifts after
-it,
+For the preamble error, a decision's terms are added in two groups of four lanes
+at the end of d+5. For the returned error, the products of a word on
+``eq_loop_fb`` in cycle f are registered at the end of f+1 and the sums of lanes
+0-3 and 4-7 at f+2. The total ``m`` and its updates are registered at the end of
+d+6 or f+3 and land at the end of d+7 or f+4. With the acquisition shifts in the
+preamble and the tracking shifts after it, the updates are
 
 * the phase update ``-((m <<< GP) >>> kp_shift)``, or zero when ``kp_shift``
   is zero,
@@ -377,20 +378,21 @@ with GP = 14, GI = 16 in the preamble and GP = 9, GI = 10 after it. At every
 edge, with ``dp`` and ``df`` the sums of the updates that land there (a
 preamble and a returned update can land together),
 
-* ``D = sat((decision ? 0 : D) + dp - (load ? step : 0), 27)``,
-* ``freq = sat((load ? -fest : freq) + df, 24)``,
+* ``D = sat((decision ? 0 : D) + dp, 27)``,
+* ``freq = sat(freq + df, 24)``,
 
 where ``decision`` is set when the cycle made a decision, which then used the old
-D, and ``load`` is the feed-forward load.
+D. The feed-forward load replaces both at its edge.
 
 Returned words are counted from the returned ``sos`` word of the open sector,
 so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
 ``ctl.valid`` is set, ``ctl.empty`` is clear, its ``ctl.seq`` is the open
 sector's and the sector has not closed at the input. The sync search reads every
-counted word, and the loop reads those whose ``ctl.erase`` bits are all clear. The returned
-error runs from bit PB+1, where PB is the bit index of preamble bit 192 after the
-last zero-phase start. Lane 0 of a word pairs with lane 7 of the previous used
-word. The loop delay is 8 cycles in the preamble and about 21 after it.
+counted word, and the loop reads those whose ``ctl.erase`` bits are all clear.
+The returned error runs from bit PB+1, where PB is the bit index of preamble bit
+192 after the last zero-phase start. Lane 0 of a word pairs with lane 7 of the
+previous used word. The loop delay is 8 cycles in the preamble and about 21
+after it.
 
 Sync mark
 ---------

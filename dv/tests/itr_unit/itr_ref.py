@@ -75,10 +75,10 @@ def coefficients(block_a, tau30):
     cfp = (product * EXTRAPOLATE) >> (lead + 23)
     result.update(
         cf=cf,
-        wx=(uy * cf) >> 8,
-        wy=(ux * cf) >> 8,
-        wxp=(uy * cfp) >> 8,
-        wyp=(ux * cfp) >> 8,
+        wx=(uy * cf) >> 16,
+        wy=(ux * cf) >> 16,
+        wxp=(uy * cfp) >> 16,
+        wyp=(ux * cfp) >> 16,
         tht=(th * tau16) >> 8,
     )
     return result
@@ -117,7 +117,7 @@ class Itr:
 
     def adjust(self, d_delta=0, f_delta=0):
         """A loop update that lands at the edge before the next decision."""
-        self.d += d_delta
+        self.d = sat(self.d + d_delta, 27)
         self.freq = sat(self.freq + f_delta, 24)
 
     def push(self, samples, erase=0):
@@ -136,7 +136,7 @@ class Itr:
         keep = []
         for cycle, d_delta, f_delta in self.pending:
             if cycle == self.cycle:
-                self.d += d_delta
+                self.d = sat(self.d + d_delta, 27)
                 self.freq = sat(self.freq + f_delta, 24)
             else:
                 keep.append((cycle, d_delta, f_delta))
@@ -178,8 +178,8 @@ class Itr:
             c = self.coef
             if c["ok"]:
                 xb, yb = rotate(c["q"], *self.blocks["b"])
-                fest = (xb * c["wx"] + yb * c["wy"]) >> 8
-                step = (xb * c["wxp"] + yb * c["wyp"] + (c["tht"] << 8)) >> 8
+                fest = xb * c["wx"] + yb * c["wy"]
+                step = xb * c["wxp"] + yb * c["wyp"] + c["tht"]
                 self.load = (fest, step)
         # the load lands at the edge after which the next first bit is >= 153
         if not self.loaded and last >= LOAD_BIT:
@@ -187,7 +187,7 @@ class Itr:
             self.load_first = last
             if self.acq_kp and self.load is not None:
                 fest, step = self.load
-                self.d -= step
+                self.d = sat(-step, 27)
                 self.freq = sat(-fest, 24)
         # preamble loop on the decision's own samples
         if self.loaded and first_bit >= self.load_first and first_bit < PREAMBLE_BITS:
