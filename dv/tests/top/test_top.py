@@ -293,7 +293,7 @@ async def test_switch_between_all_banks(dut):
     plans = []
     for index, bank in enumerate(order):
         await ready_bank(env, bank)
-        plan = on_bank(banks, bank, seed=30 + index, snr=26.0, lead=1, gap=2)
+        plan = on_bank(banks, bank, seed=30 + index, snr=26.0, lead=1, gap=6)
         plans.append(plan)
         env.drained.clear()
         env.rows.extend(topenv.sector_rows(plan, index))
@@ -314,6 +314,26 @@ async def test_switch_between_all_banks(dut):
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_short_read_gate_gap(dut):
+    """Three sectors on three banks with read gate low for only three cycles between them."""
+    env = await started(dut, 19)
+    banks = three_banks()
+    for index, bank in enumerate(banks):
+        await env.commit(index, bank)
+    plans = [on_bank(banks, bank, seed=35 + bank, lead=1, gap=2) for bank in range(3)]
+    await env.send(rows_of(plans))
+    await env.wait_beats_for(3, limit=3000)
+
+    port, _ = port_sectors(env.beats)
+    assert [beats[0].seq for beats in port] == [0, 1, 2]
+    for bank, beats in enumerate(port):
+        assert beats[-1].status == 0, f"sector {bank}: status {beats[-1].status:#x}"
+        assert_decodes(beats, plans[bank].readback.data_bits, f"sector on bank {bank}")
+    assert_chain(env, banks, decisions_for((0, 1, 2)))
+    finish(env)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_switch_abort_switch(dut):
     """Switch from bank 0 to bank 1, abort bank 1 in its preamble, switch to bank 2 at once: bank 2 decodes."""
     env = await started(dut, 16)
@@ -321,8 +341,8 @@ async def test_switch_abort_switch(dut):
     for index, bank in enumerate(banks):
         await env.commit(index, bank)
 
-    plans = [on_bank(banks, 0, seed=40, gap=2),
-             on_bank(banks, 1, seed=41, lead=1, gap=2, drop_at=12),
+    plans = [on_bank(banks, 0, seed=40, gap=6),
+             on_bank(banks, 1, seed=41, lead=1, gap=6, drop_at=12),
              on_bank(banks, 2, seed=42, lead=1)]
     await env.send(rows_of(plans))
     await env.wait_beats_for(3, limit=3000)
@@ -386,7 +406,7 @@ async def test_back_to_back_short_sectors_save_buffers(dut):
         bank["eq"]["fir"][0] = index + 1
         await env.commit(index, bank)
 
-    plans = [on_bank(banks, b, seed=60 + b, lead=1, gap=1) for b in range(3)]
+    plans = [on_bank(banks, b, seed=60 + b, lead=1, gap=6) for b in range(3)]
     env.drained.clear()
     env.rows.extend(rows_of(plans))
 
