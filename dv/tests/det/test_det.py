@@ -289,7 +289,7 @@ def compare_timing(bench, expected_words, expected_closes, expected_requests, lo
     return faults
 
 
-async def check_run(dut, banks, plans, rng, timing=False, **options):
+async def check_run(dut, banks, plans, rng, timing=True, **options):
     cycles = ds.schedule(plans, rng, **options)
     model = model_of(banks, cycles)
     expected_words, expected_closes, expected_requests, schedule = model.finish()
@@ -330,7 +330,7 @@ async def noiseless_sector_error_free(dut):
     rng = np.random.default_rng(101)
     banks = plain_banks(320)
     plan = ds.build_sector(ds.SectorPlan(320, bank=0, seq=1, bank_load=1, target=TARGET), rng)
-    bench, _, _, _ = await check_run(dut, banks, [plan], rng)
+    bench, _, _, _ = await check_run(dut, banks, [plan], rng, timing=False)
     start = plan.preamble_bits + ds.SYNC_LENGTH
     data = [w for w in bench.words if not w["ctl"]["close"]]
     hard = np.array([(w["hard"] >> lane) & 1 for w in data for lane in range(8)])
@@ -467,7 +467,7 @@ async def latency(dut):
     plans = [ds.build_sector(ds.SectorPlan(128, seq=seq, bank_load=int(seq == 0), target=TARGET,
                                            sigma=sigma_for(20.0), preamble_bits=192 + lane), rng)
              for seq, lane in enumerate(range(8))]
-    bench, expected, schedule, cycles = await check_run(dut, banks, plans, rng, timing=True, gap=(4, 12))
+    bench, expected, schedule, cycles = await check_run(dut, banks, plans, rng, gap=(4, 12))
 
     # input cycle of every non-empty word, by sector and word number
     arrival = {}
@@ -505,7 +505,7 @@ async def longest_sector_noiseless(dut):
     words = 5120
     banks = plain_banks(words)
     plan = ds.build_sector(ds.SectorPlan(words, bank=2, seq=200, bank_load=1, target=TARGET), rng)
-    bench, _, _, _ = await check_run(dut, banks, [plan], rng)
+    bench, _, _, _ = await check_run(dut, banks, [plan], rng, timing=False)
     start = plan.preamble_bits + ds.SYNC_LENGTH
     data = [w for w in bench.words if not w["ctl"]["close"]]
     hard = np.array([(w["hard"] >> lane) & 1 for w in data for lane in range(8)])
@@ -702,3 +702,11 @@ async def tagged_target_and_estimate_updates(dut):
     if switches != 5:
         faults.append(f"bank 1 took {switches} table versions, expected 5")
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+@cocotb.test()
+async def slot_reuse_at_full_rate(dut):
+    rng = np.random.default_rng(1506)
+    banks = plain_banks(320)
+    plan = ds.build_sector(ds.SectorPlan(320, seq=7, bank_load=1, target=TARGET, sigma=sigma_for(20.0)), rng)
+    await check_run(dut, banks, [plan], rng)
