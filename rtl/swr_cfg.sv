@@ -135,6 +135,8 @@ module swr_cfg
   endfunction
 
   // WRITABLE BANK BITS
+  // The mask is a constant formed at elaboration, so its lines never run.
+  /* verilator coverage_off */
   function automatic swr_bank_t bank_mask();
     swr_bank_t mask;
     mask               = '1;
@@ -155,6 +157,7 @@ module swr_cfg
     mask.mon.rsvd = '0;
     return mask;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [SWR_BANK_WORDS-1:0][31:0] BANK_MASK = bank_mask();
 
