@@ -197,10 +197,11 @@ Sector status
 Reset
 -----
 
-The block has one clock domain, so a reset always covers all of it. While
-``rst_n`` is low and in the first cycle after the synchronized reset is released:
+The block has one clock domain, so a reset always covers all of it. While the
+block is in reset, from ``rst_n`` falling until the synchronizer releases it:
 
-* ``pready`` is low, so no APB transfer completes.
+* ``pready`` is low, so no APB transfer completes. It also stays low in the first
+  cycle after the release.
 * ``m_axis_tvalid`` is low.
 * ADC words and the formatter inputs are ignored. A sector whose read gate is
   already high when the reset ends starts on the first cycle in which the gate
@@ -903,9 +904,9 @@ no active bank, or if its bank differs from the previous sector's.
 
 Every sector start adds one to the open-sector count of its bank tag, and every
 close leaving the detector takes one from the count of its own tag, in the same
-cycle if both occur. A draining bank becomes idle on the first cycle in which its
-count is zero, so a bank stays draining for at least one cycle and
-``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. Because a bank is
+cycle if both occur. A draining bank becomes idle in the cycle after the first
+cycle in which its count is zero, so a bank stays draining for at least one
+cycle. ``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. Because a bank is
 write-protected from ``CMD.COMPLETE`` until it is idle again, the parameters that
 a sector's units load cannot change while any of its words is in the pipeline.
 
