@@ -245,8 +245,9 @@ class Copies:
     word, all in cycle order.
     """
 
-    def __init__(self, banks):
+    def __init__(self, banks, delays=None):
         self.banks = banks
+        self.delays = delays or {}   # extra cycles before version n of a bank takes effect, by (bank, n)
         self.lfsr = Lfsr()
         self.adapters = [None] * len(banks)
         self.targets = [(0, 0)] * len(banks)
@@ -261,7 +262,8 @@ class Copies:
     def _build(self, bank, start):
         adapter = self.adapters[bank]
         table = Table(adapter.entries, *self.targets[bank], self.estimates[bank])
-        self.versions[bank].append((start + BUILD_CYCLES, table))
+        delay = self.delays.get((bank, len(self.versions[bank])), 0)
+        self.versions[bank].append((start + BUILD_CYCLES + delay, table))
         adapter.changed = False
 
     def ctl(self, cycle, ctl):

@@ -556,13 +556,14 @@ def dump(bench, name):
                          "sets": bench.sets, "snaps": bench.snaps}, handle)
 
 
-def versioned_metrics(bench, cycles, expected_requests, banks, updates, log):
+def versioned_metrics(bench, cycles, expected_requests, banks, updates, log, delays=None):
     """Check every metric set against the copy model's tables near its request.
 
-    Returns the faults, the copy model and the observed sets keyed by (window, step)
-    for the detector model.
+    Returns the faults, the copy model, the observed sets keyed by (window, step)
+    for the detector model, and the issue cycle from which each table version was
+    seen, keyed by (bank, version).
     """
-    copies = ddnp.Copies(banks)
+    copies = ddnp.Copies(banks, delays)
     events = []
     for cycle, (word, _) in enumerate(cycles):
         if word is not None:
@@ -622,15 +623,36 @@ def versioned_metrics(bench, cycles, expected_requests, banks, updates, log):
     for issue, bank, matched in sorted(used):
         if len(matched) == 1 and matched[0] > 0:
             switches.setdefault((bank, matched[0]), issue)
-    for (bank, number), issue in sorted(switches.items()):
+    for (bank, number), issue in sorted(switches.items())[:6]:
         log.info(f"bank {bank} table version {number}: model switch at issue cycle {copies.versions[bank][number][0]}, "
                  f"first request seeing only it issued in cycle {issue}")
+
+    # first issue cycle that saw only the new version, for the adaptation's means
+    seen_from = {}
+    for issue, bank, matched in sorted(used):
+        if len(matched) == 1:
+            seen_from.setdefault((bank, matched[0]), issue)
     for fault in faults[:8]:
         log.error(fault)
-    return faults, copies, metric_sets
+    return faults, copies, metric_sets, seen_from
 
 
-async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None):
+def compare_snapshots(bench, copies):
+    faults = []
+    if len(bench.snaps) != len(copies.snaps):
+        faults.append(f"{len(bench.snaps)} snapshots, expected {len(copies.snaps)}")
+    for (cycle, header, snap), (seq, bank, entries) in zip(bench.snaps, copies.snaps):
+        seen = [ddnp.ENTRY.unpack(v) for v in snap["table_bits"]]
+        if (header["seq"], header["bank"]) != (seq, bank):
+            faults.append(f"snapshot header seq {header['seq']} bank {header['bank']}, expected {seq} {bank}")
+        elif seen != entries:
+            wrong = [p for p in range(32) if seen[p] != entries[p]]
+            faults.append(f"snapshot of seq {seq}: {len(wrong)} patterns differ, pattern {wrong[0]} is "
+                          f"{seen[wrong[0]]}, expected {entries[wrong[0]]}")
+    return faults
+
+
+async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None, retime=False):
     cycles = cycles or ds.schedule(plans, rng)
     model = model_of(banks, cycles)
     first_words, _, expected_requests, _ = model.finish()
@@ -639,7 +661,18 @@ async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None):
     await bench.reset()
     stuck = await bench.run(cycles, len(first_words), updates=updates)
     dump(bench, "adaptive" if updates is None else "updates")
-    faults, copies, metric_sets = versioned_metrics(bench, cycles, expected_requests, banks, updates, dut._log)
+    faults, copies, metric_sets, seen_from = versioned_metrics(bench, cycles, expected_requests, banks, updates,
+                                                               dut._log)
+    if retime:
+        # The cycle in which the adaptation starts to read a new table's means is taken from the
+        # requests, because only the lanes show when a table version takes effect.
+        delays = {}
+        for bank, versions in enumerate(copies.versions):
+            for number in range(1, len(versions)):
+                if (bank, number) in seen_from:
+                    delays[(bank, number)] = max(0, seen_from[(bank, number)] - versions[number][0])
+        faults, copies, metric_sets, _ = versioned_metrics(bench, cycles, expected_requests, banks, updates,
+                                                           dut._log, delays)
     expected_words, expected_closes, _, _ = model.finish(metric_sets)
     if stuck and len(bench.words) < len(expected_words):
         faults.append(stuck)
@@ -665,15 +698,7 @@ async def adaptation_in_closed_loop(dut):
     bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng)
 
     # the residual means stay put, so the adaptation reads the same means whatever the build timing
-    if len(bench.snaps) != len(copies.snaps):
-        faults.append(f"{len(bench.snaps)} snapshots, expected {len(copies.snaps)}")
-    for (cycle, header, snap), (seq, bank, entries) in zip(bench.snaps, copies.snaps):
-        seen = [ddnp.ENTRY.unpack(v) for v in snap["table_bits"]]
-        if (header["seq"], header["bank"]) != (seq, bank):
-            faults.append(f"snapshot header seq {header['seq']} bank {header['bank']}, expected {seq} {bank}")
-        elif seen != entries:
-            first = next(p for p in range(32) if seen[p] != entries[p])
-            faults.append(f"snapshot of seq {seq}: pattern {first} is {seen[first]}, expected {entries[first]}")
+    faults += compare_snapshots(bench, copies)
     for fault in faults[-3:]:
         dut._log.error(fault)
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
@@ -710,3 +735,24 @@ async def slot_reuse_at_full_rate(dut):
     banks = plain_banks(320)
     plan = ds.build_sector(ds.SectorPlan(320, seq=7, bank_load=1, target=TARGET, sigma=sigma_for(20.0)), rng)
     await check_run(dut, banks, [plan], rng)
+
+
+@cocotb.test()
+async def mean_adaptation_in_closed_loop(dut):
+    rng = np.random.default_rng(1607)
+    banks = plain_banks((64, 48, 40), shifts=(1, 2, 1), rng=rng)
+    for number, bank in enumerate(banks):
+        bank["ddnp"]["ctl"].update(pred_en=int(number != 1), var_en=1, mean_en=1, mean_shift=1 + number,
+                                   var_shift=2)
+    plans = []
+    previous = None
+    for seq, bank in enumerate((0, 1, 1, 2, 0)):
+        plans.append(ds.build_sector(ds.SectorPlan(
+            int(banks[bank]["det"]["data_words"]), bank=bank, seq=seq, bank_load=int(bank != previous), snap_en=1,
+            target=TARGET, sigma=sigma_for(15.0), preamble_bits=197 + seq), rng))
+        previous = bank
+    bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng, retime=True)
+    faults += compare_snapshots(bench, copies)
+    for fault in faults[-3:]:
+        dut._log.error(fault)
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
