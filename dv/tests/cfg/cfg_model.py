@@ -1,5 +1,3 @@
-"""Cycle model of the register block, written from the interface document."""
-
 import math
 import sys
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""Packed-struct layouts read from rtl/swr_pkg.sv."""
-
 import re
 from pathlib import Path
 

@@ -1,5 +1,3 @@
-"""The register header against the register map in doc/interface.rst and the package."""
-
 import math
 import re
 import sys
