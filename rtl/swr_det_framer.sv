@@ -185,7 +185,7 @@ module swr_det_framer
     end
     sync_split = SWR_LANE_W'(3'd2 - sync_q.lane);
     sync_late_lane = (sync_now ? sync_q.lane : lane_q) > 3'd2;
-    sync_rel = rel_t'(since_start_small) * rel_t'(8) - rel_t'(sync_q.lane);
+    sync_rel = (rel_t'(since_start_small) <<< 3) - rel_t'(sync_q.lane);
     delay_back = $signed({2'b00, delay_ptr_after}) - (DET_DELAY_ADDR_W + 2)'(since_start_small);
     if (delay_back < 0) begin
       delay_back = delay_back + (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);

@@ -444,9 +444,14 @@ Memories and buffers
 Scheduler proof
 ---------------
 
-The window scheduler is proved with a bounded model check of depth 40 cycles in a
-reduced configuration of 4 slots and 6 steps a window, with the engines replaced
-by slots that stay busy for a free number of stalls. The proof shows that every
-window is launched exactly once, in index order, never onto a busy slot, and that
-every launched window completes. The bound covers more than two full turns of
-the slots.
+The window scheduler is proved by a bounded model check of 40 cycles in a
+reduced configuration: 4 slots, windows of 6 steps, an item queue of 4, and
+engine models that issue one step per cycle of their parity and may wait up to
+3 times per window. The environment gives windows consecutive slots and sends at
+most one item every 4 cycles, which scales the full-size 16 cycles per window.
+The proof shows that every window is launched exactly once and in slot order,
+never onto a busy slot, within 36 cycles of its item, that the item queue never
+overflows, and that every launched window issues its last step within 18 cycles.
+The depth covers more than two full turns of the slots. The stalls make a window
+outlive four item gaps, so the scheduler does have to wait for busy slots, and a
+scheduler that ignores the busy flag fails the check at step 20.
