@@ -95,6 +95,7 @@ module swr_itr
       .seq_nco_zps         (seq_nco_zps),
       .seq_nco_sector_start(seq_nco_sector_start),
       .seq_nco_tau         (seq_nco_tau),
+      .par_tau             (par_itr.tau),
       .seq_nco_decide      (seq_nco_decide),
       .seq_nco_sos         (seq_nco_sos),
       .seq_nco_flush       (seq_nco_flush),
@@ -204,7 +205,7 @@ module swr_itr
 
   // Reserved bank fields and the acquisition's ready flag, which only the checker reads
   logic unused_itr;
-  assign unused_itr = ^{par_itr.rsvd0, par_itr.rsvd1, acq_nco_ready, par_itr.tau[31]};
+  assign unused_itr = ^{par_itr.rsvd0, par_itr.rsvd1, acq_nco_ready};
 
   // PACKER
   swr_itr_pack u_pack (

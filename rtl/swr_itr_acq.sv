@@ -277,6 +277,15 @@ module swr_itr_acq
     endcase
   endfunction
 
+  // Block B accumulates already rotated by block A's alignment, which is known by then
+  block_t grp_x_c;
+  block_t grp_y_c;
+
+  always_comb begin
+    rotate(align_q, block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]),
+           block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]), grp_x_c, grp_y_c);
+  end
+
   always_comb begin
     r_a_c = r_a_q + (grp_a_q ? block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]) : '0);
     i_a_c = i_a_q + (grp_a_q ? block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]) : '0);
@@ -300,8 +309,8 @@ module swr_itr_acq
       r_a_q <= r_a_c;
       i_a_q <= i_a_c;
       if (grp_b_q) begin
-        r_b_q <= r_b_q + block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]);
-        i_b_q <= i_b_q + block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]);
+        r_b_q <= r_b_q + grp_x_c;
+        i_b_q <= i_b_q + grp_y_c;
       end
       done_b_q <= grp_done_b_q;
     end
@@ -360,45 +369,58 @@ module swr_itr_acq
   angle_t             th_c;
   unit_t              ux_c;
   unit_t              uy_c;
-  int                 iter_c;
+
+  // Each state's pair of iterations has constant shifts, so no barrel shifter sits in the chain.
+  typedef struct packed {
+    cordic_t x;
+    cordic_t y;
+    angle_t  th;
+    unit_t   ux;
+    unit_t   uy;
+  } cordic_state_t;
+
+  function automatic cordic_state_t iterate(input cordic_state_t v, input int unsigned i);
+    cordic_state_t r;
+    if (v.y[CordicW-1]) begin
+      r.x  = v.x - (v.y >>> i);
+      r.y  = v.y + (v.x >>> i);
+      r.ux = v.ux - (v.uy >>> i);
+      r.uy = v.uy + (v.ux >>> i);
+      r.th = v.th - angle_t'(Angle[i]);
+    end else begin
+      r.x  = v.x + (v.y >>> i);
+      r.y  = v.y - (v.x >>> i);
+      r.ux = v.ux + (v.uy >>> i);
+      r.uy = v.uy - (v.ux >>> i);
+      r.th = v.th + angle_t'(Angle[i]);
+    end
+    return r;
+  endfunction
+
+  cordic_state_t       now_c;
+  cordic_state_t       next_c;
+  cordic_state_t [4:0] pair_c;
+
+  assign now_c = '{x: cx_q, y: cy_q, th: th_q, ux: ux_q, uy: uy_q};
 
   always_comb begin
-    cordic_t x_t;
-    unit_t   u_t;
-    cx_c   = cx_q;
-    cy_c   = cy_q;
-    th_c   = th_q;
-    ux_c   = ux_q;
-    uy_c   = uy_q;
-    iter_c = 0;
-    case (coef_state_q)
-      CoefIter01: iter_c = 0;
-      CoefIter23: iter_c = 2;
-      CoefIter45: iter_c = 4;
-      CoefIter67: iter_c = 6;
-      CoefIter89: iter_c = 8;
-      default:    iter_c = 0;
-    endcase
-    for (int n = 0; n < 2; n++) begin
-      if (cy_c[CordicW-1]) begin
-        x_t  = cx_c - (cy_c >>> (iter_c + n));
-        cy_c = cy_c + (cx_c >>> (iter_c + n));
-        cx_c = x_t;
-        u_t  = ux_c - (uy_c >>> (iter_c + n));
-        uy_c = uy_c + (ux_c >>> (iter_c + n));
-        ux_c = u_t;
-        th_c = th_c - angle_t'(Angle[(iter_c+n)%Iterations]);
-      end else begin
-        x_t  = cx_c + (cy_c >>> (iter_c + n));
-        cy_c = cy_c - (cx_c >>> (iter_c + n));
-        cx_c = x_t;
-        u_t  = ux_c + (uy_c >>> (iter_c + n));
-        uy_c = uy_c - (ux_c >>> (iter_c + n));
-        ux_c = u_t;
-        th_c = th_c + angle_t'(Angle[(iter_c+n)%Iterations]);
-      end
+    for (int p = 0; p < 5; p++) begin
+      pair_c[p] = iterate(iterate(now_c, 2 * p), 2 * p + 1);
     end
+    case (coef_state_q)
+      CoefIter23: next_c = pair_c[1];
+      CoefIter45: next_c = pair_c[2];
+      CoefIter67: next_c = pair_c[3];
+      CoefIter89: next_c = pair_c[4];
+      default:    next_c = pair_c[0];
+    endcase
   end
+
+  assign cx_c = next_c.x;
+  assign cy_c = next_c.y;
+  assign th_c = next_c.th;
+  assign ux_c = next_c.ux;
+  assign uy_c = next_c.uy;
 
   // Leading one of the amplitude
   logic [4:0] lead_c;
@@ -565,9 +587,8 @@ module swr_itr_acq
   logic signed [             33:0] p_px_q;
   logic signed [             33:0] p_py_q;
 
-  always_comb begin
-    rotate(align_q, r_b_q, i_b_q, xb_c, yb_c);
-  end
+  assign xb_c = r_b_q;
+  assign yb_c = i_b_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

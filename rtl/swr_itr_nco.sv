@@ -15,6 +15,7 @@ module swr_itr_nco
     input  logic                                                      seq_nco_zps,
     input  logic                                                      seq_nco_sector_start,
     input  logic            [ SWR_ITR_TAU_W-1:0]                      seq_nco_tau,
+    input  logic            [ SWR_ITR_TAU_W-1:0]                      par_tau,
     // slot of this cycle
     input  logic                                                      seq_nco_decide,
     input  logic                                                      seq_nco_sos,
@@ -114,7 +115,7 @@ module swr_itr_nco
       jt_next[j]  = multiple(tau_n_q, 4'(j));
       jt_start[j] = multiple(tau_n_start, 4'(j));
     end
-    tau_sum    = $signed({1'b0, seq_nco_tau}) + SWR_ITR_TAU_W'(freq_q);
+    tau_sum    = $signed({1'b0, par_tau}) + SWR_ITR_TAU_W'(freq_q);
     tau_n_next = SWR_ITR_STEP_W'(tau_sum >>> 6);
   end
 

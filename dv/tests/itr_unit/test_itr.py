@@ -449,3 +449,30 @@ async def bank_switch_and_snapshot(dut):
     close_cycle = [w[0] for w in sectors[SEQ] if w[1]["close"]][0]
     assert (hdr["seq"], hdr["bank"], snap["freq"]) == (SEQ, 0, 0)
     assert cycle == close_cycle + 1, f"snapshot in cycle {cycle}, close in {close_cycle}"
+
+
+@cocotb.test()
+async def reset_mid_sector(dut):
+    """A reset in mid-sector drops the sector; the next sector after reset starts clean."""
+    tau = int(1.09 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau))
+    rng = random.Random(10)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for smp in random_words(rng, 12):
+        await run.step(x_word(smp))
+    dut.rst_n.value = 0
+    await run.step(x_word(random_words(rng, 1)[0]))
+    dut.rst_n.value = 1
+    assert Z_WORD.unpack(int(dut.out_word.value))["ctl"]["valid"] == 0, "output word during reset"
+    run.words = []
+    model = Itr(tau)
+    await run.step(x_word(sos=1, bank_load=1, seq=SEQ + 2))
+    for smp in random_words(rng, 20):
+        model.push(smp)
+        await run.step(x_word(smp, seq=SEQ + 2))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1, seq=SEQ + 2))
+    await run.idle(16)
+    assert all(w[1]["seq"] == SEQ + 2 for w in run.words), "a word of the reset sector survived"
+    check_stream(run, model.z, {"abort_rg": 1})
