@@ -33,6 +33,10 @@ module swr_out
   localparam int unsigned COUNT_W = SWR_DATA_WORDS_W + 1;
   localparam int unsigned REC_A_W = $clog2(RECORDS);
 
+  if (RECORDS != 2 ** REC_A_W) begin : g_records_check
+    $error("RECORDS must be a power of two");
+  end
+
   typedef struct packed {
     logic [COUNT_W-1:0]   count;   // beats stored so far
     logic                 closed;
@@ -110,7 +114,7 @@ module swr_out
 
   assign rec_sent  = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
-  assign rec_index = word_first ? rec_tail_q : rec_tail_q - 1'b1;
+  assign rec_index = rec_tail_q - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

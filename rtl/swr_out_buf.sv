@@ -22,6 +22,10 @@ module swr_out_buf #(
     input  logic              out_buf_pop
 );
 
+  if (FIFO_DEPTH != 2 ** FIFO_A_W) begin : g_fifo_check
+    $error("FIFO_DEPTH must be a power of two");
+  end
+
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_A_W = 2;
 
