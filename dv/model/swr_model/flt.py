@@ -57,15 +57,17 @@ class FltConfig:
     # timing recovery
     tau: float = 1.001
     phases: int = INTERP_PHASES
-    acq_block: int = 40              # bits per phase measurement
-    acq_first: int = 8               # first instant of the first block
-    acq_spacing: int = 96            # instants between the block starts
-    acq_delay_words: int = 1         # measurement to correction, in words
+    acq_mode: str = "spec"           # "spec": load phase and frequency together; "corrected": phase first
+    acq_block: int = 32              # bits per phase measurement
+    acq_first: int = 4               # first instant of the first block
+    acq_spacing: int = 60            # instants between the block starts
+    acq_delay_words: int = 1         # measurement to correction, in words, "corrected" mode
+    acq_load_bit: int = 160          # first instant after the load, "spec" mode
     acq_kp: float = 2.0**-3
     acq_ki: float = 2.0**-11
     trk_kp: float = 2.0**-9
-    trk_ki: float = 2.0**-19
-    trk_delay_words: int = 10        # error to NCO through the equalizer
+    trk_ki: float = 2.0**-18
+    trk_delay_words: int = 21        # error to NCO through the equalizer
     preamble_len: int = channel.PREAMBLE_BITS
     frozen: bool = False             # timing loop holds its phase and frequency
 
@@ -213,8 +215,24 @@ class FloatChain:
             for name, (start, stop) in (("one", block_one), ("two", block_two)):
                 if name not in measured and count >= stop:
                     eps = preamble_phase(z[start:stop], start + label_offset)
-                    measured[name] = (eps, count, 0.5 * (start + stop) + label_offset)
+                    measured[name] = (eps, count, 0.5 * (start + stop - 1) + label_offset)
                     phase_pipe.append((count + config.acq_delay_words * LANES, name))
+
+            if config.acq_mode == "spec":
+                phase_pipe.clear()
+                if "two" in measured and count >= config.acq_load_bit and "freq_load_bit" not in events:
+                    eps_one, _, centre_one = measured["one"]
+                    eps_two, _, centre_two = measured["two"]
+                    whole = int(np.round(eps_one))
+                    label_offset += whole
+                    difference = eps_two - eps_one
+                    difference -= 4.0 * np.round(difference / 4.0)
+                    drift = difference / (centre_two - centre_one)
+                    phase = eps_one - whole + drift * (count - centre_one)
+                    next_instant -= phase * step
+                    step -= drift * step
+                    events["freq_load_bit"] = count
+                    events["freq_estimate"] = drift * step
 
             while phase_pipe and phase_pipe[0][0] <= count:
                 _, name = phase_pipe.pop(0)
