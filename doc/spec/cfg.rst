@@ -178,7 +178,14 @@ Verification
   plain APB driver. A cycle model written from the interface document checks
   ``pready``, ``pslverr``, ``prdata``, ``irq`` and ``cfg_fe_sector`` in every
   cycle, for the default and the reduced build side by side.
-* ``formal/swr_cfg_commit.sby`` proves the commit properties on
-  ``swr_cfg_commit`` alone, with the depth stated in the job.
+* ``formal/swr_cfg_commit.sby`` checks the commit properties on
+  ``swr_cfg_commit`` alone, with free formatter, command, write and close
+  inputs. Its ``bmc`` task runs to depth 30 and its ``prove`` task (PDR) proves
+  them for every depth. The properties are: at most one active bank, no write
+  enable for a bank that is not idle, no draining bank with open sectors turns
+  idle, a complete bank leaves only by activation or an accepted cancel, every
+  switch takes the lowest matching complete bank and makes it active, and a
+  cancel meeting the start that activates its bank is refused. The job runs
+  from ``formal/``.
 * The same properties, the APB wait-state rules and the save-buffer count rules
   are concurrent assertions in ``dv/checkers/swr_cfg_chk.sv``.
