@@ -516,6 +516,20 @@ async def test_servo_gate_in_preamble(dut):
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_servo_gate_in_sync_search(dut):
+    """Servo gate over the sync mark: acquisition restarts after it, the sector closes as the model says, the next decodes."""
+    def broken(banks):
+        plan = on_bank(banks, 0, seed=77, snr=24.0)
+        row = data_word_row(plan, -12) - plan.lead
+        plan.servo = tuple(range(row - 2, row + 2))
+        return plan
+
+    env, port = await error_then_normal(dut, 77, broken, "servo_sync")
+    dut._log.info(f"servo gate over the sync mark: {len(port[0])} beats, status {port[0][-1].status:#x}")
+    finish(env)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_servo_gate_in_data(dut):
     """Servo gate rises during data: the sector closes with abort_sg and the next one decodes."""
     def broken(banks):
