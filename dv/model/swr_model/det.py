@@ -18,7 +18,6 @@ START_PENALTY = 4096
 DIFF_MAX = 31
 SLOTS = 12
 ENGINES = 6
-HISTORY_WORDS = 16
 
 # Schedule offsets from the issue cycle of step 95
 SLOT_FREE_AFTER = 8

@@ -14,11 +14,14 @@ TARGET = (154, 38)            # g1 = 0.60, g2 = 0.15
 ENGINES = P["SWR_ENGINES"]
 DRAIN_CYCLES = 700            # longest window life after its last sample, with margin
 SNAP_HDR = PKG["swr_snap_hdr_t"]
+DDNP_SNAP = PKG["swr_ddnp_snap_t"]
 TGT_UPD = PKG["swr_tgt_upd_t"]
 LTS_UPD = PKG["swr_lts_upd_t"]
-SWITCH_EARLY = 3              # cycles before the model's table switch where the new table is accepted
-SWITCH_LATE = 12              # cycles after it where the old table is still accepted
-DDNP_SNAP = PKG["swr_ddnp_snap_t"]
+
+# The model starts a build in the cycle after a boundary. The unit may start it later, so a
+# request in a short span after the model's switch may still see the previous table.
+SWITCH_EARLY = 3
+SWITCH_LATE = 20
 
 
 def sigma_for(snr_db):
@@ -243,7 +246,7 @@ def compare_requests(bench, expected, log):
     return faults
 
 
-def compare_metrics(bench, model, log):
+def compare_metrics(bench, log):
     """Every observed request against the metric set that follows it."""
     faults = []
     tables = {}
@@ -303,7 +306,7 @@ async def check_run(dut, banks, plans, rng, timing=True, **options):
     faults += compare_words(bench.words, expected_words, dut._log)
     faults += compare_closes(bench.closes, expected_closes, dut._log)
     faults += compare_requests(bench, expected_requests, dut._log)
-    faults += compare_metrics(bench, model, dut._log)
+    faults += compare_metrics(bench, dut._log)
     timing_faults = compare_timing(bench, expected_words, expected_closes, expected_requests, dut._log, timing)
     if timing:
         faults += timing_faults
