@@ -258,9 +258,9 @@ module swr_det_framer
 
   // LIVE WORD
   logic [SWR_LANES-1:0] live_low_lanes;
+  logic [SWR_LANES-1:0][SWR_Y_W-1:0] rotated;
 
   assign live_low_lanes = SWR_LANES'((9'd1 << split_q) - 1'b1);
-  logic [SWR_LANES-1:0][SWR_Y_W-1:0] rotated;
 
   for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_rotate
     logic [SWR_LANE_W-1:0] source;
