@@ -94,16 +94,18 @@ class SectorPlan:
 def build_sector(plan, rng):
     """Bit-grid words of one sector as timing recovery sends them after the equalizer.
 
-    Fills plan.bits (from the first preamble bit), plan.y, plan.words (list of
-    (ctl dict, 8 codes)) and plan.sync (word number of data bit 0, lane, and the
-    list index of the word with which the sync position goes out).
+    Fills plan.bits (from the first preamble bit) and plan.y unless they are given,
+    plan.words (list of (ctl dict, 8 codes)) and plan.sync (word number of data bit
+    0, lane, and the list index of the word with which the sync position goes out).
     """
     data_bits = 8 * plan.data_words
     head = list(np.resize(PREAMBLE, plan.preamble_bits)) + sync_bits(plan.sync_pattern)
-    data = list(rng.integers(0, 2, data_bits))
-    tail = list(rng.integers(0, 2, plan.postamble_bits))
-    plan.bits = np.array(head + data + tail, np.int64)
-    plan.y = equalized_codes(plan.bits, plan.target, plan.sigma, rng)
+    if plan.bits is None:
+        data = list(rng.integers(0, 2, data_bits))
+        tail = list(rng.integers(0, 2, plan.postamble_bits))
+        plan.bits = np.array(head + data + tail, np.int64)
+    if plan.y is None:
+        plan.y = equalized_codes(plan.bits, plan.target, plan.sigma, rng)
     erase = (rng.random(len(plan.bits)) < plan.erase_rate).astype(int)
 
     start = len(head)

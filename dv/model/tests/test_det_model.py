@@ -202,3 +202,35 @@ def test_latency_at_full_rate():
         bit = 128 * window.number + start
         latency = window.word_cycles[0] - input_cycle[bit // 8]
         assert 279 <= latency <= 283
+
+
+def test_fixed_point_loss_against_float_sova():
+    # 9.1 dB puts the float SOVA near a BER of 1e-3 on this target
+    rng = np.random.default_rng(31)
+    sigma = 10 ** (-9.1 / 20)
+    words = 5120
+    bank = ds.make_bank(words, 1, TARGET)
+    float_table = sova_float.DdnpTable.euclidean((1.0, TARGET[0] / 256, TARGET[1] / 256))
+    errors = {"fixed": 0, "float": 0}
+    total = 0
+    for seq in range(5):
+        plan = ds.SectorPlan(words, seq=seq, bank_load=1, target=TARGET)
+        head = list(np.resize(ds.PREAMBLE, plan.preamble_bits)) + ds.sync_bits()
+        data = rng.integers(0, 2, 8 * words + plan.postamble_bits)
+        plan.bits = np.array(head + list(data), np.int64)
+        x = 2.0 * plan.bits - 1.0
+        y = x.copy()
+        y[1:] += TARGET[0] / 256 * x[:-1]
+        y[2:] += TARGET[1] / 256 * x[:-2]
+        y += sigma * rng.standard_normal(len(y))
+        plan.y = ds.quantize(y, ds.Y_FRACTION, ds.Y_WIDTH)
+        ds.build_sector(plan, rng)
+        out, _, _, _ = run_model([bank] * 3, [plan], rng)
+        _, hard, _ = data_of(out, seq)
+        start = len(head)
+        float_hard, _ = sova_float.sova_sector(y[start - 2:], float_table, 8 * words, ds.SYNC_PATTERN & 15)
+        errors["fixed"] += int(np.sum(hard != plan.bits[start:start + 8 * words]))
+        errors["float"] += int(np.sum(float_hard != plan.bits[start:start + 8 * words]))
+        total += 8 * words
+    assert 3e-4 < errors["float"] / total < 3e-3
+    assert errors["fixed"] <= 1.3 * errors["float"], errors
