@@ -27,8 +27,8 @@ module swr_itr_loop
   localparam int unsigned HalfW = TermW + 2;
   localparam int unsigned PreGp = 14;
   localparam int unsigned PreGi = 16;
-  localparam int unsigned TrkGp = 9;
-  localparam int unsigned TrkGi = 10;
+  localparam int unsigned TrkGp = 14;
+  localparam int unsigned TrkGi = 16;
 
   typedef logic signed [ExpW-1:0] exp_t;
   typedef logic signed [TermW-1:0] term_t;

@@ -42,6 +42,7 @@ module swr_itr_nco
   localparam int unsigned Due = SWR_LANES + 1;
   localparam int unsigned DeltaW = 27;  // saturated range of D
   localparam int unsigned LoadBit = 153;
+  localparam longint unsigned TauOne = 1 << 30;
   localparam int unsigned PreambleBits = 192;
   localparam logic signed [SWR_ITR_POS_W-1:0] WordLen = SWR_ITR_POS_W'(8 << SWR_ITR_FRAC_W);
   localparam logic signed [SWR_ITR_POS_W-1:0] CarryLimit = -SWR_ITR_POS_W'(1 << SWR_ITR_FRAC_W);
@@ -130,28 +131,51 @@ module swr_itr_nco
   assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
   assign load = !loaded_q && (acq_bits_next >= swr_itr_bit_t'(LoadBit));
 
-  always_comb begin
-    delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase);
-    if (load && acq_nco_enable) begin
-      delta_sum = delta_sum - (SWR_ITR_UPD_W + 2)'(acq_nco_step);
-    end
-    if (delta_sum > (SWR_ITR_UPD_W + 2)'((1 << (DeltaW - 1)) - 1)) begin
-      delta_next = DeltaW'((1 << (DeltaW - 1)) - 1);
-    end else if (delta_sum < -(SWR_ITR_UPD_W + 2)'(1 << (DeltaW - 1))) begin
-      delta_next = -DeltaW'(1 << (DeltaW - 1));
-    end else begin
-      delta_next = DeltaW'(delta_sum);
-    end
+  // Lower bound of freq, so that tau + freq never falls below one sample per bit
+  logic signed [SWR_ITR_UPD_W+1:0] freq_low_q;
 
-    freq_sum = (load && acq_nco_enable) ? -(SWR_ITR_UPD_W + 2)'(acq_nco_fest)
-                                        : (SWR_ITR_UPD_W + 2)'(freq_q);
-    freq_sum = freq_sum + (SWR_ITR_UPD_W + 2)'(loop_nco_freq);
-    if (freq_sum > (SWR_ITR_UPD_W + 2)'((1 << (SWR_ITR_FREQ_W - 1)) - 1)) begin
-      freq_next = SWR_ITR_FREQ_W'((1 << (SWR_ITR_FREQ_W - 1)) - 1);
-    end else if (freq_sum < -(SWR_ITR_UPD_W + 2)'(1 << (SWR_ITR_FREQ_W - 1))) begin
-      freq_next = -SWR_ITR_FREQ_W'(1 << (SWR_ITR_FREQ_W - 1));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_low_q <= '0;
+    end else if ((SWR_ITR_UPD_W + 2)'($signed(
+            {1'b0, par_tau}
+        )) < (SWR_ITR_UPD_W + 2)'(TauOne + (1 << (SWR_ITR_FREQ_W - 1)))) begin
+      freq_low_q <= (SWR_ITR_UPD_W + 2)'(TauOne) - (SWR_ITR_UPD_W + 2)'($signed({1'b0, par_tau}));
     end else begin
-      freq_next = SWR_ITR_FREQ_W'(freq_sum);
+      freq_low_q <= -(SWR_ITR_UPD_W + 2)'(1 << (SWR_ITR_FREQ_W - 1));
+    end
+  end
+
+  function automatic logic signed [DeltaW-1:0] sat_delta(input logic signed [SWR_ITR_UPD_W+1:0] v);
+    if (v > (SWR_ITR_UPD_W + 2)'((1 << (DeltaW - 1)) - 1)) begin
+      return DeltaW'((1 << (DeltaW - 1)) - 1);
+    end else if (v < -(SWR_ITR_UPD_W + 2)'(1 << (DeltaW - 1))) begin
+      return -DeltaW'(1 << (DeltaW - 1));
+    end
+    return DeltaW'(v);
+  endfunction
+
+  function automatic logic signed [SWR_ITR_FREQ_W-1:0] sat_freq(
+      input logic signed [SWR_ITR_UPD_W+1:0] v, input logic signed [SWR_ITR_UPD_W+1:0] low);
+    if (v > (SWR_ITR_UPD_W + 2)'((1 << (SWR_ITR_FREQ_W - 1)) - 1)) begin
+      return SWR_ITR_FREQ_W'((1 << (SWR_ITR_FREQ_W - 1)) - 1);
+    end else if (v < low) begin
+      return SWR_ITR_FREQ_W'(low);
+    end
+    return SWR_ITR_FREQ_W'(v);
+  endfunction
+
+  // The load replaces the loop at its edge, where no loop update lands in practice.
+  always_comb begin
+    delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) +
+                (SWR_ITR_UPD_W + 2)'(loop_nco_phase);
+    freq_sum = (SWR_ITR_UPD_W + 2)'(freq_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_freq);
+    if (load && acq_nco_enable) begin
+      delta_next = sat_delta(-(SWR_ITR_UPD_W + 2)'(acq_nco_step));
+      freq_next  = sat_freq(-(SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
+    end else begin
+      delta_next = sat_delta(delta_sum);
+      freq_next  = sat_freq(freq_sum, freq_low_q);
     end
   end
 

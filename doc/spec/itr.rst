@@ -137,8 +137,10 @@ W-1. The NCO state is
 
 * ``P``, the position of the oldest pending instant, s30,
 * ``D``, the phase correction waiting for the next decision, s27, saturated,
-* ``freq``, the loop integrator, s32 in 2^-30 sample per bit, saturated to
-  [-2^23, 2^23 - 1],
+* ``freq``, the loop integrator, s32 in 2^-30 sample per bit, held by
+  ``fsat`` in [max(-2^23, 2^30 - tau30), 2^23 - 1]. The lower bound keeps
+  tau + freq at one sample per bit or more, which every zone's true tau is,
+  so a frequency error can never make the carry grow on its own,
 * ``tau_n = (tau30 + freq) >>> 6``, the step in NCO units, and ``J_j = j * tau_n``
   for j = 0 to 8.
 
@@ -301,7 +303,7 @@ the end of d+7, and ``fest`` and ``step`` are formed in d+8 and held.
 
 **Load.** The load takes place at the end of the first cycle after which the
 next decision's first bit is 153 or later. That cycle is never before d+8,
-because a decision holds at most 8 bits. At that edge ``freq = sat(-fest, 24)``
+because a decision holds at most 8 bits. At that edge ``freq = fsat(-fest)``
 and ``D = sat(-step, 27)``, in place of any loop update (none can land there,
 because the preamble loop starts with the load decision and the returned error
 after bit 192). The load decision then holds bit 160 or an earlier bit,
@@ -374,15 +376,27 @@ preamble and the tracking shifts after it, the updates are
 * the frequency update ``-((m <<< GI) >>> ki_shift)``, or zero when
   ``ki_shift`` is zero,
 
-with GP = 14, GI = 16 in the preamble and GP = 9, GI = 10 after it. At every
+with GP = 14 and GI = 16 in both. At every
 edge, with ``dp`` and ``df`` the sums of the updates that land there (a
 preamble and a returned update can land together),
 
 * ``D = sat((decision ? 0 : D) + dp, 27)``,
-* ``freq = sat(freq + df, 24)``,
+* ``freq = fsat(freq + df)``,
 
 where ``decision`` is set when the cycle made a decision, which then used the old
 D. The feed-forward load replaces both at its edge.
+
+The gains are the bank's. On the synthetic channel at 18.5 dB with +1,000 and
+-1,000 ppm, we ran the reference with a returned error taken from the channel's
+noiseless samples, delayed by 21 words, in place of the equalizer (6 sectors
+each way). With acquisition shifts (2, 8) and tracking shifts (4, 10) every
+sector locked, with an RMS phase error of 0.019 T to 0.035 T from bit 2,500 on.
+Before the lower bound on ``freq`` was added, two of these sectors overran,
+because a feed-forward frequency far off pulled tau + freq below one. At 600 ppm
+and 20 dB, tracking shifts (3, 9) and (3, 10) had not locked by bit 2,000. The
+feed-forward frequency has an RMS error of about 700 ppm at 20 dB, so the
+tracking loop finishes the pull-in. The study runs the reference only, and the
+RTL is tied to the reference by the bit-exact tests of its bring-up suite.
 
 Returned words are counted from the returned ``sos`` word of the open sector,
 so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when

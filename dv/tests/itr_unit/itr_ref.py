@@ -115,10 +115,15 @@ class Itr:
         self.overrun = False
         self.loaded = False
 
+    def set_freq(self, value):
+        """freq saturates so that tau + freq stays at one sample per bit or more."""
+        low = max(-(1 << 23), (1 << 30) - self.tau30)
+        self.freq = max(low, min((1 << 23) - 1, value))
+
     def adjust(self, d_delta=0, f_delta=0):
         """A loop update that lands at the edge before the next decision."""
         self.d = sat(self.d + d_delta, 27)
-        self.freq = sat(self.freq + f_delta, 24)
+        self.set_freq(self.freq + f_delta)
 
     def push(self, samples, erase=0):
         """Enter one sample word; returns the number of instants decided."""
@@ -137,7 +142,7 @@ class Itr:
         for cycle, d_delta, f_delta in self.pending:
             if cycle == self.cycle:
                 self.d = sat(self.d + d_delta, 27)
-                self.freq = sat(self.freq + f_delta, 24)
+                self.set_freq(self.freq + f_delta)
             else:
                 keep.append((cycle, d_delta, f_delta))
         self.pending = keep
@@ -188,7 +193,7 @@ class Itr:
             if self.acq_kp and self.load is not None:
                 fest, step = self.load
                 self.d = sat(-step, 27)
-                self.freq = sat(-fest, 24)
+                self.set_freq(-fest)
         # preamble loop on the decision's own samples
         if self.loaded and first_bit >= self.load_first and first_bit < PREAMBLE_BITS:
             q = self.coef["q"]

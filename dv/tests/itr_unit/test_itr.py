@@ -173,7 +173,7 @@ async def frozen_tau_fraction(dut):
 
 async def phase_steps(dut, steps):
     """tau 1.0 with tracking steps from returned words, applied at chosen words."""
-    kp = 1
+    kp = 6
     await reset(dut, itr_par(trk_kp=kp))
     rng = random.Random(3)
     model = Itr(TAU_ONE)
@@ -187,7 +187,7 @@ async def phase_steps(dut, steps):
         err[3], y[3], y[4] = e, e, v
         fb[fb_index] = fb_word(y=y, err=err)
         m = e * v
-        updates[fb_index] = -((m << 9) >> kp)
+        updates[fb_index] = -((m << 14) >> kp)
     # returned word w goes out in cycle 2 + w; its update lands before the decision in cycle w + 7
     fb_cycle = {}
     for w in range(1, 40):
@@ -219,31 +219,31 @@ async def tau_one_phase_steps(dut):
 
 @cocotb.test()
 async def overrun_closes(dut):
-    """A frequency far below tau 1.0 makes the carry grow until the sector closes with overrun."""
-    ki = 1
-    await reset(dut, itr_par(trk_ki=ki))
+    """Backward phase steps on every word at tau 1.0 make the carry grow until the sector closes."""
+    kp = 6
+    await reset(dut, itr_par(trk_kp=kp))
     rng = random.Random(4)
     model = Itr(TAU_ONE)
     run = Run(dut)
-    samples = random_words(rng, 80)
+    samples = random_words(rng, 60)
     e, v = 255, 127
     y = [0] * LANES
     err = [0] * LANES
     err[3], y[3], y[4] = e, e, v
-    f_delta = -(((e * v) << 10) >> ki)
+    d_delta = -(((e * v) << 14) >> kp)
     await run.step(x_word(sos=1, bank_load=1))
-    fb_index = 26
+    first, last = 26, 32
     overrun_at = None
     for n, smp in enumerate(samples):
         cycle = n + 1
         if cycle == 1:
             fb = fb_word(sos=1, empty=1)
-        elif cycle == 1 + fb_index:
+        elif first + 1 <= cycle <= last + 1:
             fb = fb_word(y=y, err=err)
         else:
             fb = fb_word()
-        if cycle == 1 + fb_index + 4:
-            model.adjust(f_delta=f_delta)
+        if first + 1 + 4 <= cycle <= last + 1 + 4:
+            model.adjust(d_delta=d_delta)
         if overrun_at is None:
             model.push(smp)
             if model.overrun:
@@ -476,3 +476,38 @@ async def reset_mid_sector(dut):
     await run.idle(16)
     assert all(w[1]["seq"] == SEQ + 2 for w in run.words), "a word of the reset sector survived"
     check_stream(run, model.z, {"abort_rg": 1})
+
+
+@cocotb.test()
+async def freq_floor_at_tau_one(dut):
+    """A large negative frequency update at tau 1.0 stops at tau + freq = 1.0, so nothing overruns."""
+    ki = 7
+    await reset(dut, itr_par(trk_ki=ki))
+    rng = random.Random(11)
+    model = Itr(TAU_ONE)
+    run = Run(dut)
+    e, v = 255, 127
+    y = [0] * LANES
+    err = [0] * LANES
+    err[3], y[3], y[4] = e, e, v
+    f_delta = -(((e * v) << 16) >> ki)
+    await run.step(x_word(sos=1, bank_load=1))
+    for n, smp in enumerate(random_words(rng, 60)):
+        cycle = n + 1
+        if cycle == 1:
+            fb = fb_word(sos=1, empty=1)
+        elif cycle == 27:
+            fb = fb_word(y=y, err=err)
+        else:
+            fb = fb_word()
+        if cycle == 27 + 4:
+            model.adjust(f_delta=f_delta)
+        model.push(smp)
+        await run.step(x_word(smp), fb)
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    assert not model.overrun and model.freq == 0
+    check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0})
+    hdr_ok = int(dut.u_dut.u_nco.freq_q.value.to_signed()) == 0
+    assert hdr_ok, "freq left its floor"
