@@ -56,5 +56,6 @@ def cover_statuses(statuses):
                 cover_status_bit(name)
 
 
-def export_coverage(name="top"):
+def export_coverage():
+    name = os.environ.get("COCOTB_TEST_MODULES", "top").split(",")[0]
     coverage_db.export_to_yaml(str(results_dir() / f"{name}_coverage.yml"))

@@ -450,6 +450,33 @@ async def test_back_to_back_short_sectors_save_buffers(dut):
     finish(env)
 
 
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_bank_miss(dut):
+    """A sector before any commit, then one on an unmatched head while bank 0 is active: both report bank_miss."""
+    env = await started(dut, 20)
+    banks = three_banks()
+    plan = on_bank(banks, 0, seed=25, gap=20)
+    await env.send(rows_of([plan]))
+    await env.wait_dones(1, limit=3000)
+    await env.wait_beats_for(1, limit=500)
+    assert env.dones[0][1] & STATUS["bank_miss"], f"sector without an active bank: status {env.dones[0][1]:#x}"
+    assert env.dones[0][2] == 0
+    first_beat = len(env.beats)
+    env.driven.clear()
+
+    await env.commit(0, banks[0])
+    plans = [on_bank(banks, 0, seed=26, gap=8), on_bank(banks, 0, seed=27)]
+    plans[1].head, plans[1].zone = 9, 9
+    await env.send(rows_of(plans))
+    await env.wait_beats_for(3, limit=3000)
+    decisions = [chain.sector_start(1, 0, 1), chain.sector_start(2, 0, 0, bank_miss=1)]
+    _, port = assert_chain(env, banks, decisions, first_beat)
+    assert [beats[-1].status for beats in port] == [0, STATUS["bank_miss"]]
+    assert_decodes(port[1], plans[1].readback.data_bits, "sector with a bank miss")
+    assert await env.read(0x0040) == 2, "CNT_BANK_MISS"
+    finish(env)
+
+
 # 6. ERRORS AND MODES
 
 
