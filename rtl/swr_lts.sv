@@ -607,8 +607,8 @@ module swr_lts
       loaded_u2 <= loaded_d;
       for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
         step = en_u1 ? delta_d[c] - mean_d : '0;
-        if (step > DELTA_W'(2 ** ACC_W)) begin
-          step_u2_value[c] <= (ACC_W + 1)'(2 ** ACC_W);
+        if (step > DELTA_W'(2 ** ACC_W - 1)) begin
+          step_u2_value[c] <= (ACC_W + 1)'(2 ** ACC_W - 1);
         end else if (step < -DELTA_W'(2 ** ACC_W)) begin
           step_u2_value[c] <= -(ACC_W + 1)'(2 ** ACC_W);
         end else begin

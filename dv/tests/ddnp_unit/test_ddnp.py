@@ -252,19 +252,21 @@ async def edge_values(dut):
                 "m2": rng.choice([-128, 127]), "ivar": rng.choice([0, 1, 255]),
                 "lvar": rng.choice([0, 255])} for _ in range(32)]
     bench.set_bank(2, make_bank(entries, -512, 511, [-128, 127] * 4))
+    bench.set_bank(0, make_bank(entries, 511, -512, [rng.choice([-128, 127]) for _ in range(8)]))
     await load(bench, 2)
-    for _ in range(LOAD_TO_USE):
+    await load(bench, 0)
+    for _ in range(LOAD_TO_USE + 20):
         await bench.tick()
-    model = ddnp.Table.from_bank(bench.banks[2])
+    models = {bank: ddnp.Table.from_bank(bench.banks[bank]) for bank in (0, 2)}
 
     def extreme(rng, bank):
         return {"valid": 1, "bank": bank, "y": [rng.choice([0x80, 0x7F, 0x00, 0x01]) for _ in range(4)],
                 "zero_info": rng.choice([0, 0, 1, 2])}
 
     def expect(cycle, request):
-        return model.bm4(signed_samples(request), request["zero_info"])
+        return models[request["bank"]].bm4(signed_samples(request), request["zero_info"])
 
-    failures = await run_requests(bench, rng, 300, [2], expect, make=extreme)
+    failures = await run_requests(bench, rng, 300, [0, 2], expect, make=extreme)
     report(failures)
 
 
@@ -473,4 +475,72 @@ async def adaptation_and_snapshot(dut):
         return table.bm4(signed_samples(request), request["zero_info"])
 
     failures = await run_requests(bench, rng, 100, [1], expect)
+    report(failures)
+
+
+@cocotb.test()
+async def adaptation_limits(dut):
+    """Steps at the limits of every field saturate, and a zero inverse variance steps to 1."""
+    rng = random.Random(7)
+    bench = Bench(dut)
+    await bench.start()
+    control = {"mean_shift": 0, "var_shift": 0, "mean_en": 1, "pred_en": 1, "var_en": 1}
+    entries = [{"rsvd": 0, "w1": rng.choice([-128, 127, 0]), "w2": rng.choice([-128, 127, 0]),
+                "m0": rng.choice([-128, 127]), "m1": rng.choice([-128, 127]), "m2": rng.choice([-128, 127]),
+                "ivar": rng.choice([0, 1, 255]), "lvar": 0} for _ in range(32)]
+    g1, g2 = 511, -512
+    est = [rng.choice([-128, 127]) for _ in range(8)]
+    bench.set_bank(2, make_bank(entries, g1, g2, est, control))
+    bench.set_bank(0, make_bank(plausible_entries(rng), 200, 48, [0] * 8))
+    await load(bench, 2)
+    await load(bench, 0)
+    await settle(bench, 40)
+
+    model_entries = [dict(entry) for entry in entries]
+    table = ddnp.Table(model_entries, g1, g2, est)
+    lfsr = ddnp.Lfsr(1)
+    words = 16
+    bits_all = [rng.randint(0, 1) for _ in range(8 * words)]
+    samples = [rng.choice([-128, 127, 0, 1, -1]) for _ in bits_all]
+    llrs = [rng.randint(1, 31) for _ in bits_all]
+    for w in range(words):
+        lanes = slice(8 * w, 8 * w + 8)
+        word = data_word(2, sum(b << i for i, b in enumerate(bits_all[lanes])), llrs[lanes], samples[lanes],
+                         sos=int(w == 0))
+        await bench.tick(dec=word)
+        lane = w % 8
+        k = 8 * w + lane
+        if w >= 1:
+            pattern = sum(bits_all[k - 4 + b] << (4 - b) for b in range(5))
+            ddnp.adapt_bit(model_entries[pattern], table.means[:, pattern], pattern,
+                           [samples[k - j] for j in range(3)], control, lfsr)
+        lfsr.step()
+        await settle(bench, 7)
+    await settle(bench, 30)
+
+    snaps = []
+    for bank, seq in ((2, 9), (0, 10)):
+        await bench.tick(dec=close_word(bank, seq=seq, snap_en=1))
+        for _ in range(12):
+            hdr, snap = bench.snapshot()
+            if hdr["valid"]:
+                snaps.append((hdr, snap))
+                break
+            await bench.tick()
+        await settle(bench, 30)
+    assert len(snaps) == 2, "a snapshot is missing"
+    for (hdr, snap), (bank, seq, wanted) in zip(snaps, ((2, 9, model_entries),
+                                                        (0, 10, ddnp.bank_entries(bench.banks[0])))):
+        assert hdr["bank"] == bank and hdr["seq"] == seq
+        seen = [ENTRY.unpack(word) for word in snap["table_bits"]]
+        for pattern in range(32):
+            expected = dict(wanted[pattern], rsvd=0)
+            assert seen[pattern] == expected, f"bank {bank} pattern {pattern}: seen {seen[pattern]}, expected {expected}"
+
+    table = ddnp.Table(model_entries, g1, g2, est)
+
+    def expect(cycle, request):
+        return table.bm4(signed_samples(request), request["zero_info"])
+
+    failures = await run_requests(bench, rng, 100, [2], expect)
     report(failures)

@@ -53,6 +53,7 @@ class LtsRef:
         self.snaps = []
         self.window = 0
         self.round_up = 0
+        self.odd_updates = 0
 
     # TARGET REGISTERS
     def ctl_load(self, bank, g1, g2):
@@ -120,6 +121,7 @@ class LtsRef:
             mean = (run2 + self.round_up) >> 1
             if run2 & 1:
                 self.round_up ^= 1
+                self.odd_updates += 1
             self.acc = [sat(a + d - mean, ACC_MIN, ACC_MAX) for a, d in zip(self.acc, delta)]
             est = [a >> 16 for a in self.acc]
             self.use_est = est

@@ -97,6 +97,10 @@ class Bench:
         await self.tick(dec=dec)
 
     def compare(self):
+        for index, (seen, wanted) in enumerate(zip(self.reports, self.ref.reports)):
+            if seen != wanted:
+                cocotb.log.error(f"report {index}: seen {seen}, expected {wanted}")
+                break
         assert self.reports == self.ref.reports, \
             f"reports differ: first seen {self.reports[:2]}, expected {self.ref.reports[:2]}, " \
             f"{len(self.reports)} seen, {len(self.ref.reports)} expected"
@@ -227,3 +231,22 @@ async def tracks_shifts_over_three_sectors(dut):
     error = [abs(e - (s - run2)) / 256 for e, s in zip(final, shifts)]
     cocotb.log.info(f"final estimates {final}, errors in T {[round(e, 4) for e in error]}")
     assert max(error) <= 0.02, f"worst class is {max(error):.4f} T off"
+
+
+@cocotb.test()
+async def odd_run2_steps_alternate(dut):
+    """Odd run-2 step sums round down and up in turn, and large errors saturate the step."""
+    rng = random.Random(15)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 201, 47
+    bench.set_bank(2, make_bank(g1, g2, [3, -2, 0, 5, -1, 2, 0, -4], en=1, shift=14))
+    await bench.load_targets(2)
+    shifts = [20, 5, -10, 25, -15, -5, 10, -20]
+    await run_sector(bench, rng, 2, 96, g1, g2, shifts, load=True, seq=1, snap_en=1)
+    assert bench.ref.odd_updates >= 2, "no odd run-2 sum in the stimulus"
+
+    bench.set_bank(0, make_bank(g1, g2, [127, -128, 127, -128, 127, -128, 127, -128], en=1, shift=0))
+    await bench.load_targets(0)
+    await run_sector(bench, rng, 0, 40, g1, g2, [0] * 8, load=True, seq=2, snap_en=1, noise=40.0)
+    bench.compare()
