@@ -116,11 +116,21 @@ bits, for detector tests) A is the amplitude of one NRZ symbol.
    * - asymmetry, baseline offset
      - 0
 
-The operating point of the accuracy figure is 18.5 dB. At that SNR the
-floating-point chain (front end, timing recovery, LMS equalizer and a windowed
-SOVA with Euclidean metrics) reads the default channel at a BER of 1.0e-3,
-found by bisection with 2 x 10^5 bits per point. The acquisition figure is
-measured at the same SNR, with +1,000 and -1,000 ppm and a random phase per
+The accuracy figure needs the SNR at which the floating-point chain (front end,
+timing recovery, LMS equalizer and a windowed SOVA with Euclidean metrics) reads
+the default channel at a BER of 1e-3. We search it by bisection with 2 x 10^5
+bits per point, in sectors of 40,000 bits.
+
+* With the acquisition of the timing-recovery chapter the BER has no smooth
+  1e-3 point. A sector whose frequency estimate misses by more than the offset
+  slips, so the BER jumps between about 1e-2 and 5e-5 near 20.5 dB with the same
+  seeds.
+* With a variant that corrects the phase after the first block and measures
+  40-bit blocks 96 bits apart, the BER is 1.0e-3 at 18.5 dB with the chain's
+  tracking delay of 21 words.
+
+The tests use 18.5 dB, which the channel and detector support, and measure the
+acquisition figure there with +1,000 and -1,000 ppm and a random phase per
 sector.
 
 .. list-table::
@@ -128,19 +138,26 @@ sector.
 
    * - acquisition, RMS phase error at preamble bit 160
      - 18.5 dB
-     - 20 dB
      - 22 dB
      - 30 dB
-   * - floating-point model, 40-bit blocks 96 bits apart
-     - 0.049 T
-     - 0.043 T
-     - 0.036 T
-     - not run
-   * - bit-exact model of the specified acquisition
+   * - floating-point model, specified blocks
+     - 0.105 T
+     - 0.071 T
+     - 0.033 T
+   * - bit-exact model, specified blocks
      - 0.097 T
-     - not run
      - 0.065 T
      - 0.034 T
+   * - bit-exact model, 64-bit blocks at bits 4 and 80, result two cycles after the block
+     - 0.048 T
+     - 0.034 T
+     - not run
+   * - floating-point model, phase-first variant
+     - 0.051 T
+     - 0.037 T
+     - 0.025 T
 
-The floating-point figures come from 400 sectors each and the bit-exact ones
-from 200, with the timing loop as the only loop.
+The floating-point rows come from 300 sectors each and the bit-exact rows from
+200 (120 for the 64-bit blocks), with the timing loop as the only loop. The
+specified frequency estimate has an RMS error of about 860 ppm at 18.5 dB, and
+one sector in four misses by more than 1,000 ppm.
