@@ -26,16 +26,24 @@ module swr_det_slotbuf
   end
 
   // STEP READ
-  logic [PAIRS-1:0][2*SWR_Y_W-1:0] pair;
+  // The pair table is padded to the step counter's range so that no read can
+  // leave it.
+  localparam int unsigned TABLE = 1 << DET_STEP_W;
+
+  logic [TABLE-1:0][2*SWR_Y_W-1:0] pair;
   logic [2*SWR_Y_W-1:0] older_pair;
   logic [2*SWR_Y_W-1:0] newer_pair;
 
-  for (genvar index = 0; index < PAIRS; index++) begin : gen_pair
-    assign pair[index] = {sample_q[2*index+1], sample_q[2*index]};
+  for (genvar index = 0; index < TABLE; index++) begin : gen_pair
+    if (index < PAIRS) begin : gen_held
+      assign pair[index] = {sample_q[2*index+1], sample_q[2*index]};
+    end else begin : gen_pad
+      assign pair[index] = '0;
+    end
   end
 
   assign older_pair = pair[engine_slot_step];
-  assign newer_pair = (32'(engine_slot_step) + 1 < PAIRS) ? pair[engine_slot_step+1] : '0;
+  assign newer_pair = pair[DET_STEP_W'(engine_slot_step+1'b1)];
 
   assign slot_engine_y = {newer_pair, older_pair};
 
