@@ -759,3 +759,13 @@ async def mean_adaptation_in_closed_loop(dut):
     for fault in faults[-3:]:
         dut._log.error(fault)
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+@cocotb.test()
+async def sync_position_ahead_of_data(dut):
+    rng = np.random.default_rng(1708)
+    banks = plain_banks(32)
+    plans = [ds.build_sector(ds.SectorPlan(32, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                           sigma=sigma_for(20.0), sync_delay=delay, preamble_bits=190 + seq), rng)
+             for seq, delay in enumerate((-1, -2, -1, -3))]
+    await check_run(dut, banks, plans, rng)
