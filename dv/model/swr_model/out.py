@@ -160,3 +160,17 @@ class OutModel:
 
     def pending(self):
         return len(self.port)
+
+
+def compare_beat(beat, data, user, last, cycle):
+    """Faults of one transferred beat against the model's beat."""
+    if beat is None:
+        return [f"cycle {cycle}: a beat was transferred where the model has none"]
+    faults = []
+    if int(data) != beat.data:
+        faults.append(f"cycle {cycle}: tdata {int(data):#018x}, expected {beat.data:#018x} (seq {beat.seq})")
+    if int(user) != beat.user:
+        faults.append(f"cycle {cycle}: tuser {int(user):#07x}, expected {beat.user:#07x} (seq {beat.seq})")
+    if bool(last) != beat.last:
+        faults.append(f"cycle {cycle}: tlast {int(last)}, expected {int(beat.last)} (seq {beat.seq})")
+    return faults

@@ -114,3 +114,10 @@ def test_transfer_in_the_arrival_cycle_still_counts_as_held():
     beat, early = model.transfer(arrival)
     assert beat.seq == 0 and not early
     assert model.done[-1][1] == out.OVERFLOW
+
+
+def test_compare_beat():
+    beat = out.Beat(out.beat_data([1] * 8, [3] * 8), True, True, 0x08, 12, 0, 0)
+    assert out.compare_beat(beat, beat.data, beat.user, 1, 5) == []
+    assert len(out.compare_beat(beat, beat.data ^ 1, beat.user ^ 2, 0, 5)) == 3
+    assert out.compare_beat(None, 0, 0, 0, 5)
