@@ -647,45 +647,42 @@ module swr_lts
   end
 
   // REPORTS
-  est_t acc_est;
+  // The reported estimates are held apart from the accumulators, which a load of
+  // the next bank changes before that bank's first report.
+  est_t report_est;
+  est_t snap_est;
   logic reported;
-
-  always_comb begin
-    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-      acc_est[c] = SWR_LTS_W'(acc[c] >>> 16);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       landed           <= 1'b0;
       reported         <= 1'b0;
+      landed_bank      <= '0;
+      report_est       <= '0;
+      snap_est         <= '0;
       lts_cfg_snap_hdr <= '0;
     end else begin
       landed                 <= step_u2 && loop_en;
       reported               <= reported || (step_u2 && loop_en);
       lts_cfg_snap_hdr.valid <= step_u2 && close_u2 && snap_u2;
+      if (step_u2 && loop_en) begin
+        landed_bank <= bank_u2;
+        report_est  <= next_est;
+      end
       if (step_u2) begin
         lts_cfg_snap_hdr.seq  <= seq_u2;
         lts_cfg_snap_hdr.bank <= bank_u2;
+        snap_est              <= next_est;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      landed_bank <= '0;
-    end else if (step_u2) begin
-      landed_bank <= bank_u2;
     end
   end
 
   assign lts_ddnp_est.valid = landed;
   assign lts_ddnp_est.bank  = landed_bank;
-  assign lts_ddnp_est.est   = acc_est;
+  assign lts_ddnp_est.est   = report_est;
   assign lts_cfg_est.valid  = reported;
   assign lts_cfg_est.bank   = landed_bank;
-  assign lts_cfg_est.est    = acc_est;
-  assign lts_cfg_snap.est   = acc_est;
+  assign lts_cfg_est.est    = report_est;
+  assign lts_cfg_snap.est   = snap_est;
 
 endmodule

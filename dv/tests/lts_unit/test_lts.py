@@ -204,6 +204,7 @@ async def banks_and_target_updates(dut):
     assert [bank for bank, _ in bench.reports].count(2) >= 3
     assert all(bank != 1 for bank, _ in bench.reports), "a bank with the loop disabled reported"
     assert bench.snaps[3][2] == [1, 2, 3, 4, 5, 6, 7, 8]
+    assert bench.held == bench.ref.reports[-1], "the register view left the last report"
 
 
 @cocotb.test()
