@@ -1,15 +1,8 @@
-[tasks]
-bmc
-prove
-
 [options]
-bmc: mode bmc
-bmc: depth 30
-prove: mode prove
+mode prove
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+abc pdr
 
 [script]
 read_slang --top swr_cfg_commit_fv swr_pkg.sv swr_cfg_commit.sv swr_cfg_commit_fv.sv

@@ -180,8 +180,7 @@ Verification
   cycle, for the default and the reduced build side by side.
 * ``formal/swr_cfg_commit.sby`` checks the commit properties on
   ``swr_cfg_commit`` alone, with free formatter, command, write and close
-  inputs. Its ``bmc`` task runs to depth 30 and its ``prove`` task (PDR) proves
-  them for every depth. The properties are: at most one active bank, no write
+  inputs. It proves them with PDR for every depth, so the proof is not bounded. The properties are: at most one active bank, no write
   enable for a bank that is not idle, no draining bank with open sectors turns
   idle, a complete bank leaves only by activation or an accepted cancel, every
   switch takes the lowest matching complete bank and makes it active, and a
