@@ -73,8 +73,10 @@ module swr_itr
   logic                                                    acq_nco_ready;
   logic signed   [ SWR_ITR_POS_W-1:0]                      acq_nco_step;
   logic signed   [ SWR_ITR_TAU_W-1:0]                      acq_nco_fest;
-  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase;
-  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq;
+  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre;
+  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk;
+  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre;
+  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_trk;
   swr_itr_slot_t                                           nco_slot;
   logic          [     SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base;
   logic          [     SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase;
@@ -103,8 +105,10 @@ module swr_itr
       .acq_nco_enable      (acq_nco_enable),
       .acq_nco_step        (acq_nco_step),
       .acq_nco_fest        (acq_nco_fest),
-      .loop_nco_phase      (loop_nco_phase),
-      .loop_nco_freq       (loop_nco_freq),
+      .loop_nco_phase_pre  (loop_nco_phase_pre),
+      .loop_nco_phase_trk  (loop_nco_phase_trk),
+      .loop_nco_freq_pre   (loop_nco_freq_pre),
+      .loop_nco_freq_trk   (loop_nco_freq_trk),
       .nco_slot            (nco_slot),
       .nco_base            (nco_base),
       .nco_phase           (nco_phase),
@@ -158,7 +162,7 @@ module swr_itr
   // SYNC SEARCH
   logic                                      sync_fb_use;
   swr_itr_bit_t                              sync_fb_bit;
-  logic         [SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y;
+  logic         [SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level;
   logic         [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err;
 
   swr_itr_sync u_sync (
@@ -174,7 +178,7 @@ module swr_itr
       .par_window        (par_itr.sync_window),
       .sync_fb_use       (sync_fb_use),
       .sync_fb_bit       (sync_fb_bit),
-      .sync_fb_y         (sync_fb_y),
+      .sync_fb_level     (sync_fb_level),
       .sync_fb_err       (sync_fb_err),
       .itr_det_sync      (itr_det_sync),
       .itr_fmt_sync_found(itr_fmt_sync_found),
@@ -185,22 +189,24 @@ module swr_itr
 
   // LOOP
   swr_itr_loop u_loop (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .seq_loop_open   (seq_open),
-      .nco_preamble_end(nco_preamble_end),
-      .sync_fb_use     (sync_fb_use),
-      .sync_fb_bit     (sync_fb_bit),
-      .sync_fb_y       (sync_fb_y),
-      .sync_fb_err     (sync_fb_err),
-      .acq_loop_valid  (acq_loop_valid),
-      .acq_loop_group  (acq_loop_group),
-      .par_acq_kp      (par_itr.acq_kp_shift),
-      .par_acq_ki      (par_itr.acq_ki_shift),
-      .par_trk_kp      (par_itr.trk_kp_shift),
-      .par_trk_ki      (par_itr.trk_ki_shift),
-      .loop_nco_phase  (loop_nco_phase),
-      .loop_nco_freq   (loop_nco_freq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_loop_open     (seq_open),
+      .nco_preamble_end  (nco_preamble_end),
+      .sync_fb_use       (sync_fb_use),
+      .sync_fb_bit       (sync_fb_bit),
+      .sync_fb_level     (sync_fb_level),
+      .sync_fb_err       (sync_fb_err),
+      .acq_loop_valid    (acq_loop_valid),
+      .acq_loop_group    (acq_loop_group),
+      .par_acq_kp        (par_itr.acq_kp_shift),
+      .par_acq_ki        (par_itr.acq_ki_shift),
+      .par_trk_kp        (par_itr.trk_kp_shift),
+      .par_trk_ki        (par_itr.trk_ki_shift),
+      .loop_nco_phase_pre(loop_nco_phase_pre),
+      .loop_nco_phase_trk(loop_nco_phase_trk),
+      .loop_nco_freq_pre (loop_nco_freq_pre),
+      .loop_nco_freq_trk (loop_nco_freq_trk)
   );
 
   // Reserved bank fields and the acquisition's ready flag, which only the checker reads

@@ -322,6 +322,7 @@ module swr_itr_acq
   logic [23:0] cf_hi_q;
   logic [23:0] cf_lo_q;
   logic [31:0] cf_tau_q;
+  logic [36:0] cf25_q;
   logic [40:0] cfp_tau_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,13 +331,15 @@ module swr_itr_acq
       cf_hi_q   <= '0;
       cf_lo_q   <= '0;
       cf_tau_q  <= '0;
+      cf25_q    <= '0;
       cfp_tau_q <= '0;
     end else begin
       tau16_q   <= par_tau;
       cf_hi_q   <= 24'(tau16_q[16:8]) * 24'(KF);
       cf_lo_q   <= 24'(tau16_q[7:0]) * 24'(KF);
       cf_tau_q  <= (32'(cf_hi_q) << 8) + 32'(cf_lo_q);
-      cfp_tau_q <= 41'(cf_tau_q) * 41'(Extrapolate);
+      cf25_q    <= 37'(cf_tau_q) * 37'(Extrapolate - 256);
+      cfp_tau_q <= (41'(cf_tau_q) << 8) + 41'(cf25_q);
     end
   end
 

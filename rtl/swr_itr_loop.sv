@@ -9,7 +9,7 @@ module swr_itr_loop
     input  swr_itr_bit_t                                  nco_preamble_end,
     input  logic                                          sync_fb_use,
     input  swr_itr_bit_t                                  sync_fb_bit,
-    input  logic         [    SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
+    input  logic         [    SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level,
     input  logic         [    SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
     input  logic                                          acq_loop_valid,
     input  logic signed  [              1:0][SWR_Z_W+2:0] acq_loop_group,
@@ -17,8 +17,10 @@ module swr_itr_loop
     input  logic         [              3:0]              par_acq_ki,
     input  logic         [              3:0]              par_trk_kp,
     input  logic         [              3:0]              par_trk_ki,
-    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_phase,
-    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq
+    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_phase_pre,
+    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_phase_trk,
+    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq_pre,
+    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq_trk
 );
 
   localparam int unsigned ExpW = SWR_Y_W + 2;
@@ -57,11 +59,9 @@ module swr_itr_loop
           exp_t                       level_prev;
           swr_itr_bit_t               k;
           err = signed'(sync_fb_err[l]);
-          level = exp_t'(signed'(sync_fb_y[l])) - exp_t'(err);
+          level = signed'(sync_fb_level[l]);
           err_prev = (l == 0) ? prev_err_q : signed'(sync_fb_err[(l+SWR_LANES-1)%SWR_LANES]);
-          level_prev = (l == 0) ? prev_exp_q :
-                        exp_t'(signed'(sync_fb_y[(l+SWR_LANES-1)%SWR_LANES])) -
-                        exp_t'(signed'(sync_fb_err[(l+SWR_LANES-1)%SWR_LANES]));
+          level_prev = (l == 0) ? prev_exp_q : signed'(sync_fb_level[(l+SWR_LANES-1)%SWR_LANES]);
           k = sync_fb_bit + swr_itr_bit_t'(l);
           if (k > nco_preamble_end) begin
             term_q[l] <= term_t'(err_prev * level) - term_t'(err * level_prev);
@@ -70,8 +70,7 @@ module swr_itr_loop
           end
         end
         prev_err_q <= signed'(sync_fb_err[SWR_LANES-1]);
-        prev_exp_q <= exp_t'(signed'(sync_fb_y[SWR_LANES-1])) -
-                      exp_t'(signed'(sync_fb_err[SWR_LANES-1]));
+        prev_exp_q <= signed'(sync_fb_level[SWR_LANES-1]);
       end
     end
   end
@@ -110,14 +109,20 @@ module swr_itr_loop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_nco_phase <= '0;
-      loop_nco_freq  <= '0;
+      loop_nco_phase_pre <= '0;
+      loop_nco_phase_trk <= '0;
+      loop_nco_freq_pre  <= '0;
+      loop_nco_freq_trk  <= '0;
     end else if (!seq_loop_open) begin
-      loop_nco_phase <= '0;
-      loop_nco_freq  <= '0;
+      loop_nco_phase_pre <= '0;
+      loop_nco_phase_trk <= '0;
+      loop_nco_freq_pre  <= '0;
+      loop_nco_freq_trk  <= '0;
     end else begin
-      loop_nco_phase <= gain(pre_error, PreGp, par_acq_kp) + gain(trk_error, TrkGp, par_trk_kp);
-      loop_nco_freq  <= gain(pre_error, PreGi, par_acq_ki) + gain(trk_error, TrkGi, par_trk_ki);
+      loop_nco_phase_pre <= gain(pre_error, PreGp, par_acq_kp);
+      loop_nco_phase_trk <= gain(trk_error, TrkGp, par_trk_kp);
+      loop_nco_freq_pre  <= gain(pre_error, PreGi, par_acq_ki);
+      loop_nco_freq_trk  <= gain(trk_error, TrkGi, par_trk_ki);
     end
   end
 

@@ -25,8 +25,10 @@ module swr_itr_nco
     input  logic                                                      acq_nco_enable,
     input  logic signed     [ SWR_ITR_POS_W-1:0]                      acq_nco_step,
     input  logic signed     [ SWR_ITR_TAU_W-1:0]                      acq_nco_fest,
-    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase,
-    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq,
+    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre,
+    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk,
+    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre,
+    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_trk,
     // decision registered at the end of the decision cycle
     output swr_itr_slot_t                                             nco_slot,
     output logic            [     SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base,
@@ -168,8 +170,9 @@ module swr_itr_nco
   // The load replaces the loop at its edge, where no loop update lands in practice.
   always_comb begin
     delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) +
-                (SWR_ITR_UPD_W + 2)'(loop_nco_phase);
-    freq_sum = (SWR_ITR_UPD_W + 2)'(freq_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_freq);
+                (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
+    freq_sum = (SWR_ITR_UPD_W + 2)'(freq_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_freq_pre) +
+               (SWR_ITR_UPD_W + 2)'(loop_nco_freq_trk);
     if (load && acq_nco_enable) begin
       delta_next = sat_delta(-(SWR_ITR_UPD_W + 2)'(acq_nco_step));
       freq_next  = sat_freq(-(SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);

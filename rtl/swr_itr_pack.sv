@@ -135,7 +135,7 @@ module swr_itr_pack
 
       // full word
       if (total >= HeldW'(SWR_LANES)) begin
-        out_c[0].ctl          = base_ctl(sector_q, status_c, 1'b0, 1'b0);
+        out_c[0].ctl          = base_ctl(sector_q, status_q, 1'b0, 1'b0);
         out_c[0].ctl.preamble = !(synced_q || sync_found);
         for (int j = 0; j < SWR_LANES; j++) begin
           out_c[0].smp[j]       = buf_z[j];
@@ -242,8 +242,16 @@ module swr_itr_pack
     end
   end
 
-  assign pack_close     = close_c;
-  assign pack_close_seq = sector_q.seq;
+  // Registered for the sequencer, which only stops deciding words that the packer drops anyway
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_close     <= 1'b0;
+      pack_close_seq <= '0;
+    end else begin
+      pack_close     <= close_c;
+      pack_close_seq <= sector_q.seq;
+    end
+  end
 
   // OUTPUT QUEUE, HEAD ON THE PORT
   swr_z_word_t [Depth-1:0] queue_q;

@@ -16,7 +16,7 @@ module swr_itr_sync
     // captured returned word, valid in the cycle after it was on the port
     output logic                                       sync_fb_use,
     output swr_itr_bit_t                               sync_fb_bit,
-    output logic          [SWR_LANES-1:0][SWR_Y_W-1:0] sync_fb_y,
+    output logic          [SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level,
     output logic          [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
     // search result, registered
     output swr_sync_pos_t                              itr_det_sync,
@@ -36,7 +36,7 @@ module swr_itr_sync
   logic cap_search_q;
   swr_itr_bit_t cap_bit_q;
   logic [SWR_LANES-1:0] cap_ahat_q;
-  logic [SWR_LANES-1:0][SWR_Y_W-1:0] cap_y_q;
+  logic [SWR_LANES-1:0][SWR_Y_W+1:0] cap_level_q;
   logic [SWR_LANES-1:0][SWR_E_W-1:0] cap_err_q;
   logic searched_q;  // a sync decision was made, or the window ended
 
@@ -54,7 +54,7 @@ module swr_itr_sync
       cap_search_q  <= 1'b0;
       cap_bit_q     <= '0;
       cap_ahat_q    <= '0;
-      cap_y_q       <= '0;
+      cap_level_q   <= '0;
       cap_err_q     <= '0;
     end else begin
       if (!seq_sync_open) begin
@@ -70,16 +70,19 @@ module swr_itr_sync
       if (fb_data) begin
         cap_bit_q  <= fb_next_bit_q;
         cap_ahat_q <= eq_loop_fb.ahat;
-        cap_y_q    <= eq_loop_fb.y;
-        cap_err_q  <= eq_loop_fb.err;
+        for (int l = 0; l < SWR_LANES; l++) begin
+          cap_level_q[l] <= (SWR_Y_W + 2)'(signed'(eq_loop_fb.y[l])) -
+                            (SWR_Y_W + 2)'(signed'(eq_loop_fb.err[l]));
+        end
+        cap_err_q <= eq_loop_fb.err;
       end
     end
   end
 
-  assign sync_fb_use = cap_use_q;
-  assign sync_fb_bit = cap_bit_q;
-  assign sync_fb_y   = cap_y_q;
-  assign sync_fb_err = cap_err_q;
+  assign sync_fb_use   = cap_use_q;
+  assign sync_fb_bit   = cap_bit_q;
+  assign sync_fb_level = cap_level_q;
+  assign sync_fb_err   = cap_err_q;
 
   // DECISION HISTORY, NEWEST IN BIT 0
   logic [HistW-1:0] hist_q;

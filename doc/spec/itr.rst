@@ -137,7 +137,7 @@ W-1. The NCO state is
 
 * ``P``, the position of the oldest pending instant, s30,
 * ``D``, the phase correction waiting for the next decision, s27, saturated,
-* ``freq``, the loop integrator, s32 in 2^-30 sample per bit, held by
+* ``freq``, the loop integrator, s24 in 2^-30 sample per bit, held by
   ``fsat`` in [max(-2^23, 2^30 - tau30), 2^23 - 1]. The lower bound keeps
   tau + freq at one sample per bit or more, which every zone's true tau is,
   so a frequency error can never make the carry grow on its own,
@@ -145,8 +145,7 @@ W-1. The NCO state is
   for j = 0 to 8.
 
 A word on ``fe_itr_word`` in cycle c enters the history at the end of c, and
-the decision for W-1 is made in cycle c+1. For
-j = 0 to 8,
+the decision for W-1 is made in cycle c+1. For j = 0 to 8,
 
 ``t_j = P + D + J_j``.
 
@@ -204,15 +203,17 @@ Bits of a sector are numbered from 0 in the order they enter the packer. Word w
 first word on ``itr_eq_word`` is a control-only word with ``sos`` and the
 sector's ``bank_load``. It goes through the decision pipeline like a decision,
 so for an ``sos`` word at the input in cycle c it enters the queue in cycle c+6,
-behind every word of the previous sector. The ``sos`` word's own samples, if it has any, are the sector's first
-sample word.
+behind every word of the previous sector. The ``sos`` word's own samples, if it
+has any, are the sector's first sample word.
 
 Output control
 --------------
 
 Every word of a sector carries the sector's ``bank``, ``seq``, ``snap_en``, and
-a status that holds ``bank_miss`` and every status bit set so far by timing
-recovery. The status is complete on the close word. ``servo`` and ``abort`` are
+a status that holds ``bank_miss`` and the status bits of earlier close events.
+A close event's own bit first appears on its close word, so the status is
+complete there, and a full word formed in the same flush cycle does not carry
+it. ``servo`` and ``abort`` are
 clear on every output word, and ``erase`` holds the instants' erasure flags
 (zero for padding and control-only words).
 
@@ -264,7 +265,7 @@ The expected preamble level of bit k is then ``a_k = r_((k + q) mod 4)``. Block
 B is rotated with block A's q to give (xB, yB).
 
 **Phase of block A.** A vectoring CORDIC of 10 iterations (i = 0 to 9) starts
-from ``x = x0 << 4``, ``y = y0 << 4`` (s21), ``th = 0`` (s18, 2^-16 T) and a unit
+from ``x = x0 << 4``, ``y = y0 << 4`` (s19), ``th = 0`` (s18, 2^-16 T) and a unit
 vector ``ux = 9949``, ``uy = 0`` (s16). With ``s = +1`` when ``y >= 0`` and -1
 otherwise, each iteration takes
 
@@ -376,9 +377,9 @@ preamble and the tracking shifts after it, the updates are
 * the frequency update ``-((m <<< GI) >>> ki_shift)``, or zero when
   ``ki_shift`` is zero,
 
-with GP = 14 and GI = 16 in both. At every
-edge, with ``dp`` and ``df`` the sums of the updates that land there (a
-preamble and a returned update can land together),
+with GP = 14 and GI = 16 in both. At every edge, with ``dp`` and ``df`` the
+sums of the updates that land there (a preamble and a returned update can land
+together),
 
 * ``D = sat((decision ? 0 : D) + dp, 27)``,
 * ``freq = fsat(freq + df)``,
@@ -433,13 +434,14 @@ three words of margin at one word a cycle.
 Servo gate
 ----------
 
-A servo word before the sync decision suspends the sector. Sample words with
+A servo word before the cycle in which ``itr_det_sync.valid`` is set suspends
+the sector. Sample words with
 ``servo`` set are dropped and the pending decision is abandoned. Bits already
 decided still leave the packer. The first sample word after the gate falls makes
 a zero-phase start, and block A, block B, the load, PB and the sync search start
 again from it. Words formed during the suspension keep ``preamble`` set.
 
-A servo word after the sync decision closes the sector with ``abort_sg``.
+A servo word from that cycle on closes the sector with ``abort_sg``.
 
 Close
 -----
@@ -458,7 +460,7 @@ Every sector has exactly one close, the first of these to reach the packer.
    * - ``abort`` word
      - last word of the flush
      - ``abort_rg``
-   * - servo word after the sync decision
+   * - servo word in or after the cycle of ``itr_det_sync.valid``
      - last word of the flush
      - ``abort_sg``
    * - overrun at a decision
@@ -471,8 +473,8 @@ Every sector has exactly one close, the first of these to reach the packer.
 A flush decides the newest sample word, which still waits for its look-ahead,
 with a zero word in place of the look-ahead. If no word waits, it decides
 nothing. On overrun the flush is the overrunning decision itself. The samples
-of an ``abort`` or servo word never enter the history.
-In its packer cycle the held bits form a full word if there are 8, then the rest
+of an ``abort`` or servo word never enter the history. In its packer cycle the
+held bits form a full word if there are 8, then the rest
 form a word padded with zero samples in the upper lanes, and the last word
 formed carries the close. If no bit is held, the close is a control-only word. A
 flush therefore puts up to two words into the queue in one cycle. If the word

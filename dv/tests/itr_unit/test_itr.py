@@ -511,3 +511,59 @@ async def freq_floor_at_tau_one(dut):
     check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0})
     hdr_ok = int(dut.u_dut.u_nco.freq_q.value.to_signed()) == 0
     assert hdr_ok, "freq left its floor"
+
+
+@cocotb.test()
+async def sync_search_random(dut):
+    """Random patterns, lengths, tolerances and windows against a search written from the rules."""
+    rng = random.Random(12)
+    for trial in range(12):
+        length = rng.randint(4, 32)
+        pattern = rng.getrandbits(length)
+        max_err = rng.randint(0, 3)
+        window = rng.randint(length - 2, 90)
+        par = itr_par(pattern=pattern, length=length, max_err=max_err, window=window)
+        if trial == 0:
+            await reset(dut, par)
+        else:
+            dut.itr_par0.value = par
+            await FallingEdge(dut.clk)
+        run = Run(dut)
+        bits = [rng.randint(0, 1) for _ in range(8 * 60)]
+        if rng.random() < 0.6:
+            end = 192 + rng.randint(length - 1, window + 4)
+            mark = [(pattern >> (length - 1 - i)) & 1 for i in range(length)]
+            for i, b in enumerate(mark):
+                bits[end - length + 1 + i] = b
+            for i in rng.sample(range(length), rng.randint(0, max_err + 1)):
+                bits[end - length + 1 + i] ^= 1
+        seq = (SEQ + trial) & 0xFF
+        await run.step(x_word(sos=1, bank_load=1, seq=seq))
+        for n in range(70):
+            w = n - 1
+            if w < 0:
+                fb = fb_word(sos=1, empty=1, seq=seq)
+            elif 8 * w + 7 < len(bits):
+                fb = fb_word(ahat=sum(bits[8 * w + lane] << lane for lane in range(LANES)), seq=seq)
+            else:
+                fb = fb_word(seq=seq)
+            await run.step(x_word(random_words(rng, 1)[0], seq=seq), fb)
+        await run.step(x_word(abort=1, seq=seq))
+        await run.idle(12)
+        # expected: first k in the window whose last `length` bits match within max_err
+        mark = [(pattern >> (length - 1 - i)) & 1 for i in range(length)]
+        found = None
+        for k in range(192 + length - 1, 192 + window):
+            if sum(a != b for a, b in zip(bits[k - length + 1:k + 1], mark)) <= max_err:
+                found = k
+                break
+        closes = [w for w in run.words if w[1]["close"]]
+        assert len(closes) == 1, f"trial {trial}: {len(closes)} closes"
+        if found is None:
+            assert run.syncs == [], f"trial {trial}: unexpected sync {run.syncs}"
+            assert closes[0][1]["status"]["no_sync"] == 1, f"trial {trial}: close without no_sync"
+        else:
+            start = found + 1
+            got = [(p["word"], p["lane"]) for _, p in run.syncs]
+            assert got == [(start >> 3, start & 7)], f"trial {trial}: sync {got}, expected {start}"
+            assert closes[0][1]["status"]["no_sync"] == 0
