@@ -258,7 +258,7 @@ carries ``ctl.seq`` and the bank.
 Pipeline and area
 -----------------
 
-Each word goes through seven stages, and every multiply is registered on its
+Each word goes through the stages below, and every multiply is registered on its
 own:
 
 .. list-table::
