@@ -11,6 +11,7 @@ PHASES = 64
 TAPS = 6
 ONE = 1 << 24                 # one sample in NCO units
 FREQ_W = 24
+D_W = 27
 PREAMBLE_BITS = 192
 TAIL_BITS = 32
 BLOCK_A = (4, 36)
@@ -97,17 +98,13 @@ def feed_forward(block_a, block_b, tau30):
     lead = m4.bit_length() - 1
     index = (m4 >> (lead - 5)) & 31
     reciprocal = rha(2**21 / (32 + index + 0.5))
-    scale = (tau30 >> 14) * CF_GAIN * reciprocal
-    cf = scale >> (lead + 16)
-    cfp = (scale * EXTRAPOLATE) >> (lead + 23)
-    wx, wy = (uy * cf) >> 8, (ux * cf) >> 8
-    wxp, wyp = (uy * cfp) >> 8, (ux * cfp) >> 8
+    scale = (tau30 >> 14) * CF_GAIN
+    cf = (scale * reciprocal) >> (lead + 16)
+    cfp = (scale * EXTRAPOLATE * reciprocal) >> (lead + 23)
+    wx, wy = (uy * cf) >> 16, (ux * cf) >> 16
+    wxp, wyp = (uy * cfp) >> 16, (ux * cfp) >> 16
     theta_nco = (theta * (tau30 >> 14)) >> 8
-    result.update(
-        fest=(xb * wx + yb * wy) >> 8,
-        step=theta_nco + ((xb * wxp + yb * wyp) >> 8),
-        cf=cf,
-    )
+    result.update(fest=xb * wx + yb * wy, step=xb * wxp + yb * wyp + theta_nco, cf=cf)
     return result
 
 
@@ -287,8 +284,7 @@ class Itr:
         word["cycle"] = cycle
         self.output.append(word)
         if ctl["close"] and ctl["snap_en"]:
-            self._at(cycle + 1, lambda: self.snapshots.append(
-                {"cycle": cycle + 1, "seq": ctl["seq"], "bank": ctl["bank"], "freq": self.freq}))
+            self.snapshots.append({"cycle": cycle + 1, "seq": ctl["seq"], "bank": ctl["bank"], "freq": self.freq})
 
     def _ctl(self, empty, **fields):
         ctl = CTL.zero()
@@ -437,25 +433,28 @@ class Itr:
                 self.ff.update(block_a=list(self.block_sums["A"]), block_b=list(self.block_sums["B"]), ready=cycle + 8)
                 self.acq.append(self.ff)
 
-        # Mueller-Muller on the own samples from the load decision to preamble bit 191
-        if self.load_first_bit is None:
+        # Mueller-Muller on the own samples of decisions from bit 153 on, to preamble bit 191
+        if not bits or bits[0].acq_bit < LOAD_FIRST_BIT:
             return
         total, active = 0, False
         for instant in bits:
             k = instant.acq_bit
-            if self.load_first_bit <= k < PREAMBLE_BITS:
+            if k < PREAMBLE_BITS:
                 active = True
                 now, before = REF_R[(k + self.q) % 4], REF_R[(k - 1 + self.q) % 4]
                 total += self.z_by_acq_bit.get(k - 1, 0) * now - instant.z * before
         if active:
-            self._loop_update(cycle + 7, total, self.params.acq_kp_shift, self.params.acq_ki_shift, 14, 16)
+            self._loop_update(cycle + 7, total, self.params.acq_kp_shift, self.params.acq_ki_shift)
 
-    def _loop_update(self, edge, error, kp_shift, ki_shift, gain_p, gain_i):
+    def _loop_update(self, edge, error, kp_shift, ki_shift, gain_p=14, gain_i=16):
         if kp_shift:
             self.edge_d[edge] = self.edge_d.get(edge, 0) - floor_shift(error << gain_p, kp_shift)
         if ki_shift:
             self.edge_freq.setdefault(edge, []).append(-floor_shift(error << gain_i, ki_shift))
         self.updates.append({"edge": edge, "error": error})
+
+    def _fsat(self, value):
+        return min(max(value, -(1 << 23), (1 << 30) - self.params.tau30), (1 << 23) - 1)
 
     def _edge(self, cycle):
         load = None
@@ -466,19 +465,23 @@ class Itr:
             if self.params.acq_kp_shift and "fest" in self.ff:
                 load = self.ff
 
-        correction = self.edge_d.pop(cycle, 0) - (load["step"] if load else 0)
+        correction = self.edge_d.pop(cycle, 0)
+        deltas = self.edge_freq.pop(cycle, [])
         freq_held = self.freq
         if self.decided:
             tau_held = self.tau_n
-            self.P, self.D = self.new_P, correction
+            self.P = self.new_P
             self.tau_n = floor_shift(self.params.tau30 + freq_held, 6)
             self.J = [j * tau_held for j in range(9)]
-        else:
-            self.D += correction
-        deltas = self.edge_freq.pop(cycle, [])
-        if load or deltas:
-            base = -load["fest"] if load else self.freq
-            self.freq = sat(base + sum(deltas), FREQ_W)
+
+        # the feed-forward load replaces the loop updates at its edge
+        if load:
+            self.D = sat(-load["step"], D_W)
+            self.freq = self._fsat(-load["fest"])
+            return
+        self.D = sat((0 if self.decided else self.D) + correction, D_W)
+        if deltas:
+            self.freq = self._fsat(self.freq + sum(deltas))
 
     # RETURNED WORDS
 
@@ -490,12 +493,11 @@ class Itr:
             return
         first = 8 * self.returned_words
         self.returned_words += 1
-        if ctl["erase"]:
-            return
         for lane in range(LANES):
             self.returned_bits[first + lane] = (word["ahat"] >> lane) & 1
         self._search(cycle, first)
-        self._track(cycle, first, word)
+        if not ctl["erase"]:
+            self._track(cycle, first, word)
 
     def _search(self, cycle, first):
         if self.search_done:
@@ -544,4 +546,4 @@ class Itr:
                 active = True
         self.track_prev = (errors[-1], levels[-1])
         if active:
-            self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift, 9, 10)
+            self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift)

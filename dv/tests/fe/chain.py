@@ -17,7 +17,7 @@ ERASE_DELAY = 4
 
 ACCURACY_SNR_DB = 18.5  # floating-point detector BER of 1e-3 on the default channel
 ACQ_SHIFTS = (2, 8)
-TRK_SHIFTS = (2, 6)
+TRK_SHIFTS = (7, 12)
 
 
 # BANKS

@@ -163,7 +163,7 @@ def acquisition_check(banks, plan, record, context, log=print):
 def tau_one_build():
     fir, target = TAPS
     banks = [chain.make_bank(fir, target, data_words=128)] * 3
-    readback, plan = make_sector(channel.ChannelConfig(snr_db=20.0, ppm=1000.0, phase=0.05), 6, 1024)
+    readback, plan = make_sector(channel.ChannelConfig(snr_db=20.0, ppm=1000.0, phase=0.0), 6, 1024)
     return banks, plan, dict(readback=readback)
 
 
