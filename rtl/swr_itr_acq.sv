@@ -30,7 +30,6 @@ module swr_itr_acq
   localparam int unsigned UnitW = 16;
   localparam int unsigned Iterations = 10;
   localparam int unsigned KF = 18274;  // rha(2^20 * K4 * (2/pi) / 60)
-  localparam int unsigned Extrapolate = 281;
   localparam int unsigned UnitStart = 9949;
   localparam int unsigned AmplitudeMin = 1 << 13;
   localparam int unsigned GroupW = SWR_Z_W + 3;
@@ -338,7 +337,7 @@ module swr_itr_acq
       cf_hi_q   <= 24'(tau16_q[16:8]) * 24'(KF);
       cf_lo_q   <= 24'(tau16_q[7:0]) * 24'(KF);
       cf_tau_q  <= (32'(cf_hi_q) << 8) + 32'(cf_lo_q);
-      cf25_q    <= 37'(cf_tau_q) * 37'(Extrapolate - 256);
+      cf25_q    <= (37'(cf_tau_q) << 4) + (37'(cf_tau_q) << 3) + 37'(cf_tau_q);  // 25 = 281 - 256
       cfp_tau_q <= (41'(cf_tau_q) << 8) + 41'(cf25_q);
     end
   end
