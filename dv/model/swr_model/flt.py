@@ -276,6 +276,9 @@ class FloatChain:
                     next_instant -= config.trk_kp * delayed
                     step -= config.trk_ki * delayed
 
+            # the frequency floor keeps one sample per bit or more
+            step = min(max(step, 1.0, config.tau - 2.0**-7), config.tau + 2.0**-7)
+
         instants = instants[:count]
         label = np.round(readback.bit_at(instants)).astype(np.int64)
         label = np.clip(label, 0, len(readback.bit_time) - 1)
