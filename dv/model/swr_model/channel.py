@@ -73,7 +73,7 @@ class ChannelConfig:
     snr_db: float = 20.0
     tau: float = 1.001               # nominal T / Ts
     ppm: float = 0.0                 # bit rate above nominal, in ppm
-    phase: float = None              # first bit centre, in Ts; random when None
+    phase: float = None              # first bit centre in Ts, random when None
     asymmetry: float = 0.0           # x + asymmetry * x^2
     offset: float = 0.0              # baseline offset, in units of A
     adc_peak: float = 20.0           # ADC codes for A

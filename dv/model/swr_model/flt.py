@@ -57,7 +57,7 @@ class FltConfig:
     # timing recovery
     tau: float = 1.001
     phases: int = INTERP_PHASES
-    acq_mode: str = "spec"           # "spec": load phase and frequency together; "corrected": phase first
+    acq_mode: str = "spec"           # or "corrected", which moves the phase after the first block
     acq_block: int = 32              # bits per phase measurement
     acq_first: int = 4               # first instant of the first block
     acq_spacing: int = 60            # instants between the block starts

@@ -52,7 +52,7 @@ def test_restore_rounds_half_up_and_saturates():
 
 
 def run(model, steps):
-    """steps: list of dicts with cycle inputs; returns {cycle: word}."""
+    """Words of the front end by cycle, for a list of per-cycle input dicts."""
     words = {}
     for cycle, step in enumerate(steps):
         word = model.cycle(

@@ -126,7 +126,7 @@ def load_banks(dut, banks):
 
 
 async def drive(dut, plan, record, first_cycle=0, watchdog=None):
-    """One plan entry a cycle; outputs are read in the same cycle as the inputs are set.
+    """One plan entry a cycle, with the outputs read in the cycle whose inputs are set.
 
     A step's ``erase`` flags belong to its ADC word and reach the front end four
     cycles later, and its ``lts`` (bank, estimates) drives lts_eq_est for one cycle.
@@ -233,7 +233,7 @@ def chain_expected(banks, plan, first_cycle=0, rounds=400):
 
 
 def compare(name, seen, expected, mask=None):
-    """Words in order, with cycle, control and samples; returns the first mismatch text or None."""
+    """Words in order, with cycle, control and samples. Returns the first mismatch as text, or None."""
     for index in range(min(len(seen), len(expected))):
         got = (seen[index][0], seen[index][1], list(seen[index][2]))
         want = (expected[index][0], expected[index][1], list(expected[index][2]))

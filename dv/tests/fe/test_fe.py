@@ -86,7 +86,7 @@ def make_sector(config, seed, data_len=None, fields=None, data=None, **plan_opti
 
 
 # SCENARIOS
-# Each builds its banks and plan, and checks a record; the cocotb tests below run them.
+# Each scenario builds its banks and plan and checks a record, and the cocotb tests below run them.
 
 
 def frozen_build():
