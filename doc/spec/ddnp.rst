@@ -375,6 +375,16 @@ after the adaptation of the sector's last word has landed. The header carries
 the sector number from ``ctl.seq`` and the bank. The reserved byte of each entry
 is zero.
 
+Reset
+-----
+
+Reset clears the valid bits of the lanes, the build schedule and the builder,
+the pending updates, the window count, the adaptation history and the LFSR. The
+table copies and their inputs are not reset, and a reset during a swap can leave
+a copy half replaced. The stream rules put ``bank_load`` on the first sector
+after reset, so every bank is loaded again before a request uses it. A load word
+is taken in the first cycle after reset.
+
 Pipeline and area
 -----------------
 

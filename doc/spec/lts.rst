@@ -255,6 +255,15 @@ its estimates to ``lts_cfg_snap`` after that window's update, with
 ``lts_cfg_snap_hdr`` valid for one cycle 9 cycles after the close word. The header
 carries ``ctl.seq`` and the bank.
 
+Reset
+-----
+
+Reset clears the pipeline, the window count, the bit history, the accumulators
+and the reported estimates, so ``lts_cfg_est`` reads zero with ``valid`` clear
+until the first update. The per-bank target registers are not reset. They are
+loaded by the first sector of each bank after reset, which carries
+``bank_load``. A decision word is taken in the first cycle after reset.
+
 Pipeline and area
 -----------------
 

@@ -544,3 +544,51 @@ async def adaptation_limits(dut):
 
     failures = await run_requests(bench, rng, 100, [2], expect)
     report(failures)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in the middle of requests, builds and adaptation, then a load in the first cycle after it."""
+    rng = random.Random(8)
+    bench = Bench(dut)
+    await bench.start()
+    control = {"mean_shift": 0, "var_shift": 0, "mean_en": 1, "pred_en": 1, "var_en": 1}
+    for index in range(3):
+        bank = random_bank(rng, plausible=True)
+        bank["ddnp"]["ctl"] = dict(bank["ddnp"]["ctl"], **control)
+        bench.set_bank(index, bank)
+        await load(bench, index)
+        await settle(bench, 20)
+
+    # traffic: requests, a target update, a window of decision words and a reload
+    def extra(now):
+        inputs = {"dec": data_word(1, rng.randint(0, 255), [rng.randint(1, 31) for _ in range(8)],
+                                   [rng.randint(-40, 40) for _ in range(8)])}
+        if now % 7 == 0:
+            inputs["tgt"] = {"valid": 1, "bank": 1, "tgt": [rng.randint(100, 250), rng.randint(0, 60)]}
+        if now % 11 == 0:
+            inputs["ctl"] = {"valid": 1, "sos": 1, "bank_load": 1, "bank": 0}
+        return inputs
+
+    await run_requests(bench, rng, 25, [0, 1, 2], lambda cycle, request: None, extra)
+    dut.rst_n.value = 0
+    await bench.tick(requests={0: random_request(rng, 1)})
+    await bench.tick()
+    dut.rst_n.value = 1
+
+    # first cycle after reset: a load, then every bank is checked against its table
+    fresh = random_bank(rng, plausible=True)
+    bench.set_bank(2, fresh)
+    await load(bench, 2)
+    await load(bench, 0)
+    await load(bench, 1)
+    await settle(bench, 60)
+    models = [ddnp.Table.from_bank(bank) for bank in bench.banks]
+
+    def expect(cycle, request):
+        return models[request["bank"]].bm4(signed_samples(request), request["zero_info"])
+
+    failures = await run_requests(bench, rng, 150, [0, 1, 2], expect)
+    report(failures)
+    hdr, _ = bench.snapshot()
+    assert not hdr["valid"]

@@ -251,3 +251,33 @@ async def odd_run2_steps_alternate(dut):
     await bench.load_targets(0)
     await run_sector(bench, rng, 0, 40, g1, g2, [0] * 8, load=True, seq=2, snap_en=1, noise=40.0)
     bench.compare()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in the middle of a sector, then a sector whose load word comes in the first cycle after it."""
+    rng = random.Random(16)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 190, 40
+    bench.set_bank(1, make_bank(g1, g2, [4, -2, 1, 6, -3, 2, 0, -5], en=1, shift=9))
+    await bench.load_targets(1)
+    shifts = [12, 3, -6, 20, -12, -3, 6, -18]
+    for w in range(37):
+        bits = [rng.randint(0, 1) for _ in range(8)]
+        await bench.tick(dec={"ctl": CTL.pack(valid=1, bank=1, sos=int(w == 0), bank_load=int(w == 0)),
+                              "hard": sum(b << i for i, b in enumerate(bits)),
+                              "llr": [rng.randint(1, 31) for _ in range(8)],
+                              "y": [rng.randint(-60, 60) & 0xFF for _ in range(8)]})
+    dut.rst_n.value = 0
+    await bench.tick()
+    await bench.tick()
+    dut.rst_n.value = 1
+    assert int(dut.cfg_est.value) == 0, "the register view is not cleared by reset"
+
+    bench.ref = LtsRef()
+    bench.reports, bench.snaps = [], []
+    bench.ref.ctl_load(1, g1, g2)
+    await run_sector(bench, rng, 1, 40, g1, g2, shifts, load=True, seq=7, snap_en=1)
+    bench.compare()
+    assert len(bench.reports) == 3
