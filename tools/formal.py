@@ -16,12 +16,14 @@ TIMEOUT_S = 1200
 
 def job_settings(path):
     """Mode and depth from the job's [options] section, per task where given."""
-    mode, depth, section = None, None, None
+    mode, depth, section, unbounded = None, None, None, False
     for line in path.read_text().splitlines():
         header = re.match(r"\s*\[(\w+)", line)
         if header:
             section = header.group(1)
             continue
+        if section == "engines" and re.match(r"\s*abc\s+pdr\b", line):
+            unbounded = True
         if section != "options":
             continue
         words = line.split(":", 1)[-1].split()
@@ -29,6 +31,8 @@ def job_settings(path):
             mode = words[1]
         elif len(words) == 2 and words[0] == "depth":
             depth = words[1] if depth is None else f"{depth}/{words[1]}"
+    if unbounded and mode == "prove":
+        return mode, "unbounded (pdr)"
     return mode or "?", depth or str(DEFAULT_DEPTH)
 
 
