@@ -121,10 +121,10 @@ timing recovery, LMS equalizer and a windowed SOVA with Euclidean metrics) reads
 the default channel at a BER of 1e-3. We search it by bisection with 2 x 10^5
 bits per point, in sectors of 40,000 bits.
 
-* With the acquisition of the timing-recovery chapter the BER has no smooth
-  1e-3 point. A sector whose frequency estimate misses by more than the offset
-  slips, so the BER jumps between about 1e-2 and 5e-5 near 20.5 dB with the same
-  seeds.
+* With the acquisition and the tracking delay of the timing-recovery chapter the
+  BER has no smooth 1e-3 point. A sector whose frequency estimate misses by more
+  than the offset slips, so with the same seeds the BER is 2.5e-2 at 18.5 and
+  19.5 dB and 4.5e-5 at 20.5 dB.
 * With a variant that corrects the phase after the first block and measures
   40-bit blocks 96 bits apart, the BER is 1.0e-3 at 18.5 dB with the chain's
   tracking delay of 21 words.
