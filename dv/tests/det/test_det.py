@@ -769,3 +769,28 @@ async def sync_position_ahead_of_data(dut):
                                            sigma=sigma_for(20.0), sync_delay=delay, preamble_bits=190 + seq), rng)
              for seq, delay in enumerate((-1, -2, -1, -3))]
     await check_run(dut, banks, plans, rng)
+
+
+@cocotb.test()
+async def random_mix(dut):
+    rng = np.random.default_rng(int(os.environ.get("SWR_DET_SEED", "1809")))
+    lengths = tuple(int(rng.integers(16, int(os.environ.get("SWR_DET_LONGEST", "193")))) for _ in range(3))
+    banks = [ds.make_bank(lengths[bank], int(rng.integers(0, 4)), TARGET, entries=ds.random_entries(rng, 0.5))
+             for bank in range(3)]
+    plans = []
+    previous = None
+    for seq in range(14):
+        bank = int(rng.integers(0, 3))
+        kind = rng.random()
+        plan = ds.SectorPlan(lengths[bank], bank=bank, seq=(seq * 37) % 256, bank_load=int(bank != previous),
+                             target=TARGET, sigma=sigma_for(float(rng.uniform(12.0, 24.0))),
+                             preamble_bits=192 + int(rng.integers(0, 8)), sync_delay=int(rng.integers(0, 11)),
+                             empty_sos=bool(rng.random() < 0.3), erase_rate=0.02 if rng.random() < 0.3 else 0.0,
+                             status=int(rng.integers(0, 2)) << 5)
+        if kind < 0.15:
+            plan.no_sync = True
+        elif kind < 0.35:
+            plan.abort_after = int(rng.integers(1, 8 * lengths[bank]))
+        plans.append(ds.build_sector(plan, rng))
+        previous = bank
+    await check_run(dut, banks, plans, rng, bubble_rate=0.1, empty_rate=0.02, gap=(0, 30))
