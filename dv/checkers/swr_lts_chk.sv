@@ -28,6 +28,19 @@ module swr_lts_chk
     end
   end
 
+  // A class that saturates takes the run-2 sum with it until the next load
+  logic saturated_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated_q <= 1'b0;
+    end else if (det_dec_word.ctl.valid && det_dec_word.ctl.bank_load) begin
+      saturated_q <= 1'b0;
+    end else if (lts_ddnp_est.valid && at_limit) begin
+      saturated_q <= 1'b1;
+    end
+  end
+
   load_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_dec_word.ctl.valid && det_dec_word.ctl.bank_load |-> det_dec_word.ctl.bank < SWR_BANK_W'(SWR_BANKS));
@@ -45,7 +58,7 @@ module swr_lts_chk
 
   run2_mean_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lts_ddnp_est.valid && !at_limit |-> run2_sum == 0 || run2_sum == -1);
+    lts_ddnp_est.valid && !at_limit && !saturated_q |-> run2_sum == 0 || run2_sum == -1);
 
   snapshot_known :
   assert property (@(posedge clk) disable iff (!rst_n) lts_cfg_snap_hdr.valid |-> !$isunknown(
