@@ -197,13 +197,15 @@ module swr_det_framer
   end
 
   // HISTORY VIEW
-  // The history holds the sector's last 32 words, newest first, with this
-  // cycle's word already in it. Funnel row r pairs the words that hold window 0
-  // positions 8r - 2 to 8r + 5, which sit at ages c - r + 1 and c - r with
-  // c = since_start + 3 - (lane > 2). Rows from 16 on are window 1's rows 0 on.
-  logic [HISTORY-1:0][WORD_W-1:0] view_age;
-  logic [HISTORY-1:0][WORD_W-1:0] view_oldest_first;
-  logic [HISTORY-1:0] known_oldest_first;
+  // The history holds the sector's last 32 words, oldest first, and this
+  // cycle's word follows as entry 32. Funnel row r pairs the words that hold
+  // window 0 positions 8r - 2 to 8r + 5, entries r + s and r + s + 1 with
+  // s = 27 - (words since the data start before this word) + (lane > 2). Rows
+  // from 16 on are window 1's rows 0 on. The shift leaves this cycle's word out
+  // of its amount, which keeps the word's valid bit off the long path.
+  logic [HISTORY:0][WORD_W-1:0] view_oldest_first;
+  logic [HISTORY:0] known_oldest_first;
+  logic [SWR_WCNT_W-1:0] since_before;
   logic signed [SHIFT_W+1:0] view_shift_wide;
   logic [SHIFT_W-1:0] view_shift;
   logic [VIEW_ROWS:0][WORD_W-1:0] view_shifted;
@@ -214,15 +216,21 @@ module swr_det_framer
   logic [SWR_LANE_W-1:0] view_split;
 
   always_comb begin
-    view_age = has_samples ? {history_q[HISTORY-2:0], word_smp_q} : history_q;
-    view_oldest_first = '0;
-    known_oldest_first = '0;
     for (int index = 0; index < HISTORY; index++) begin
-      view_oldest_first[index]  = view_age[HISTORY-1-index];
-      known_oldest_first[index] = 32'(raw_after) > HISTORY - 1 - index;
+      view_oldest_first[index]  = history_q[HISTORY-1-index];
+      known_oldest_first[index] = 32'(raw_number) > HISTORY - 1 - index;
     end
-    view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_start_small) +
-        (SHIFT_W + 2)'(sync_late_lane);
+    view_oldest_first[HISTORY] = word_smp_q;
+    known_oldest_first[HISTORY] = has_samples;
+    since_before = raw_number - (sync_now ? sync_q.word : start_word_q);
+    if ($signed(since_before) > 31) begin
+      view_shift_wide = '0;
+    end else if ($signed(since_before) < -32) begin
+      view_shift_wide = (SHIFT_W + 2)'(2 * HISTORY);
+    end else begin
+      view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_before) +
+          (SHIFT_W + 2)'(sync_late_lane);
+    end
     if (view_shift_wide < 0) begin
       view_shift = '0;
     end else if (view_shift_wide > (SHIFT_W + 2)'(2 * HISTORY - 1)) begin
@@ -230,9 +238,8 @@ module swr_det_framer
     end else begin
       view_shift = SHIFT_W'(view_shift_wide);
     end
-    view_shifted  = ((VIEW_ROWS + 1) * WORD_W)'({{WORD_W{1'b0}}, view_oldest_first} >>
-                                                (32'(view_shift) * WORD_W));
-    known_shifted = (VIEW_ROWS + 1)'({1'b0, known_oldest_first} >> view_shift);
+    view_shifted  = view_oldest_first >> (32'(view_shift) * WORD_W);
+    known_shifted = known_oldest_first >> view_shift;
   end
 
   // The split of a row between its two words is the sector's lane split, taken
