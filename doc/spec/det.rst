@@ -62,7 +62,7 @@ Ports
      - ``swr_close_t``
      - one cycle with ``valid`` when a sector's close word leaves the merge
 
-A request issued in cycle ``t`` (on the port in ``t``) has its metric set on
+A request on ``det_ddnp_bm_req[e]`` in cycle ``t`` has its metric set on
 ``ddnp_det_bm[e]`` in cycle ``t + 5``. The detector has no other flow control. It
 never stalls its input, and its output has no ready.
 
@@ -131,9 +131,9 @@ A window *opens* when the first of its samples reaches the framer. That is the
 sync position for window 0, and for window ``w`` the arrival of data bit
 ``128 w - 34``, which is the first of the two samples that the first step uses
 as history. When data bit 94 has already arrived with the sync position, window
-1 opens in the cycle after it. An open window is launched, runs its forward and backward passes and
-passes the merge exactly once. A window that has not opened when its sector
-closes is never launched.
+1 opens in the cycle after it. An open window is launched, runs its forward and
+backward passes and passes the merge exactly once. A window that has not opened
+when its sector closes is never launched.
 
 Trellis
 -------
@@ -359,8 +359,8 @@ Cycle ``c`` is the cycle in which a word is on ``eq_det_word``.
   step 18 is processed in ``t95 + 88``. The reliabilities of data bits 0 and 1
   are written to the reorder buffer at the end of ``t95 + 89``.
 * The merge starts a window in the cycle after its reorder buffer is complete,
-  if it has finished the previous window by then, and word ``j`` of the window is on
-  ``det_dec_word`` in ``t95 + 92 + j``. The close word follows in the cycle after
+  if it has finished the previous window by then, and word ``j`` of the window
+  is on ``det_dec_word`` in ``t95 + 92 + j``. The close word follows in the cycle after
   the sector's last data word. A close with no data word ahead of it is on
   ``det_dec_word`` 5 cycles after its word was on ``eq_det_word``.
 
@@ -413,7 +413,7 @@ These figures fit the architecture's budget lines:
 
 An ADC bubble (a cycle without a non-empty word) changes no arithmetic. A step
 whose positions have not arrived waits for its next parity cycle, so a window
-ends at most two cycles after its last sample arrives.
+issues its last step at most two cycles after its last sample is written.
 
 Memories and buffers
 --------------------
