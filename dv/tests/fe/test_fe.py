@@ -20,7 +20,7 @@ def check_units(banks, plan, record):
     end = len(plan)
     lts_updates = chain.lts_updates(plan)
     problems = []
-    fe_words, _ = chain.fe_expected(banks, plan, record.fb)
+    fe_words, fe_model = chain.fe_expected(banks, plan, record.fb)
     problems.append(chain.compare("front end", record.fe, within(fe_words, end)))
 
     itr_words, itr_model = chain.itr_expected(banks, record.fe, record.fb)
@@ -36,6 +36,21 @@ def check_units(banks, plan, record):
     det, fb, eq_model = chain.eq_expected(banks, record.itr, lts_updates)
     problems.append(chain.compare("equalizer samples", record.det, within(det, end)))
     problems.append(chain.compare("equalizer feedback", fb_rows(record.fb), fb_rows(within(fb, end))))
+
+    # snapshots and target updates
+    seen = [(c, h["seq"], h["bank"], chain.signed([v["base"]], 12)[0], v["gain"]) for c, h, v in record.snaps["fe"]]
+    want = [(x["cycle"], x["seq"], x["bank"], x["base"], x["gain"]) for x in fe_model.snapshots if x["cycle"] < end]
+    seen += [(c, h["seq"], h["bank"], chain.signed([v["freq"]], 32)[0]) for c, h, v in record.snaps["itr"]]
+    want += [(x["cycle"], x["seq"], x["bank"], x["freq"]) for x in itr_model.snapshots if x["cycle"] < end]
+    seen += [(c, h["seq"], h["bank"], chain.signed(v["fir"], 10), chain.signed(v["tgt"], 10))
+             for c, h, v in record.snaps["eq"]]
+    want += [(x["cycle"], x["seq"], x["bank"], x["fir"], x["tgt"]) for x in eq_model.snapshots if x["cycle"] < end]
+    seen += [(c, u["bank"], chain.signed(u["tgt"], 10)) for c, u in record.tgt]
+    want += [(x["cycle"], x["bank"], x["tgt"]) for x in eq_model.tgt_updates if x["cycle"] < end]
+    if sorted(map(repr, seen)) != sorted(map(repr, want)):
+        missing = sorted(set(map(repr, want)) - set(map(repr, seen)))[:3]
+        extra = sorted(set(map(repr, seen)) - set(map(repr, want)))[:3]
+        problems.append(f"snapshots or target updates differ: expected but not seen {missing}, seen only {extra}")
     return [problem for problem in problems if problem], itr_model, eq_model
 
 
