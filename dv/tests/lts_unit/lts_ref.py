@@ -1,9 +1,3 @@
-"""Transaction-level reference of the LTS loop, written from its chapter of the specification.
-
-It holds when the stream leaves at least 9 idle cycles after every word that ends
-a window or loads a bank, so that every update is in force before the next word.
-"""
-
 CLASSES = 8
 ACC_MAX = (1 << 23) - 1
 ACC_MIN = -(1 << 23)
@@ -39,6 +33,12 @@ def expected_levels(bits, est, first, last):
 
 
 class LtsRef:
+    """The LTS loop word by word, from its chapter of the specification.
+
+    It matches the unit when at least 9 idle cycles follow every word that ends a
+    window or loads a bank, so that every update is in force before the next word.
+    """
+
     def __init__(self):
         self.target = [(0, 0)] * 3
         self.bank = 0
