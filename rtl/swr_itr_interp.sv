@@ -49,14 +49,21 @@ module swr_itr_interp
     );
   end
 
+  // Padded to 32 entries so that every 5-bit index reads a defined sample
+  logic [31:0][SWR_X_W-1:0] window_pad;
+  logic [31:0]              erase_pad;
+
+  assign window_pad = {((32 - SWR_ITR_HIST) * SWR_X_W)'(0), nco_window};
+  assign erase_pad  = {(32 - SWR_ITR_HIST)'(0), nco_window_erase};
+
   always_comb begin
     for (int j = 0; j < SWR_LANES; j++) begin
       logic [4:0] first;
       first = 5'(signed'(nco_base[j])) + 5'(Offset);
       for (int i = 0; i < SWR_ITR_TAPS; i++) begin
-        taps_c[j][i] = nco_window[first+5'(i)];
+        taps_c[j][i] = window_pad[first+5'(i)];
       end
-      erase_c[j] = nco_window_erase[first+5'd2] || nco_window_erase[first+5'd3];
+      erase_c[j] = erase_pad[first+5'd2] || erase_pad[first+5'd3];
     end
   end
 

@@ -567,3 +567,53 @@ async def sync_search_random(dut):
             got = [(p["word"], p["lane"]) for _, p in run.syncs]
             assert got == [(start >> 3, start & 7)], f"trial {trial}: sync {got}, expected {start}"
             assert closes[0][1]["status"]["no_sync"] == 0
+
+
+@cocotb.test()
+async def abort_with_nothing_held(dut):
+    """An abort right after the sector start closes with a control-only word."""
+    await reset(dut, itr_par())
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    await run.step(x_word(abort=1))
+    await run.step(x_word(abort=1))
+    await run.idle(12)
+    assert [w[1]["sos"] for w in run.words] == [1, 0]
+    close = run.words[1][1]
+    assert close["close"] == 1 and close["empty"] == 1 and close["status"]["abort_rg"] == 1
+
+
+@cocotb.test()
+async def servo_after_sync_and_saturation(dut):
+    """Full-scale samples saturate z; a servo word after the sync decision closes with abort_sg."""
+    await reset(dut, itr_par(window=120), data_words=64)
+    rng = random.Random(13)
+    run = Run(dut)
+    model = Itr(TAU_ONE)
+    mark = [(SYNC_PATTERN >> (SYNC_LEN - 1 - i)) & 1 for i in range(SYNC_LEN)]
+    bits = [0] * 400
+    for i, b in enumerate(mark):
+        bits[200 + i] = b
+    await run.step(x_word(sos=1, bank_load=1))
+    servo_sent = False
+    for n in range(80):
+        w = n - 1
+        fb = fb_word(sos=1, empty=1) if w < 0 else fb_word(
+            ahat=sum(bits[8 * w + lane] << lane for lane in range(LANES)) if 8 * w + 7 < len(bits) else 0)
+        if run.syncs and not servo_sent:
+            servo_sent = True
+            model.push([0] * LANES)
+            await run.step(x_word(servo=1), fb)
+            break
+        smp = [rng.choice((-128, 127, rng.randint(-128, 127))) for _ in range(LANES)]
+        model.push(smp)
+        await run.step(x_word(smp), fb)
+    await run.idle(16)
+    assert servo_sent, "the sync was never found"
+    check_stream_marks = [w for w in run.words if not w[1]["sos"]]
+    closes = [w for w in check_stream_marks if w[1]["close"]]
+    assert len(closes) == 1 and closes[0][1]["status"]["abort_sg"] == 1
+    data = [w for w in check_stream_marks if not w[1]["empty"]]
+    want = expected_words(model.z, "flush")
+    assert [w[2] for w in data] == want, "samples differ from the reference"
+    assert max(max(w) for w in want) == 127 and min(min(w) for w in want) == -128
