@@ -125,14 +125,12 @@ def load_banks(dut, banks):
             getattr(dut, f"{unit}_par{index}").value = PARS[unit].pack(bank[unit])
 
 
-async def drive(dut, plan, record, first_cycle=0, watchdog=None):
+async def drive(dut, plan, record, first_cycle=0):
     """One plan entry a cycle, with the outputs read in the cycle whose inputs are set.
 
     A step's ``erase`` flags belong to its ADC word and reach the front end four
     cycles later, and its ``lts`` (bank, estimates) drives lts_eq_est for one cycle.
     """
-    limit = watchdog if watchdog is not None else len(plan) + 100
-    assert len(plan) <= limit, f"watchdog: plan of {len(plan)} cycles exceeds {limit}"
     for offset, step in enumerate(plan):
         cycle = first_cycle + offset
         sample(dut, cycle, record)
@@ -146,6 +144,18 @@ async def drive(dut, plan, record, first_cycle=0, watchdog=None):
         dut.lts_est.value = LTS_UPD.pack(valid=1, bank=update[0], est=update[1]) if update else 0
         await FallingEdge(dut.clk)
     return first_cycle + len(plan)
+
+
+def sector_ends(plan):
+    """Sequence number and last cycle with read gate high, for every sector of a plan."""
+    ends, current = [], None
+    for cycle, step in enumerate(plan):
+        if step["sector"]:
+            current = step["sector"]["seq"]
+            ends.append([current, cycle])
+        elif step["rg"] and current is not None:
+            ends[-1][1] = cycle
+    return [tuple(end) for end in ends]
 
 
 def lts_updates(plan, first_cycle=0):

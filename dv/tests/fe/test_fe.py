@@ -322,11 +322,19 @@ def ranges_check(banks, plan, record, context, log=print):
 # TESTS
 
 
+WATCHDOG_CYCLES = 64
+
+
 async def run(dut, scenario):
+    """Drive a scenario; every sector must close within the watchdog after its read gate falls."""
     banks, plan, context = scenario
     await chain.reset(dut, banks)
     record = chain.Record()
-    await chain.drive(dut, plan, record, watchdog=len(plan) + 10)
+    await chain.drive(dut, plan, record)
+    for seq, last in chain.sector_ends(plan):
+        closes = [cycle for cycle, ctl, _ in record.itr if ctl["close"] and ctl["seq"] == seq]
+        assert closes and closes[0] <= last + WATCHDOG_CYCLES, (
+            f"watchdog: sector {seq} has no close within {WATCHDOG_CYCLES} cycles of its last read-gate cycle {last}")
     return banks, plan, record, context
 
 
