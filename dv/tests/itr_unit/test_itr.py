@@ -151,6 +151,11 @@ async def frozen_tau_one_abort(dut):
     await run.step(x_word(abort=1))
     await run.idle(16)
     check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0, "no_sync": 0})
+    # the sos word is on the input in cycle 0 and the first sample word in cycle 1
+    sos_cycle = run.words[0][0]
+    first_data = [w[0] for w in run.words if not w[1]["empty"]][0]
+    assert sos_cycle == 7, f"sos word out in cycle {sos_cycle}"
+    assert first_data - 1 == 8, f"latency {first_data - 1} cycles"
 
 
 @cocotb.test()
