@@ -387,17 +387,17 @@ together),
 where ``decision`` is set when the cycle made a decision, which then used the old
 D. The feed-forward load replaces both at its edge.
 
-The gains are the bank's. On the synthetic channel at 18.5 dB with +1,000 and
--1,000 ppm, we ran the reference with a returned error taken from the channel's
-noiseless samples, delayed by 21 words, in place of the equalizer (6 sectors
-each way). With acquisition shifts (2, 8) and tracking shifts (4, 10) every
-sector locked, with an RMS phase error of 0.019 T to 0.035 T from bit 2,500 on.
-Before the lower bound on ``freq`` was added, two of these sectors overran,
-because a feed-forward frequency far off pulled tau + freq below one. At 600 ppm
-and 20 dB, tracking shifts (3, 9) and (3, 10) had not locked by bit 2,000. The
-feed-forward frequency has an RMS error of about 700 ppm at 20 dB, so the
-tracking loop finishes the pull-in. The study runs the reference only, and the
-RTL is tied to the reference by the bit-exact tests of its bring-up suite.
+The gains are the bank's. We ran the front-end chain testbench (front end,
+timing recovery and equalizer, with its chain model brought to the rules of this
+chapter) with acquisition shifts (2, 8). With tracking shifts (6, 12) or (8, 14)
+its corner tests at +1,000 and -1,000 ppm and its six-sector range test at
+600 ppm and 20 dB passed. With (4, 10) or (2, 6) the loop is too fast for its
+delay, and every sector of the range test closed with ``itr_overrun``. A
+reference-only study at 18.5 dB showed why the lower bound on ``freq`` is
+needed: without it two of twelve sectors overran, because a feed-forward
+frequency far off pulled tau + freq below one. The feed-forward frequency has
+an RMS error of about 700 ppm at 20 dB, so the tracking loop finishes the
+pull-in.
 
 Returned words are counted from the returned ``sos`` word of the open sector,
 so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
