@@ -591,3 +591,57 @@ async def reset_in_traffic(dut):
     report(failures)
     hdr, _ = bench.snapshot()
     assert not hdr["valid"]
+
+
+@cocotb.test()
+async def adaptation_converges(dut):
+    """On first-order coloured noise the predictors, variances and means settle where they should.
+
+    The noise is n[k] = 0.5 n[k-1] + u[k] with u white at 0.25 target units, so the
+    best taps are w1 = 0.5 (64) and w2 = 0, the whitened error is u, and the inverse
+    variance is 16 (128). The residual means should stay near zero.
+    """
+    rng = random.Random(9)
+    bench = Bench(dut)
+    await bench.start()
+    control = {"mean_shift": 0, "var_shift": 0, "mean_en": 1, "pred_en": 1, "var_en": 1}
+    entries = [ddnp.default_entry(ivar=8)] * 32
+    g1, g2 = 200, 48
+    bench.set_bank(1, make_bank(entries, g1, g2, [0] * 8, control))
+    await load(bench, 1)
+    await settle(bench, 20)
+
+    words = 24000
+    history = [0, 0]
+    noise = 0.0
+    for w in range(words):
+        bits = [rng.randint(0, 1) for _ in range(8)]
+        samples = []
+        for bit in bits:
+            history = [history[-2], history[-1], bit][-3:]
+            level = [2 * b - 1 for b in reversed(history)]
+            noise = 0.5 * noise + rng.gauss(0, 0.25)
+            ideal = level[0] + g1 / 256 * level[1] + g2 / 256 * level[2]
+            samples.append(max(-128, min(127, round(16 * (ideal + noise)))))
+        await bench.tick(dec=data_word(1, sum(b << i for i, b in enumerate(bits)), [20] * 8, samples,
+                                       sos=int(w == 0)))
+    await settle(bench, 10)
+    await bench.tick(dec=close_word(1, seq=2, snap_en=1))
+    snap = None
+    for _ in range(12):
+        hdr, table = bench.snapshot()
+        if hdr["valid"]:
+            snap = table
+            break
+        await bench.tick()
+    assert snap is not None, "no snapshot after the close"
+    seen = [ENTRY.unpack(word) for word in snap["table_bits"]]
+    average = {name: sum(entry[name] for entry in seen) / 32 for name in ("w1", "w2", "ivar", "m0", "m1", "m2")}
+    cocotb.log.info(f"averages over the patterns: {average}")
+    assert 48 <= average["w1"] <= 80, f"w1 settled at {average['w1']}, expected about 64"
+    assert -16 <= average["w2"] <= 16, f"w2 settled at {average['w2']}, expected about 0"
+    assert 96 <= average["ivar"] <= 160, f"ivar settled at {average['ivar']}, expected about 128"
+    for name in ("m0", "m1", "m2"):
+        assert abs(average[name]) <= 6, f"{name} settled at {average[name]}, expected about 0"
+    for entry in seen:
+        assert entry["lvar"] == ddnp.log_variance(entry["ivar"])
