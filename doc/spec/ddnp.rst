@@ -348,8 +348,8 @@ Each field moves by at most one LSB per step. With both shifts at 0 a pattern is
 stepped about once every 256 bits, so the taps and ``ivar`` need some 100,000 to
 200,000 bits to settle from neutral values (on first-order coloured noise with
 a tap of 0.5, ``w1`` reached 59 of 64 and ``ivar`` 117 of 128 after 192,000 bits
-in the unit test). Firmware therefore carries the adapted table from sector to
-sector through the save buffer rather than retraining it.
+in the unit test). The adapted table carries over between sectors of one bank,
+and firmware keeps it across head and zone switches through the save buffer.
 
 The inputs of a step (``M``, ``w1``, ``w2`` and ``ivar``) are read in the cycle
 after the word, and the step is added to the entry as it stands at the end of the
