@@ -348,9 +348,16 @@ test of the bring-up suite, which is one such sector.
      - 0.075 T
      - 0.189 T
 
+The front-end chain testbench, with the equalizer and at 18.5 dB (where the
+floating-point detector reaches a BER of 1e-3), measured 0.100 T at +1,000 ppm
+and 0.094 T at -1,000 ppm over 16 sectors each.
+
 The error is set by the noise in the two 32-bit block phases, scaled by the
 extrapolation from the centre of block B to bit 160. The target of 0.05 T RMS is
-met from about 24 dB. A longer distance between the blocks would need block B's
+met from about 24 dB and missed below it. Even a least-squares fit over every
+preamble bit up to bit 95 would leave about 0.07 T at 20 dB, so meeting the
+target at 18.5 dB needs phase information from later bits than this pipeline can
+use before bit 160. A longer distance between the blocks would need block B's
 measurement ahead of the interpolators, on the raw samples, which this design
 does not do.
 
