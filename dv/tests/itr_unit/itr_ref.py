@@ -1,9 +1,4 @@
-"""Reference of the timing-recovery datapath, written from its specification.
-
-It covers one sector on a stream without bubbles, so that one decision is made
-per cycle: the NCO, interpolators, packer order, acquisition and the preamble
-loop. Returned-word tracking is not modelled.
-"""
+"""Timing-recovery datapath of one sector, one sample word a cycle, from its specification."""
 
 import math
 import os

@@ -514,8 +514,7 @@ async def freq_floor_at_tau_one(dut):
     await run.idle(16)
     assert not model.overrun and model.freq == 0
     check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0})
-    hdr_ok = int(dut.u_dut.u_nco.freq_q.value.to_signed()) == 0
-    assert hdr_ok, "freq left its floor"
+    assert int(dut.u_dut.u_nco.freq_q.value.to_signed()) == 0, "freq left its floor"
 
 
 @cocotb.test()
@@ -615,10 +614,10 @@ async def servo_after_sync_and_saturation(dut):
         await run.step(x_word(smp), fb)
     await run.idle(16)
     assert servo_sent, "the sync was never found"
-    check_stream_marks = [w for w in run.words if not w[1]["sos"]]
-    closes = [w for w in check_stream_marks if w[1]["close"]]
+    words = [w for w in run.words if not w[1]["sos"]]
+    closes = [w for w in words if w[1]["close"]]
     assert len(closes) == 1 and closes[0][1]["status"]["abort_sg"] == 1
-    data = [w for w in check_stream_marks if not w[1]["empty"]]
+    data = [w for w in words if not w[1]["empty"]]
     want = expected_words(model.z, "flush")
     assert [w[2] for w in data] == want, "samples differ from the reference"
     assert max(max(w) for w in want) == 127 and min(min(w) for w in want) == -128
