@@ -20,7 +20,7 @@ SLOTS = 12
 ENGINES = 6
 
 # Schedule offsets from the issue cycle of step 95
-SLOT_FREE_AFTER = 8
+SLOT_FREE_AFTER = 1
 MERGE_READY_AFTER = 90
 MERGE_OUTPUT_DELAY = 2
 CLOSE_ALONE_DELAY = 5

@@ -333,7 +333,7 @@ async def noiseless_sector_error_free(dut):
     rng = np.random.default_rng(101)
     banks = plain_banks(320)
     plan = ds.build_sector(ds.SectorPlan(320, bank=0, seq=1, bank_load=1, target=TARGET), rng)
-    bench, _, _, _ = await check_run(dut, banks, [plan], rng, timing=False)
+    bench, _, _, _ = await check_run(dut, banks, [plan], rng)
     start = plan.preamble_bits + ds.SYNC_LENGTH
     data = [w for w in bench.words if not w["ctl"]["close"]]
     hard = np.array([(w["hard"] >> lane) & 1 for w in data for lane in range(8)])
@@ -449,7 +449,7 @@ async def sync_position_timing(dut):
                                            sigma=sigma_for(20.0), sync_delay=delay,
                                            preamble_bits=192 + seq, stray_sync=(20 if seq % 3 == 1 else None)),
                              rng)
-             for seq, delay in enumerate((0, 10, 5, 1, 10, 0, 7, 3))]
+             for seq, delay in enumerate((0, 10, 5, 1, 23, 0, 13, 3, 17))]
     await check_run(dut, banks, plans, rng)
 
 
@@ -508,7 +508,7 @@ async def longest_sector_noiseless(dut):
     words = 5120
     banks = plain_banks(words)
     plan = ds.build_sector(ds.SectorPlan(words, bank=2, seq=200, bank_load=1, target=TARGET), rng)
-    bench, _, _, _ = await check_run(dut, banks, [plan], rng, timing=False)
+    bench, _, _, _ = await check_run(dut, banks, [plan], rng)
     start = plan.preamble_bits + ds.SYNC_LENGTH
     data = [w for w in bench.words if not w["ctl"]["close"]]
     hard = np.array([(w["hard"] >> lane) & 1 for w in data for lane in range(8)])
