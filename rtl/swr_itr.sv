@@ -1,4 +1,4 @@
-// Interpolated timing recovery: NCO, interpolators, acquisition, loop, sync search and packer.
+// Interpolated timing recovery onto the bit grid.
 module swr_itr
   import swr_pkg::*;
   import swr_itr_pkg::*;
