@@ -252,14 +252,15 @@ class Itr:
         elif decision:
             self.pending_decision = decision
 
+        # a returned word sees the sector state of its cycle, before an input word closes it
+        for word in returned:
+            self._returned(cycle, word)
         for ctl, samples in words:
             self._input(cycle, ctl, samples)
         if cycle in self.packer_in:
             self._pack(cycle, *self.packer_in.pop(cycle))
         for action in self.later.pop(cycle, []):
             action()
-        for word in returned:
-            self._returned(cycle, word)
 
         # one word a cycle to the port, never in the cycle it was queued
         if self.queue and self.queue[0]["placed"] < cycle:

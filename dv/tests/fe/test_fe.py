@@ -279,6 +279,28 @@ def sync_check(banks, plan, record, context):
         assert closes[0][1]["status"]["no_sync"] and closes[0][1]["empty"]
 
 
+def gate_build(kind):
+    """Read gate falling in the data, or servo gate rising in the data, then a sector that must read."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=64)] * 3
+    config = channel.ChannelConfig(snr_db=22.0, ppm=-400.0)
+    cut, first = make_sector(config, 71, 512)
+    if kind == "abort_rg":
+        first = chain.sector_plan(cut.words[:60], chain.sector_fields(seq=1))
+    else:
+        first = chain.sector_plan(cut.words, chain.sector_fields(seq=1), servo=range(50, 53))
+    readback, second = make_sector(config, 72, 512, chain.sector_fields(seq=2, bank_load=0))
+    return banks, first + second, dict(kind=kind, readback=readback)
+
+
+def gate_check(banks, plan, record, context):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    ends = [(w[1]["seq"], [bit for bit in NORMAL_END if w[1]["status"][bit]]) for w in closes_of(record)]
+    assert ends == [(1, [context["kind"]]), (2, [])], f"sector closes {ends}"
+    assert [event["seq"] for event in record.sync] == [1, 2]
+
+
 def ranges_build(sectors=6):
     fir, target = TAPS
     banks = [chain.make_bank(fir, target, data_words=512, fe_loops=True, lms=True, gain_init=922)] * 3
@@ -404,6 +426,18 @@ async def test_sync_found_at_error_limit(dut):
 async def test_sync_missed_one_error_beyond(dut):
     banks, plan, record, context = await run(dut, sync_build(3))
     sync_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_read_gate_drop_in_data(dut):
+    banks, plan, record, context = await run(dut, gate_build("abort_rg"))
+    gate_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_servo_gate_in_data(dut):
+    banks, plan, record, context = await run(dut, gate_build("abort_sg"))
+    gate_check(banks, plan, record, context)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
