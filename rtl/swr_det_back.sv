@@ -130,40 +130,47 @@ module swr_det_back
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_d;
   logic [3:0] ml_d;
 
+  function automatic det_rel_t rel_min(input det_rel_t a, input det_rel_t b);
+    return (b < a) ? b : a;
+  endfunction
+
+  // The recursion is one cycle, so every state's new register is a shallow tree:
+  // the moved values, the injected differences and the clear side by side.
   always_comb begin
     det_field_t ml_field;
     logic [3:0] older_state;
     logic [3:0] newer_state;
 
     rel_in = proc_first_q ? {SWR_STATES{det_rel_t'(DET_REL_MAX)}} : rel_q;
-    ml_in  = proc_first_q ? proc_end_q : ml_q;
-
-    // Move along the stored winners
-    for (int state = 0; state < SWR_STATES; state++) begin
-      rel_d[state] = det_rel_t'(DET_REL_MAX);
-      for (int low = 0; low < 4; low++) begin
-        logic [3:0] from;
-        from = 4'((state % 4) * 4 + low);
-        if ((mem_back_rd_data[from].winner == 2'(state / 4)) && (rel_in[from] < rel_d[state])) begin
-          rel_d[state] = rel_in[from];
-        end
-      end
-    end
-
-    // Inject both losers of the ML state
+    ml_in = proc_first_q ? proc_end_q : ml_q;
     ml_field = mem_back_rd_data[ml_in];
     older_state = {~ml_field.winner[1], ml_field.older_bit, ml_in[3:2]};
     newer_state = {ml_field.newer_bit, ~ml_field.winner[0], ml_in[3:2]};
-    if (ml_field.older_diff < rel_d[older_state]) begin
-      rel_d[older_state] = ml_field.older_diff;
-    end
-    if (ml_field.newer_diff < rel_d[newer_state]) begin
-      rel_d[newer_state] = ml_field.newer_diff;
-    end
-
-    // Trace and clear
     ml_d = {ml_field.winner, ml_in[3:2]};
-    rel_d[ml_d] = det_rel_t'(DET_REL_MAX);
+
+    for (int state = 0; state < SWR_STATES; state++) begin
+      det_rel_t [3:0] arriving;
+      det_rel_t moved;
+      det_rel_t injected;
+
+      // Move along the stored winners
+      for (int low = 0; low < 4; low++) begin
+        logic [3:0] from;
+        from = 4'((state % 4) * 4 + low);
+        arriving[low] = (mem_back_rd_data[from].winner == 2'(state / 4)) ? rel_in[from] :
+            det_rel_t'(DET_REL_MAX);
+      end
+      moved = rel_min(rel_min(arriving[0], arriving[1]), rel_min(arriving[2], arriving[3]));
+
+      // Inject both losers of the ML state
+      injected = rel_min(
+        (older_state == 4'(state)) ? ml_field.older_diff : det_rel_t'(DET_REL_MAX),
+        (newer_state == 4'(state)) ? ml_field.newer_diff : det_rel_t'(DET_REL_MAX)
+      );
+
+      // Trace and clear
+      rel_d[state] = (ml_d == 4'(state)) ? det_rel_t'(DET_REL_MAX) : rel_min(moved, injected);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -197,16 +204,20 @@ module swr_det_back
 
   logic [1:0][DET_REL_W-1:0] bit_rel;
 
+  // Minimum over the states whose bit differs from the ML state's, as a tree
   always_comb begin
     for (int age = 0; age < 2; age++) begin
-      bit_rel[age] = det_rel_t'(DET_REL_MAX);
+      det_rel_t [SWR_STATES-1:0] level;
       for (int state = 0; state < SWR_STATES; state++) begin
-        if ((4'(state) >> (3 - age)) % 2 != (ml_q >> (3 - age)) % 2) begin
-          if (rel_q[state] < bit_rel[age]) begin
-            bit_rel[age] = rel_q[state];
-          end
+        level[state] = (4'(state) >> (3 - age)) % 2 != (ml_q >> (3 - age)) % 2 ? rel_q[state] :
+            det_rel_t'(DET_REL_MAX);
+      end
+      for (int width = SWR_STATES / 2; width >= 1; width = width / 2) begin
+        for (int index = 0; index < width; index++) begin
+          level[index] = rel_min(level[2*index], level[2*index+1]);
         end
       end
+      bit_rel[age] = level[0];
     end
   end
 

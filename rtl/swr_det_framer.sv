@@ -163,9 +163,12 @@ module swr_det_framer
   end
 
   // SYNC ALIGNMENT
-  // Words since the data-start word, as a small signed count. The sync must come
-  // within 24 words of the data start, so the wrap of the word counter never shows.
-  logic [SWR_WCNT_W-1:0] since_start;
+  // Words since the data-start word, as a small signed count, first without and
+  // then with this cycle's word. The sync must come within 24 words of the data
+  // start, so the wrap of the word counter never shows. Everything long is taken
+  // from the count without this cycle's word, whose valid bit arrives late.
+  logic [SWR_WCNT_W-1:0] since_before;
+  logic signed [6:0] since_before_small;
   logic signed [6:0] since_start_small;
   logic [SWR_LANE_W-1:0] sync_split;
   logic sync_late_lane;
@@ -175,18 +178,21 @@ module swr_det_framer
   logic [WIN_W-1:0] sync_windows;
 
   always_comb begin
-    since_start = raw_after - (sync_now ? sync_q.word : start_word_q);
-    if ($signed(since_start) > 31) begin
-      since_start_small = 7'sd31;
-    end else if ($signed(since_start) < -32) begin
-      since_start_small = -7'sd32;
+    since_before = raw_number - (sync_now ? sync_q.word : start_word_q);
+    if ($signed(since_before) > 31) begin
+      since_before_small = 7'sd31;
+    end else if ($signed(since_before) < -32) begin
+      since_before_small = -7'sd32;
     end else begin
-      since_start_small = 7'(since_start);
+      since_before_small = 7'(since_before);
     end
+    since_start_small = since_before_small + 7'(has_samples);
     sync_split = SWR_LANE_W'(3'd2 - sync_q.lane);
     sync_late_lane = (sync_now ? sync_q.lane : lane_q) > 3'd2;
     sync_rel = (rel_t'(since_start_small) <<< 3) - rel_t'(sync_q.lane);
-    delay_back = $signed({2'b00, delay_ptr_after}) - (DET_DELAY_ADDR_W + 2)'(since_start_small);
+
+    // The word holding data bit 0 sits since_before words behind the write pointer
+    delay_back = $signed({2'b00, delay_ptr_q}) - (DET_DELAY_ADDR_W + 2)'(since_before_small);
     if (delay_back < 0) begin
       delay_back = delay_back + (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);
     end else if (delay_back >= (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS)) begin
@@ -205,7 +211,6 @@ module swr_det_framer
   // of its amount, which keeps the word's valid bit off the long path.
   logic [HISTORY:0][WORD_W-1:0] view_oldest_first;
   logic [HISTORY:0] known_oldest_first;
-  logic [SWR_WCNT_W-1:0] since_before;
   logic signed [SHIFT_W+1:0] view_shift_wide;
   logic [SHIFT_W-1:0] view_shift;
   logic [VIEW_ROWS:0][WORD_W-1:0] view_shifted;
@@ -222,15 +227,8 @@ module swr_det_framer
     end
     view_oldest_first[HISTORY] = word_smp_q;
     known_oldest_first[HISTORY] = has_samples;
-    since_before = raw_number - (sync_now ? sync_q.word : start_word_q);
-    if ($signed(since_before) > 31) begin
-      view_shift_wide = '0;
-    end else if ($signed(since_before) < -32) begin
-      view_shift_wide = (SHIFT_W + 2)'(2 * HISTORY);
-    end else begin
-      view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_before) +
-          (SHIFT_W + 2)'(sync_late_lane);
-    end
+    view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_before_small) +
+        (SHIFT_W + 2)'(sync_late_lane);
     if (view_shift_wide < 0) begin
       view_shift = '0;
     end else if (view_shift_wide > (SHIFT_W + 2)'(2 * HISTORY - 1)) begin
