@@ -12,10 +12,7 @@ module swr_ddnp
     // verilator lint_on UNUSEDSIGNAL
     input  swr_bm_req_t    [SWR_ENGINES-1:0] det_ddnp_bm_req,
     output swr_bm_set_t    [SWR_ENGINES-1:0] ddnp_det_bm,
-    // The decision stream is read in full by the adaptation.
-    // verilator lint_off UNUSEDSIGNAL
     input  swr_dec_word_t                    det_dec_word,
-    // verilator lint_on UNUSEDSIGNAL
     input  swr_tgt_upd_t                     eq_ddnp_tgt,
     input  swr_lts_upd_t                     lts_ddnp_est,
     output swr_snap_hdr_t                    ddnp_cfg_snap_hdr,
