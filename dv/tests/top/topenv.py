@@ -38,7 +38,7 @@ STATUS = {"no_sync": 1, "abort_rg": 2, "abort_sg": 4, "overflow": 8, "itr_overru
           "erasures": 64, "record_lost": 128}
 
 ACQ_SHIFTS = (2, 8)
-TRK_SHIFTS = (2, 6)
+TRK_SHIFTS = (7, 12)   # (4, 10) overran within 100 data words at 18.5 dB in the chain model
 FROZEN = (0, 0)
 
 
