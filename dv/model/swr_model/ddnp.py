@@ -164,11 +164,11 @@ def _sign(value):
     return (value > 0) - (value < 0)
 
 
-def adapt_bit(entry, means, pattern, samples, control, lfsr):
-    """Apply one adaptation to an entry dict in place.
+def adapt_step(entry, means, samples, control, lfsr):
+    """The step of one adapted bit as field increments, from the inputs read for it.
 
     means are M[0..2] of the pattern from the working table, samples y[k], y[k-1],
-    y[k-2]. The caller steps the LFSR after the call.
+    y[k-2]. The caller shifts the LFSR after the call.
     """
     noise = [4 * int(samples[j]) - int(means[j]) for j in range(3)]
     e13 = 128 * noise[0] - entry["w1"] * noise[1] - entry["w2"] * noise[2]
@@ -176,18 +176,33 @@ def adapt_bit(entry, means, pattern, samples, control, lfsr):
     energy = e6 * e6 * entry["ivar"]
     mean_gate = lfsr.low_zero(control["mean_shift"])
     var_gate = lfsr.low_zero(control["var_shift"], 16)
+    step = {}
     if control["mean_en"] and mean_gate:
         for j, name in enumerate(("m0", "m1", "m2")):
-            entry[name] = sat(entry[name] + _sign(noise[j]), 8)
+            step[name] = _sign(noise[j])
     if control["pred_en"] and mean_gate:
-        entry["w1"] = sat(entry["w1"] + _sign(e13) * _sign(noise[1]), 8)
-        entry["w2"] = sat(entry["w2"] + _sign(e13) * _sign(noise[2]), 8)
+        step["w1"] = _sign(e13) * _sign(noise[1])
+        step["w2"] = _sign(e13) * _sign(noise[2])
     if control["var_en"] and var_gate:
-        if energy < IVAR_MEDIAN:
-            entry["ivar"] = min(255, entry["ivar"] + 1)
-        elif energy > IVAR_MEDIAN:
-            entry["ivar"] = max(1, entry["ivar"] - 1)
-        entry["lvar"] = log_variance(entry["ivar"])
+        step["ivar"] = (energy < IVAR_MEDIAN) - (energy > IVAR_MEDIAN)
+    return step
+
+
+def land_step(entry, step):
+    """Add a step to an entry as it stands; returns whether the entry changed."""
+    before = dict(entry)
+    for name, change in step.items():
+        if name == "ivar":
+            entry["ivar"] = min(255, max(1, entry["ivar"] + change))
+            entry["lvar"] = log_variance(entry["ivar"])
+        else:
+            entry[name] = sat(entry[name] + change, 8)
+    return entry != before
+
+
+def adapt_bit(entry, means, pattern, samples, control, lfsr):
+    """Apply one adaptation to an entry dict in place, with no pipeline delay."""
+    land_step(entry, adapt_step(entry, means, samples, control, lfsr))
 
 
 class Adapter:
@@ -233,105 +248,224 @@ class Adapter:
 
 # WORKING COPIES
 
-BUILD_CYCLES = 13
+BUILD_SWAP = 12          # cycles from a build start to the swap of w1, w2 and the means
+BUILD_VISIBLE = 13       # cycles from a build start to the first request on the port that sees the table
+BUILD_SPACING = 17       # cycles between two build starts at the least
+SWAP_CYCLES = 4
+BOUNDARY_DELAY = 7       # cycles from the word that ends a window to its boundary
+BUILD_DELAY = 9          # cycles from that word to the start of the build it queues
+STEP_READ = 1            # cycles from a data word to the read of its step's inputs
+STEP_LAND = 6            # cycles from a data word to the end of the cycle its step lands in
+SNAP_DELAY = 8
 
 
 class Copies:
-    """The three working copies of swr_ddnp at transaction level.
+    """The three working copies of swr_ddnp, cycle by cycle.
 
-    Each copy keeps its inputs and a list of table versions with the first request
-    issue cycle that sees each. Feed ctl() with every eq_det_ctl word, target() and
-    estimates() with the tagged updates, and decision() with every det_dec_word
-    word, all in cycle order.
+    Feed ctl() with every eq_det_ctl word, target() and estimates_update() with the
+    tagged updates and decision() with every det_dec_word word, in cycle order, then
+    call finish(). versions[bank] then lists (first request cycle, Table) of every
+    table the lanes used, and snaps the expected save-buffer writes. A request cycle
+    is the cycle in which the request is on the lane's port.
     """
 
-    def __init__(self, banks, delays=None):
+    def __init__(self, banks):
         self.banks = banks
-        self.delays = delays or {}   # extra cycles before version n of a bank takes effect, by (bank, n)
         self.lfsr = Lfsr()
-        self.adapters = [None] * len(banks)
-        self.targets = [(0, 0)] * len(banks)
-        self.estimates = [[0] * 8 for _ in banks]
-        self.pending_target = [None] * len(banks)
-        self.pending_estimates = [None] * len(banks)
-        self.versions = [[] for _ in banks]
-        self.builder_free = 0
-        self.data_words = 0
-        self.snaps = []
+        self.events = []
+        self.order = 0
 
-    def _build(self, bank, start):
-        adapter = self.adapters[bank]
-        table = Table(adapter.entries, *self.targets[bank], self.estimates[bank])
-        delay = self.delays.get((bank, len(self.versions[bank])), 0)
-        self.versions[bank].append((start + BUILD_CYCLES + delay, table))
-        adapter.changed = False
+    def _event(self, cycle, rank, kind, *data):
+        self.events.append((cycle, rank, self.order, kind, data))
+        self.order += 1
+
+    # INPUT EVENTS
 
     def ctl(self, cycle, ctl):
-        if not (ctl.get("valid") and ctl.get("bank_load")):
-            return
-        bank = int(ctl["bank"])
-        par = self.banks[bank]
-        self.adapters[bank] = Adapter(bank_entries(par), par["ddnp"]["ctl"], self.lfsr)
-        self.targets[bank] = bank_target(par)
-        self.estimates[bank] = bank_estimates(par)
-        self.pending_target[bank] = None
-        self.pending_estimates[bank] = None
-        self._build(bank, cycle + 1)
-        self.builder_free = cycle + 1 + BUILD_CYCLES
+        if ctl.get("valid") and ctl.get("bank_load"):
+            self._event(cycle, 0, "load", int(ctl["bank"]))
 
     def target(self, cycle, update):
         if update.get("valid"):
-            self.pending_target[update["bank"]] = (wrap(update["tgt"][0], 10), wrap(update["tgt"][1], 10))
+            self._event(cycle, 1, "target", int(update["bank"]),
+                        (wrap(update["tgt"][0], 10), wrap(update["tgt"][1], 10)))
 
     def estimates_update(self, cycle, update):
         if update.get("valid"):
-            self.pending_estimates[update["bank"]] = [wrap(v, 8) for v in update["est"]]
+            self._event(cycle, 1, "estimates", int(update["bank"]), [wrap(v, 8) for v in update["est"]])
+
+    def decision(self, cycle, word):
+        self._event(cycle, 2, "word", word)
+
+    # SIMULATION
+
+    def finish(self):
+        banks = range(len(self.banks))
+        self.entries = [None for _ in banks]
+        self.control = [None for _ in banks]
+        self.targets = [(0, 0) for _ in banks]
+        self.estimates = [[0] * 8 for _ in banks]
+        self.pending_target = [None for _ in banks]
+        self.pending_estimates = [None for _ in banks]
+        self.changed = [False for _ in banks]
+        self.versions = [[] for _ in banks]
+        self.snaps = []
+        queue = []                       # (earliest start, bank) waiting for the builder
+        build = None                     # (start, bank, entries read so far)
+        last_start = -BUILD_SPACING
+        history = None                   # previous data word of the sector, for the pattern
+        word_number = 0
+        window_words = 0
+        pending_steps = []               # (landing cycle, bank, pattern, step)
+
+        events = sorted(self.events)
+        cycle = events[0][0] if events else 0
+        end = (events[-1][0] if events else 0) + 64
+        index = 0
+        reads = []                       # (read cycle, bank, pattern, samples) of adapted bits
+        boundaries = []                  # (boundary cycle, earliest build start)
+        snap_at = []                     # (read cycle, seq, bank)
+        while cycle <= end:
+            # loads and tagged updates of this cycle
+            while index < len(events) and events[index][0] == cycle and events[index][1] < 2:
+                _, _, _, kind, data = events[index]
+                index += 1
+                if kind == "load":
+                    bank = data[0]
+                    par = self.banks[bank]
+                    self.entries[bank] = bank_entries(par)
+                    self.control[bank] = dict(par["ddnp"]["ctl"])
+                    self.targets[bank] = bank_target(par)
+                    self.estimates[bank] = bank_estimates(par)
+                    self.pending_target[bank] = None
+                    self.pending_estimates[bank] = None
+                    start = cycle + 1
+                    if build is not None:
+                        if cycle + 1 < build[0] + BUILD_SWAP:
+                            queue.append((cycle + 1, build[1]))
+                            build = None
+                        else:
+                            start = max(start, build[0] + BUILD_SWAP + SWAP_CYCLES)
+                    queue = [(at, b) for at, b in queue if b != bank]
+                    queue.insert(0, (start, bank, "load"))
+                elif kind == "target":
+                    self.pending_target[data[0]] = data[1]
+                else:
+                    self.pending_estimates[data[0]] = data[1]
+
+            # decision words of this cycle
+            while index < len(events) and events[index][0] == cycle:
+                _, _, _, _, (word,) = events[index]
+                index += 1
+                ctl = word["ctl"]
+                if not ctl.get("valid"):
+                    continue
+                bank = int(ctl["bank"])
+                if not ctl.get("empty"):
+                    hard = word["hard"]
+                    hard = [(hard >> lane) & 1 for lane in range(8)] if isinstance(hard, int) else list(hard)
+                    current = (hard, [wrap(int(v), 6) for v in word["llr"]], [wrap(int(v), 8) for v in word["y"]])
+                    previous = history or ([0] * 8, [0] * 8, [0] * 8)
+                    lane = word_number % 8
+                    bit = 8 * word_number + lane
+                    here = 8 + lane
+                    bits = previous[0] + current[0]
+                    llrs = previous[1] + current[1]
+                    samples = previous[2] + current[2]
+                    if self.entries[bank] is not None:
+                        if bit >= 4 and all(llrs[here - age] != 0 for age in range(3)):
+                            pattern = sum(int(bits[here - age]) << age for age in range(5))
+                            reads.append((cycle + STEP_READ, bank, pattern,
+                                          [samples[here - age] for age in range(3)]))
+                        else:
+                            reads.append((cycle + STEP_READ, bank, None, None))
+                    history = current
+                    word_number += 1
+                    window_words += 1
+                if ctl.get("close"):
+                    history = None
+                    word_number = 0
+                    if ctl.get("snap_en"):
+                        snap_at.append((cycle + SNAP_DELAY, int(ctl["seq"]), bank))
+                if ctl.get("close") or window_words == 16:
+                    window_words = 0
+                    boundaries.append((cycle + BOUNDARY_DELAY, cycle + BUILD_DELAY))
+
+            # boundaries
+            for at, build_at in [b for b in boundaries if b[0] == cycle]:
+                for bank in banks:
+                    if self.entries[bank] is None:
+                        continue
+                    if self.pending_target[bank] is not None:
+                        self.targets[bank] = self.pending_target[bank]
+                        self.pending_target[bank] = None
+                        self.changed[bank] = True
+                    if self.pending_estimates[bank] is not None:
+                        self.estimates[bank] = self.pending_estimates[bank]
+                        self.pending_estimates[bank] = None
+                        self.changed[bank] = True
+                    if self.changed[bank] and all(b != bank for _, b, *rest in queue):
+                        queue.append((build_at, bank))
+                queue.sort(key=lambda item: (len(item) == 2, item[1]))
+
+            # builder
+            # A load starts once any swap under way has finished; other builds keep their spacing.
+            if build is None and queue:
+                loads = [item for item in queue if len(item) == 3 and item[0] <= cycle]
+                ready = [item for item in queue if item[0] <= cycle and cycle >= last_start + BUILD_SPACING]
+                chosen = (loads or ready)[:1]
+                if chosen:
+                    queue.remove(chosen[0])
+                    bank = chosen[0][1]
+                    build = (cycle, bank, [None] * PATTERNS, self.targets[bank], list(self.estimates[bank]))
+                    self.changed[bank] = False
+                    last_start = cycle
+            if build is not None:
+                start, bank, read, target, estimates = build
+                offset = cycle - start
+                if offset < 8:
+                    for pattern in range(4 * offset, 4 * offset + 4):
+                        read[pattern] = dict(self.entries[bank][pattern])
+                if offset == BUILD_SWAP:
+                    table = Table(read, *target, estimates)
+                    table.swap = start + BUILD_VISIBLE
+                    self.versions[bank].append((start + BUILD_VISIBLE, table))
+                if offset == BUILD_SWAP + SWAP_CYCLES - 1:
+                    build = None
+
+            # step inputs read this cycle, with the LFSR in word order
+            for read_cycle, bank, pattern, samples in [r for r in reads if r[0] == cycle]:
+                if pattern is not None:
+                    means = self._means_at(bank, cycle)
+                    step = adapt_step(self.entries[bank][pattern], means[:, pattern], samples,
+                                      self.control[bank], self.lfsr)
+                    pending_steps.append((cycle - STEP_READ + STEP_LAND, bank, pattern, step))
+                self.lfsr.step()
+            reads = [r for r in reads if r[0] != cycle]
+
+            # snapshots read the entries as they stand
+            for at, seq, bank in [item for item in snap_at if item[0] == cycle]:
+                self.snaps.append((seq, bank, [dict(e) for e in self.entries[bank]]))
+
+            # steps that land at the end of this cycle
+            for landing, bank, pattern, step in [item for item in pending_steps if item[0] == cycle]:
+                if land_step(self.entries[bank][pattern], step):
+                    self.changed[bank] = True
+            pending_steps = [item for item in pending_steps if item[0] != cycle]
+            cycle += 1
+        return self
+
+    def _means_at(self, bank, cycle):
+        current = None
+        for _, table in self.versions[bank]:
+            if table.swap <= cycle:
+                current = table
+        return current.means
 
     def table_at(self, bank, cycle):
-        """The working table that a request issued in cycle sees."""
+        """The working table that a request on the lane's port in cycle sees."""
         current = None
         for start, table in self.versions[bank]:
             if start <= cycle:
                 current = table
         return current
-
-    def decision(self, cycle, word):
-        ctl = word["ctl"]
-        if not ctl.get("valid"):
-            return
-        bank = int(ctl["bank"])
-        adapter = self.adapters[bank]
-        if not ctl.get("empty") and adapter is not None:
-            hard = word["hard"]
-            hard = [(hard >> lane) & 1 for lane in range(8)] if isinstance(hard, int) else list(hard)
-            table = self.table_at(bank, cycle)
-            adapter.word(hard, [wrap(int(v), 6) for v in word["llr"]], [wrap(int(v), 8) for v in word["y"]],
-                         table.means)
-            self.data_words += 1
-        if ctl.get("close"):
-            if adapter is not None:
-                adapter.close()
-                if ctl.get("snap_en"):
-                    self.snaps.append((int(ctl["seq"]), bank, [dict(e) for e in adapter.entries]))
-        if ctl.get("close") or self.data_words == 16:
-            self._boundary(cycle + 1)
-
-    def _boundary(self, cycle):
-        self.data_words = 0
-        for bank in range(len(self.banks)):
-            adapter = self.adapters[bank]
-            if adapter is None:
-                continue
-            changed = adapter.changed
-            if self.pending_target[bank] is not None:
-                changed |= self.pending_target[bank] != self.targets[bank]
-                self.targets[bank] = self.pending_target[bank]
-                self.pending_target[bank] = None
-            if self.pending_estimates[bank] is not None:
-                changed |= self.pending_estimates[bank] != self.estimates[bank]
-                self.estimates[bank] = self.pending_estimates[bank]
-                self.pending_estimates[bank] = None
-            if changed:
-                start = max(cycle, self.builder_free)
-                self._build(bank, start)
-                self.builder_free = start + BUILD_CYCLES

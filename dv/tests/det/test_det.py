@@ -18,10 +18,6 @@ DDNP_SNAP = PKG["swr_ddnp_snap_t"]
 TGT_UPD = PKG["swr_tgt_upd_t"]
 LTS_UPD = PKG["swr_lts_upd_t"]
 
-# The model starts a build in the cycle after a boundary. The unit may start it later, so a
-# request in a short span after the model's switch may still see the previous table.
-SWITCH_EARLY = 3
-SWITCH_LATE = 20
 
 
 def sigma_for(snr_db):
@@ -559,85 +555,48 @@ def dump(bench, name):
                          "sets": bench.sets, "snaps": bench.snaps}, handle)
 
 
-def versioned_metrics(bench, cycles, expected_requests, banks, updates, log, delays=None):
-    """Check every metric set against the copy model's tables near its request.
+def versioned_metrics(bench, cycles, expected_requests, banks, updates, log):
+    """Check every metric set against the table that the copy model has in force for its request.
 
-    Returns the faults, the copy model, the observed sets keyed by (window, step)
-    for the detector model, and the issue cycle from which each table version was
-    seen, keyed by (bank, version).
+    Returns the faults, the copy model and the observed sets keyed by (window, step)
+    for the detector model.
     """
-    copies = ddnp.Copies(banks, delays)
-    events = []
+    copies = ddnp.Copies(banks)
     for cycle, (word, _) in enumerate(cycles):
         if word is not None:
-            events.append((cycle, 0, "ctl", word["ctl"]))
+            copies.ctl(cycle, word["ctl"])
     for cycle, update in (updates or {}).items():
-        for kind, value in update.items():
-            events.append((cycle, 1, kind, value))
+        if "tgt" in update:
+            copies.target(cycle, update["tgt"])
+        if "est" in update:
+            copies.estimates_update(cycle, update["est"])
     for word in bench.words:
-        events.append((word["cycle"], 2, "decision", word))
-    for cycle, _, kind, value in sorted(events, key=lambda e: (e[0], e[1])):
-        if kind == "ctl":
-            copies.ctl(cycle, value)
-        elif kind == "tgt":
-            copies.target(cycle, value)
-        elif kind == "est":
-            copies.estimates_update(cycle, value)
-        else:
-            copies.decision(cycle, value)
+        copies.decision(word["cycle"], word)
+    copies.finish()
 
     faults = []
     metric_sets = {}
-    used = []
     for engine in range(ENGINES):
         for seen_list, want_list in zip(split_slots(bench.requests[engine]), split_slots(expected_requests[engine])):
             for seen, want in zip(seen_list, want_list):
-                issue = seen["cycle"] - 1
+                arrival = seen["cycle"]
                 bank = seen["bank"]
                 key = (seen["cycle"] + det.BM_LATENCY, engine)
                 if key not in bench.sets:
                     faults.append(f"engine {engine}: no metric set sampled in cycle {key[0]}")
                     continue
                 observed = [int(v) for v in BM_SET.unpack(bench.sets[key])]
+                table = copies.table_at(bank, arrival)
                 y = [wrap(v, 8) for v in seen["y"]]
-                versions = copies.versions[bank]
-                allowed = [number for number, (start, _) in enumerate(versions)
-                           if start <= issue + SWITCH_EARLY
-                           and (number + 1 == len(versions) or versions[number + 1][0] > issue - SWITCH_LATE)]
-                matched = [number for number in allowed
-                           if observed == [int(v) for v in versions[number][1].bm4(y, seen["zero_info"])]]
-                if not matched:
+                if table is None or observed != [int(v) for v in table.bm4(y, seen["zero_info"])]:
+                    versions = [start for start, _ in copies.versions[bank]]
                     faults.append(f"engine {engine} window {want['window']} step {want['step']} cycle {key[0]}: "
-                                  f"metric set matches no table of bank {bank} in force near issue cycle {issue} "
-                                  f"(versions {allowed})")
-                else:
-                    used.append((issue, bank, matched))
+                                  f"metric set differs from the table of bank {bank} in force for a request in "
+                                  f"cycle {arrival} (tables from cycles {[v for v in versions if abs(v - arrival) < 40]})")
                 metric_sets[(want["window"], want["step"])] = np.array(observed, np.int64)
-
-    # once a request has seen a new table, no later request of that bank sees an older one
-    newest = {}
-    for issue, bank, matched in sorted(used):
-        if max(matched) < newest.get(bank, (0, 0))[0]:
-            faults.append(f"bank {bank}: a request issued in cycle {issue} sees table version {max(matched)} after "
-                          f"one issued in cycle {newest[bank][1]} saw version {newest[bank][0]}")
-        if min(matched) > newest.get(bank, (0, 0))[0]:
-            newest[bank] = (min(matched), issue)
-    switches = {}
-    for issue, bank, matched in sorted(used):
-        if len(matched) == 1 and matched[0] > 0:
-            switches.setdefault((bank, matched[0]), issue)
-    for (bank, number), issue in sorted(switches.items())[:6]:
-        log.info(f"bank {bank} table version {number}: model switch at issue cycle {copies.versions[bank][number][0]}, "
-                 f"first request seeing only it issued in cycle {issue}")
-
-    # first issue cycle that saw only the new version, for the adaptation's means
-    seen_from = {}
-    for issue, bank, matched in sorted(used):
-        if len(matched) == 1:
-            seen_from.setdefault((bank, matched[0]), issue)
     for fault in faults[:8]:
         log.error(fault)
-    return faults, copies, metric_sets, seen_from
+    return faults, copies, metric_sets
 
 
 def compare_snapshots(bench, copies):
@@ -655,7 +614,7 @@ def compare_snapshots(bench, copies):
     return faults
 
 
-async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None, retime=False):
+async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None):
     cycles = cycles or ds.schedule(plans, rng)
     model = model_of(banks, cycles)
     first_words, _, expected_requests, _ = model.finish()
@@ -664,18 +623,7 @@ async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None, 
     await bench.reset()
     stuck = await bench.run(cycles, len(first_words), updates=updates)
     dump(bench, "adaptive" if updates is None else "updates")
-    faults, copies, metric_sets, seen_from = versioned_metrics(bench, cycles, expected_requests, banks, updates,
-                                                               dut._log)
-    if retime:
-        # The cycle in which the adaptation starts to read a new table's means is taken from the
-        # requests, because only the lanes show when a table version takes effect.
-        delays = {}
-        for bank, versions in enumerate(copies.versions):
-            for number in range(1, len(versions)):
-                if (bank, number) in seen_from:
-                    delays[(bank, number)] = max(0, seen_from[(bank, number)] - versions[number][0])
-        faults, copies, metric_sets, _ = versioned_metrics(bench, cycles, expected_requests, banks, updates,
-                                                           dut._log, delays)
+    faults, copies, metric_sets = versioned_metrics(bench, cycles, expected_requests, banks, updates, dut._log)
     expected_words, expected_closes, _, _ = model.finish(metric_sets)
     if stuck and len(bench.words) < len(expected_words):
         faults.append(stuck)
@@ -700,7 +648,6 @@ async def adaptation_in_closed_loop(dut):
         previous = bank
     bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng)
 
-    # the residual means stay put, so the adaptation reads the same means whatever the build timing
     faults += compare_snapshots(bench, copies)
     for fault in faults[-3:]:
         dut._log.error(fault)
@@ -754,7 +701,7 @@ async def mean_adaptation_in_closed_loop(dut):
             int(banks[bank]["det"]["data_words"]), bank=bank, seq=seq, bank_load=int(bank != previous), snap_en=1,
             target=TARGET, sigma=sigma_for(15.0), preamble_bits=197 + seq), rng))
         previous = bank
-    bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng, retime=True)
+    bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng)
     faults += compare_snapshots(bench, copies)
     for fault in faults[-3:]:
         dut._log.error(fault)
