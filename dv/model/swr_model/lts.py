@@ -4,9 +4,8 @@ from .fixed import sat, wrap
 
 CLASSES = 8
 WORDS_PER_WINDOW = 16
-ESTIMATE_DELAY = 4       # cycles from a boundary to the first word that uses its update
+ESTIMATE_DELAY = 9       # cycles from a window's last word, or a load, to the first word that uses the new estimates
 ACC_BITS = 24
-SUM_BITS = 32
 
 
 def transition_class(bits, index):
@@ -59,6 +58,7 @@ class LtsState:
     enable: int = 0
     shift: int = 0
     bank: int = 0
+    parity: int = 0
     acc: list = field(default_factory=lambda: [0] * CLASSES)
     sums: list = field(default_factory=lambda: [0] * CLASSES)
     est: list = field(default_factory=lambda: [0] * CLASSES)
@@ -77,8 +77,8 @@ class LtsModel:
         self.targets = [(0, 0)] * len(banks)
         self.state = LtsState()
         self.target_in_use = (0, 0)
-        self.pending = []          # (boundary cycle, est, target) not yet in force
-        self.in_force = ([0] * CLASSES, (0, 0))
+        self.est_in_use = [0] * CLASSES
+        self.pending = []          # (first word cycle that uses them, estimates)
         self.updates = []
         self.snaps = []
         self.bits = []
@@ -86,7 +86,7 @@ class LtsModel:
         self.samples = []
         self.llrs = []
         self.word_cycles = []
-        self.data_words_since_boundary = 0
+        self.data_words_in_window = 0
 
     # INPUTS
 
@@ -104,47 +104,52 @@ class LtsModel:
         if not ctl.get("valid"):
             return
         self._settle(cycle)
-        state = self.state
         if ctl.get("bank_load"):
-            par = self.banks[ctl["bank"]]["lts"]
-            state.enable = int(par["en"])
-            state.shift = int(par["shift"])
-            state.bank = int(ctl["bank"])
-            state.est = [wrap(v, 8) for v in par["est"]]
-            state.acc = [65536 * v for v in state.est]
-            state.sums = [0] * CLASSES
-            self.target_in_use = self.targets[state.bank]
-            self.pending = []
-            self.in_force = (list(state.est), self.target_in_use)
+            self._load(cycle, int(ctl["bank"]))
         if ctl.get("sos"):
             self.bits, self.classes, self.samples, self.llrs, self.word_cycles = [], [], [], [], []
         if not ctl.get("empty"):
-            self.bits += [(int(word["hard"]) >> lane) & 1 if isinstance(word["hard"], int) else int(word["hard"][lane])
-                          for lane in range(8)]
+            hard = word["hard"]
+            self.bits += [(int(hard) >> lane) & 1 if isinstance(hard, int) else int(hard[lane]) for lane in range(8)]
             for index in range(len(self.bits) - 8, len(self.bits)):
                 self.classes.append(transition_class(self.bits, index))
             self.samples += [wrap(int(v), 8) for v in word["y"]]
             self.llrs += [wrap(int(v), 6) for v in word["llr"]]
             self.word_cycles.append(cycle)
-            count = len(self.word_cycles)
-            if count >= 3:
-                self._evaluate(count - 2)
-            self.data_words_since_boundary += 1
-        if ctl.get("close") or self.data_words_since_boundary == WORDS_PER_WINDOW:
-            self._boundary(cycle + 1, ctl)
+            self._evaluate(len(self.word_cycles) - 2)
+            self.data_words_in_window += 1
+        if ctl.get("close") or self.data_words_in_window == WORDS_PER_WINDOW:
+            self._window_end(cycle, ctl)
 
     # LOOP
 
+    def _load(self, cycle, bank):
+        state = self.state
+        par = self.banks[bank]["lts"]
+        state.enable = int(par["en"])
+        state.shift = int(par["shift"])
+        state.bank = bank
+        state.parity = 0
+        state.est = [wrap(v, 8) for v in par["est"]]
+        if state.enable:
+            middle = 32768 * (state.est[1] + state.est[5])
+            state.acc = [sat(65536 * v - middle, ACC_BITS) for v in state.est]
+        else:
+            state.acc = [65536 * v for v in state.est]
+        state.sums = [0] * CLASSES
+        self.target_in_use = self.targets[bank]
+        self.est_in_use = list(state.est)
+        self.pending = [(cycle + ESTIMATE_DELAY, [a >> 16 for a in state.acc])]
+
     def _settle(self, cycle):
-        while self.pending and cycle - self.pending[0][0] >= ESTIMATE_DELAY:
-            _, est, target = self.pending.pop(0)
-            self.in_force = (est, target)
+        while self.pending and cycle >= self.pending[0][0]:
+            self.est_in_use = self.pending.pop(0)[1]
 
     def _evaluate(self, word):
         """Transitions of data word `word` (from 1), now that word + 1 has arrived."""
         if word < 1:
             return
-        est, (g1, g2) = self.in_force
+        est, (g1, g2) = self.est_in_use, self.target_in_use
         bits, samples, llrs = self.bits, self.samples, self.llrs
         for index in range(8 * word, 8 * word + 8):
             found = self.classes[index]
@@ -156,19 +161,22 @@ class LtsModel:
                       for offset in (-1, 0, 1, 2)]
             z = 256 * errors[0] + (256 + g1) * errors[1] + (g1 + g2) * errors[2] + g2 * errors[3]
             klass, sign = found
-            self.state.sums[klass] = sat(self.state.sums[klass] - sign * z, SUM_BITS)
+            self.state.sums[klass] = self.state.sums[klass] - sign * z
 
-    def _boundary(self, cycle, ctl):
+    def _window_end(self, cycle, ctl):
         state = self.state
-        self.data_words_since_boundary = 0
+        self.data_words_in_window = 0
         if state.enable:
-            acc = [sat(a + ((s * 1024) >> state.shift), ACC_BITS) for a, s in zip(state.acc, state.sums)]
-            middle = (acc[1] + acc[5]) >> 1
-            state.acc = [sat(a - middle, ACC_BITS) for a in acc]
+            step = [(s * 1024) >> state.shift for s in state.sums]
+            middle = (step[1] + step[5] + state.parity) >> 1
+            state.acc = [sat(a + d - middle, ACC_BITS) for a, d in zip(state.acc, step)]
             state.est = [a >> 16 for a in state.acc]
-            self.updates.append(Update(cycle, state.bank, list(state.est)))
+            state.parity ^= (step[1] + step[5]) & 1
+            self.updates.append(Update(cycle + ESTIMATE_DELAY, state.bank, list(state.est)))
+            self.pending.append((cycle + ESTIMATE_DELAY, list(state.est)))
         state.sums = [0] * CLASSES
+
+        # the target in use is copied in the cycle after the word, before the next word arrives
         self.target_in_use = self.targets[state.bank]
-        self.pending.append((cycle, list(state.est), self.target_in_use))
         if ctl.get("close") and ctl.get("snap_en"):
             self.snaps.append((ctl["seq"], ctl["bank"], list(state.est)))

@@ -23,7 +23,7 @@ def shifted_samples(bits, shifts, target):
     return quantize(x / 65536.0, 4, 8)
 
 
-def feed(model, bits, samples, start_cycle, seq, bank_load, gap=5):
+def feed(model, bits, samples, start_cycle, seq, bank_load, gap=9):
     cycle = start_cycle
     words = len(bits) // 8
     for number in range(words):
