@@ -256,10 +256,8 @@ async def test_first_commit_after_reset_each_bank(dut):
         expected, port = assert_chain(env, banks, [chain.sector_start(0, first, 1)], first_beat)
         assert port[0][-1].status == 0 and port[0][0].seq == 0
         assert_decodes(port[0], plan.readback.data_bits, f"first sector on bank {first}")
-        results.cover_bank_switch(3 if False else first, first)
 
         # save buffer 0 holds the loaded parameters of every unit
-        await env.wait_for(lambda: True, 1, "")
         for _ in range(100):
             seqcnt = await env.read(topenv.SAVE_BASE[0])
             if seqcnt and seqcnt % 2 == 0:
@@ -600,7 +598,7 @@ async def test_record_fifo_full(dut):
     plans = [on_bank(banks, 0, seed=80 + i, snr=26.0, lead=1, gap=2) for i in range(count)]
     await env.send(rows_of(plans))
     await env.wait_dones(count, limit=4000)
-    assert not env.beats or len(env.beats) == 0, "beats passed a stalled sink"
+    assert not env.beats, "beats passed a stalled sink"
     lost = STATUS["overflow"] | STATUS["record_lost"]
     statuses = [status for _, status, _ in env.dones]
     assert statuses == [0] * 16 + [lost, lost], f"sector done statuses {[hex(s) for s in statuses]}"

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
