@@ -56,18 +56,40 @@ module swr_det_framer
     return DET_NBITS_W'(value);
   endfunction
 
+  function automatic logic signed [6:0] clamp_since(input logic [SWR_WCNT_W-1:0] count);
+    if ($signed(count) > 31) begin
+      return 7'sd31;
+    end else if ($signed(count) < -32) begin
+      return -7'sd32;
+    end
+    return 7'(count);
+  endfunction
+
   // INPUT REGISTERS
+  // A sync position's distance to the data start is counted as it arrives, from
+  // the words before the word that comes with it, so the sync cycle starts from a
+  // register.
   swr_ctl_t word_ctl_q;
   logic [SWR_LANES-1:0][SWR_Y_W-1:0] word_smp_q;
-  swr_sync_pos_t sync_q;
+  logic sync_valid_q;
+  logic [SWR_SEQ_W-1:0] sync_seq_q;
+  logic [SWR_LANE_W-1:0] sync_lane_q;
+  logic signed [6:0] sync_since_q;
+  logic [SWR_WCNT_W-1:0] raw_after;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_ctl_q <= '0;
-      sync_q     <= '0;
+      word_ctl_q   <= '0;
+      sync_valid_q <= 1'b0;
+      sync_seq_q   <= '0;
+      sync_lane_q  <= '0;
+      sync_since_q <= '0;
     end else begin
-      word_ctl_q <= eq_det_word.ctl.valid ? eq_det_word.ctl : '0;
-      sync_q     <= itr_det_sync;
+      word_ctl_q   <= eq_det_word.ctl.valid ? eq_det_word.ctl : '0;
+      sync_valid_q <= itr_det_sync.valid;
+      sync_seq_q   <= itr_det_sync.seq;
+      sync_lane_q  <= itr_det_sync.lane;
+      sync_since_q <= clamp_since(raw_after - itr_det_sync.word);
     end
   end
 
@@ -78,52 +100,51 @@ module swr_det_framer
   end
 
   // STATE
-  logic                                                         in_sector_q;
-  logic                                                         synced_q;
-  logic     [      SWR_WCNT_W-1:0]                              raw_count_q;
-  swr_ctl_t                                                     sector_q;
-  logic     [SWR_DATA_WORDS_W-1:0]                              data_words_q;
-  logic     [                 3:0]                              llr_shift_q;
-  logic     [                 3:0]                              start_state_q;
-  logic     [      SWR_LANE_W-1:0]                              lane_q;
-  logic     [      SWR_LANE_W-1:0]                              split_q;
-  logic     [DET_DELAY_ADDR_W-1:0]                              delay_start_q;
-  rel_t                                                         rel_q;
-  left_t                                                        data_left_q;
-  logic     [           WIN_W-1:0]                              windows_left_q;
-  logic                                                         cur_open_q;
-  logic     [      DET_SLOT_W-1:0]                              cur_slot_q;
-  logic                                                         cur_phase_q;
-  logic                                                         next_open_q;
-  logic     [      DET_SLOT_W-1:0]                              next_slot_q;
-  logic                                                         next_phase_q;
-  logic     [      DET_SLOT_W-1:0]                              alloc_slot_q;
-  logic                                                         alloc_phase_q;
-  logic     [DET_DELAY_ADDR_W-1:0]                              delay_ptr_q;
-  logic     [       DET_SLOTS-1:0][       1:0][  DET_POS_W-1:0] fill_q;
-  logic     [       DET_SLOTS-1:0][       1:0]                  closed_q;
-  logic     [       DET_SLOTS-1:0][       1:0][DET_NBITS_W-1:0] nbits_q;
-  logic     [         HISTORY-1:0][WORD_W-1:0]                  history_q;
-  logic                                                         replay_q;
-  logic     [      SWR_WCNT_W-1:0]                              start_word_q;
+  logic                                                            in_sector_q;
+  logic                                                            synced_q;
+  logic        [      SWR_WCNT_W-1:0]                              raw_count_q;
+  swr_ctl_t                                                        sector_q;
+  logic        [SWR_DATA_WORDS_W-1:0]                              data_words_q;
+  logic        [                 3:0]                              llr_shift_q;
+  logic        [                 3:0]                              start_state_q;
+  logic        [      SWR_LANE_W-1:0]                              lane_q;
+  logic        [      SWR_LANE_W-1:0]                              split_q;
+  logic        [DET_DELAY_ADDR_W-1:0]                              delay_start_q;
+  rel_t                                                            rel_q;
+  left_t                                                           data_left_q;
+  logic        [           WIN_W-1:0]                              windows_left_q;
+  logic                                                            cur_open_q;
+  logic        [      DET_SLOT_W-1:0]                              cur_slot_q;
+  logic                                                            cur_phase_q;
+  logic                                                            next_open_q;
+  logic        [      DET_SLOT_W-1:0]                              next_slot_q;
+  logic                                                            next_phase_q;
+  logic        [      DET_SLOT_W-1:0]                              alloc_slot_q;
+  logic                                                            alloc_phase_q;
+  logic        [DET_DELAY_ADDR_W-1:0]                              delay_ptr_q;
+  logic        [       DET_SLOTS-1:0][       1:0][  DET_POS_W-1:0] fill_q;
+  logic        [       DET_SLOTS-1:0][       1:0]                  closed_q;
+  logic        [       DET_SLOTS-1:0][       1:0][DET_NBITS_W-1:0] nbits_q;
+  logic        [         HISTORY-1:0][WORD_W-1:0]                  history_q;
+  logic                                                            replay_q;
+  logic signed [                 6:0]                              replay_since_q;
 
   // WORD EVENTS
-  logic                                                         sos;
-  logic                                                         sector_live;
-  logic                                                         has_samples;
-  logic                                                         synced_before;
-  logic                                                         sync_now;
-  logic                                                         closing;
-  logic     [      SWR_WCNT_W-1:0]                              raw_number;
-  logic     [      SWR_WCNT_W-1:0]                              raw_after;
-  swr_ctl_t                                                     sector_now;
+  logic                                                            sos;
+  logic                                                            sector_live;
+  logic                                                            has_samples;
+  logic                                                            synced_before;
+  logic                                                            sync_now;
+  logic                                                            closing;
+  logic        [      SWR_WCNT_W-1:0]                              raw_number;
+  swr_ctl_t                                                        sector_now;
 
   assign sos = word_ctl_q.valid && word_ctl_q.sos;
   assign sector_live = sos || in_sector_q;
   assign has_samples = word_ctl_q.valid && !word_ctl_q.empty && sector_live;
   assign synced_before = synced_q && !sos;
   assign sector_now = sos ? word_ctl_q : sector_q;
-  assign sync_now = sync_q.valid && sector_live && !synced_before && (sync_q.seq == sector_now.seq);
+  assign sync_now = sync_valid_q && sector_live && !synced_before && (sync_seq_q == sector_now.seq);
   assign closing = word_ctl_q.valid && word_ctl_q.close && sector_live;
   assign raw_number = sos ? '0 : raw_count_q;
   assign raw_after = raw_number + SWR_WCNT_W'(has_samples);
@@ -167,7 +188,6 @@ module swr_det_framer
   // then with this cycle's word. The sync must come within 24 words of the data
   // start, so the wrap of the word counter never shows. Everything long is taken
   // from the count without this cycle's word, whose valid bit arrives late.
-  logic [SWR_WCNT_W-1:0] since_before;
   logic signed [6:0] since_before_small;
   logic signed [6:0] since_start_small;
   logic [SWR_LANE_W-1:0] sync_split;
@@ -178,18 +198,11 @@ module swr_det_framer
   logic [WIN_W-1:0] sync_windows;
 
   always_comb begin
-    since_before = raw_number - (sync_now ? sync_q.word : start_word_q);
-    if ($signed(since_before) > 31) begin
-      since_before_small = 7'sd31;
-    end else if ($signed(since_before) < -32) begin
-      since_before_small = -7'sd32;
-    end else begin
-      since_before_small = 7'(since_before);
-    end
+    since_before_small = sync_now ? sync_since_q : replay_since_q;
     since_start_small = since_before_small + 7'(has_samples);
-    sync_split = SWR_LANE_W'(3'd2 - sync_q.lane);
-    sync_late_lane = (sync_now ? sync_q.lane : lane_q) > 3'd2;
-    sync_rel = (rel_t'(since_start_small) <<< 3) - rel_t'(sync_q.lane);
+    sync_split = SWR_LANE_W'(3'd2 - sync_lane_q);
+    sync_late_lane = (sync_now ? sync_lane_q : lane_q) > 3'd2;
+    sync_rel = (rel_t'(since_start_small) <<< 3) - rel_t'(sync_lane_q);
 
     // The word holding data bit 0 sits since_before words behind the write pointer
     delay_back = $signed({2'b00, delay_ptr_q}) - (DET_DELAY_ADDR_W + 2)'(since_before_small);
@@ -392,7 +405,7 @@ module swr_det_framer
     framer_item.win        = open_win;
     framer_item.sector     = sector_now;
     framer_item.delay_addr = sync_now ? sync_delay_start : delay_start_q;
-    framer_item.lane       = sync_now ? sync_q.lane : lane_q;
+    framer_item.lane       = sync_now ? sync_lane_q : lane_q;
     framer_item.has_close  = closing;
     framer_item.close      = word_ctl_q;
   end
@@ -456,7 +469,7 @@ module swr_det_framer
       alloc_slot_q   <= '0;
       alloc_phase_q  <= 1'b0;
       delay_ptr_q    <= '0;
-      start_word_q   <= '0;
+      replay_since_q <= '0;
       replay_q       <= 1'b0;
     end else begin
       replay_q      <= sync_now && !closing;
@@ -483,8 +496,8 @@ module swr_det_framer
       end
 
       if (sync_now) begin
-        start_word_q   <= sync_q.word;
-        lane_q         <= sync_q.lane;
+        replay_since_q <= since_start_small;
+        lane_q         <= sync_lane_q;
         split_q        <= sync_split;
         delay_start_q  <= sync_delay_start;
         rel_q          <= sync_rel;
