@@ -71,6 +71,13 @@ class FltConfig:
     preamble_len: int = channel.PREAMBLE_BITS
     frozen: bool = False             # timing loop holds its phase and frequency
 
+    # transition-shift estimates per class, in T, in the expected sample
+    lts_est: tuple = (0.0,) * 8
+    lts_en: bool = False             # adapt them on the tentative decisions
+    lts_shift: int = 11
+    lts_window: int = 128
+    lts_first: int = channel.PREAMBLE_BITS + channel.DEFAULT_SYNC_LEN + 8
+
     def taps(self):
         if self.fir is None:
             taps = np.zeros(10)
@@ -93,6 +100,22 @@ class FltResult:
     fir: np.ndarray
     target: np.ndarray
     events: dict = field(default_factory=dict)
+    lts_est: np.ndarray = None
+
+
+# TRANSITION SHIFT
+
+
+def shift_of(levels, i, estimates):
+    """Signed class estimate of the transition into NRZ level i, or zero."""
+    if i < 1 or i >= len(levels) or levels[i] == levels[i - 1]:
+        return 0.0
+    run = 1
+    while run < 4 and i - 1 - run >= 0 and levels[i - 1 - run] == levels[i - 1]:
+        run += 1
+    rising = levels[i] > 0
+    sign = 1.0 if rising else -1.0
+    return sign * estimates[4 * (0 if rising else 1) + run - 1]
 
 
 # PREAMBLE PHASE
@@ -154,6 +177,9 @@ class FloatChain:
         ahat = np.zeros(capacity)
         error = np.zeros(capacity)
 
+        lts_est = np.array(config.lts_est, dtype=np.float64)
+        gradient_lts = np.zeros(8)
+        windows = [np.zeros(len(fir)), np.zeros(len(fir))]
         step = config.tau
         next_instant = 0.0
         label_offset = 0
@@ -188,7 +214,7 @@ class FloatChain:
             count += LANES
             next_instant = times[-1] + step
 
-            # equalizer, slicer and loop errors for every bit with its look-ahead in
+            # equalizer and slicer for every bit with its look-ahead in
             while equalized + cursor < count:
                 k = equalized
                 span = k + cursor - np.arange(len(fir))
@@ -196,17 +222,39 @@ class FloatChain:
                 value = float(fir @ window)
                 history = ahat[k - 1] if k >= 1 else 1.0, ahat[k - 2] if k >= 2 else 1.0
                 decision = 1.0 if value - target[1] * history[0] - target[2] * history[1] >= 0 else -1.0
-                expected = decision + target[1] * history[0] + target[2] * history[1]
-                y[k], ahat[k], error[k] = value, decision, value - expected
-                if config.lms_en:
-                    fir -= config.lms_step * error[k] * window * adapt_mask
-                if config.tgt_en:
-                    target[1:] += config.tgt_step * error[k] * np.array(history)
-                if config.gain_en:
-                    gain -= config.gain_step * error[k] * expected * gain
-                if config.base_en:
-                    baseline += config.base_step * error[k] / max(gain, 1e-3)
+                y[k], ahat[k] = value, decision
+                windows[k % 2] = window
                 equalized += 1
+
+                # the previous bit's expected sample needs this bit's transition
+                j = k - 1
+                if j < 0:
+                    continue
+                levels = [ahat[i] - shift_of(ahat, i, lts_est) - shift_of(ahat, i + 1, lts_est) if i >= 0 else -1.0
+                          for i in (j, j - 1, j - 2)]
+                expected = levels[0] + target[1] * levels[1] + target[2] * levels[2]
+                error[j] = y[j] - expected
+                if config.lms_en:
+                    fir -= config.lms_step * error[j] * windows[j % 2] * adapt_mask
+                if config.tgt_en:
+                    past = np.array([ahat[j - 1] if j >= 1 else -1.0, ahat[j - 2] if j >= 2 else -1.0])
+                    target[1:] += config.tgt_step * error[j] * past
+                if config.gain_en:
+                    gain -= config.gain_step * error[j] * expected * gain
+                if config.base_en:
+                    baseline += config.base_step * error[j] / max(gain, 1e-3)
+
+                # transition-shift loop on the transition whose four errors are now known
+                i = j - 2
+                if config.lts_en and i + label_offset >= config.lts_first and ahat[i] != ahat[i - 1]:
+                    signed = shift_of(ahat, i, np.arange(8) + 1.0)
+                    gradient_lts[int(abs(signed)) - 1] -= np.sign(signed) * (
+                        error[i - 1] + (1 + target[1]) * error[i] + (target[1] + target[2]) * error[i + 1]
+                        + target[2] * error[i + 2])
+                if config.lts_en and (j + 1) % config.lts_window == 0:
+                    step_lts = gradient_lts * 2.0**-config.lts_shift
+                    lts_est += step_lts - 0.5 * (step_lts[1] + step_lts[5])
+                    gradient_lts[:] = 0.0
 
             if config.frozen:
                 continue
@@ -266,10 +314,10 @@ class FloatChain:
                     next_instant -= config.acq_kp * eps * step
                     step -= config.acq_ki * eps * step
             elif first_label >= preamble_end and equalized > LANES + 1:
-                k = np.arange(equalized - LANES, equalized)
-                expect = ahat[k] + target[1] * ahat[k - 1] + target[2] * ahat[k - 2]
-                expect_prev = ahat[k - 1] + target[1] * ahat[k - 2] + target[2] * ahat[k - 3]
-                timing = np.sum(y[k - 1] * expect - y[k] * expect_prev)
+                # the expected sample v = y - e carries the transition-shift correction
+                k = np.arange(equalized - 1 - LANES, equalized - 1)
+                expect = y[k] - error[k]
+                timing = np.sum(error[k - 1] * expect - error[k] * (y[k - 1] - error[k - 1]))
                 trk_pipe.append(timing)
                 if len(trk_pipe) > config.trk_delay_words:
                     delayed = trk_pipe.pop(0)
@@ -296,6 +344,7 @@ class FloatChain:
             fir=fir,
             target=target,
             events=events,
+            lts_est=lts_est,
         )
 
 
@@ -422,3 +471,69 @@ def acquisition_error(snr_db, ppm, trials=200, seed=100, bit=160, flt_config=Non
         result = FloatChain(flt_config).run(sector)
         errors[trial] = result.phase_error[np.argmin(np.abs(result.label - bit))]
     return errors
+
+
+# TRANSITION-SHIFT LOOP
+
+
+def lts_sector(y, levels, start, stop, target, estimates, shift=11, window=128):
+    """One sector of the floating-point LTS loop over data bits start to stop-1.
+
+    ``y`` and ``levels`` (NRZ decisions) are indexed by written bit. Estimates are
+    in T and come back relative to the mean of the run-2 classes.
+    """
+    estimates = np.array(estimates, dtype=np.float64)
+    estimates -= 0.5 * (estimates[1] + estimates[5])
+    g1, g2 = target[1], target[2]
+    first_used, last_used = start + 8, stop - 8
+    for begin in range(start, stop, window):
+        end = min(begin + window, stop)
+        low, high = begin - 4, min(end + 4, len(levels) - 1)
+        shifts = np.array([shift_of(levels, i, estimates) for i in range(low, high + 1)])
+        v = levels[low:high] - shifts[:-1] - shifts[1:]
+        expected = v.copy()
+        expected[2:] += g1 * v[1:-1] + g2 * v[:-2]
+        err = y[low:high] - expected
+
+        gradient = np.zeros(8)
+        for i in range(max(begin, first_used), min(end, last_used)):
+            if levels[i] == levels[i - 1]:
+                continue
+            sign = shift_of(levels, i, np.arange(8) + 1.0)
+            klass = int(abs(sign)) - 1
+            n = i - low
+            z = err[n - 1] + (1 + g1) * err[n] + (g1 + g2) * err[n + 1] + g2 * err[n + 2]
+            gradient[klass] += -np.sign(sign) * z
+        step = gradient * 2.0**-shift
+        estimates += step - 0.5 * (step[1] + step[5])
+    return estimates
+
+
+def lts_tracking(shifts, snr_db=18.5, sectors=3, data_bits=40000, seed=5, shift=11, **overrides):
+    """Class estimates after each sector for a channel with the given per-class shifts."""
+    base = channel.ChannelConfig(snr_db=snr_db)
+    settings = calibrate(base)
+    for name, value in overrides.items():
+        setattr(settings, name, value)
+    config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts))
+    rng = np.random.default_rng(seed)
+    estimates = np.zeros(8)
+    history = []
+    for _ in range(sectors):
+        settings.lts_est = tuple(estimates)
+        sector = channel.readback(config=config, rng=rng, data_len=data_bits)
+        result = FloatChain(settings).run(sector)
+        if settings.lts_en:
+            estimates = result.lts_est.copy()
+            history.append(estimates.copy())
+            continue
+        hard, _, _, _ = detect(result, sector)
+        y = np.zeros(len(sector.bits))
+        keep = result.label < len(y)
+        y[result.label[keep]] = result.y[keep]
+        decided = sector.bits.astype(np.float64).copy()
+        decided[sector.data] = hard
+        levels = 2.0 * decided - 1.0
+        estimates = lts_sector(y, levels, sector.data.start, sector.data.stop, result.target, estimates, shift)
+        history.append(estimates.copy())
+    return history

@@ -42,3 +42,20 @@ def test_chain_locks_and_reads_at_maximum_offset():
 def test_acquisition_error_is_small_at_high_snr():
     errors = flt.acquisition_error(35.0, 1000.0, trials=8)
     assert np.sqrt(np.mean(errors**2)) < 0.03
+
+
+def test_lts_estimator_on_ideal_timing():
+    """Per-class shifts read back through the calibrated FIR at the true bit centres."""
+    calibration = flt.calibrate(channel.ChannelConfig(snr_db=30.0))
+    shifts = np.array([0.0, 0.0, 0.0, 0.1, -0.08, 0.0, 0.0, 0.0])
+    config = channel.ChannelConfig(snr_db=30.0, class_shift=tuple(shifts), phase=0.0, jitter_rms=0.0)
+    rng = np.random.default_rng(3)
+    estimates = np.zeros(8)
+    for _ in range(2):
+        sector = channel.readback(config=config, rng=rng, data_len=20000)
+        z = flt.ideal_samples(sector)
+        y = np.convolve(z, calibration.fir)[3:3 + len(z)]
+        levels = 2.0 * sector.bits - 1.0
+        estimates = flt.lts_sector(y, levels, sector.data.start, sector.data.stop, calibration.target, estimates)
+    assert np.max(np.abs(estimates - shifts)) < 0.02
+    assert estimates[1] + estimates[5] == pytest.approx(0.0, abs=1e-12)
