@@ -1,5 +1,4 @@
 import numpy as np
-import pytest
 
 from swr_model import eq, fixed
 

@@ -1,7 +1,5 @@
-import itertools
 
 import numpy as np
-import pytest
 
 from swr_model import fe, fixed
 
