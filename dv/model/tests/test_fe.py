@@ -1,4 +1,3 @@
-
 import numpy as np
 
 from swr_model import fe, fixed
