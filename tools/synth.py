@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -124,6 +125,7 @@ def main():
     command += [str(f) for f in files]
     log_path = build / "synth.log"
     print("synthesis: " + " ".join(command[:7]) + f" ... ({len(files)} files)", flush=True)
+    start = time.monotonic()
     try:
         done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
                               timeout=TIMEOUT_S, stdin=subprocess.DEVNULL)
@@ -131,6 +133,7 @@ def main():
         return fail("gatesyn not found")
     except subprocess.TimeoutExpired:
         return fail(f"synthesis ran past {TIMEOUT_S} s")
+    wall = time.monotonic() - start
     log = done.stdout + done.stderr
     log_path.write_text(log)
     if done.returncode != 0:
@@ -145,6 +148,8 @@ def main():
         cells = module_cells(build / "cell_usage.txt")
         children = module_children(build / f"{top}.v", set(cells))
         wns = float((build / "wns.txt").read_text().split()[-1])
+        unit_slack = [line.split(maxsplit=2) for line in
+                      (build / "unit_slack.txt").read_text().splitlines() if line]
     except (OSError, ValueError, IndexError) as error:
         return fail(f"a synthesis report could not be read: {error}")
     estimate, estimate_line = layout_estimate(log)
@@ -156,11 +161,17 @@ def main():
              f"{'unit':32s} {'instances':>9s} {'cells':>9s} {'area um2':>11s}"]
     for module, note, copies, count, area in unit_totals(top, cells, children):
         lines.append(f"{module + ' ' + note:32s} {copies:9d} {count:9d} {area:11.1f}")
+    lines += ["", "worst endpoint by instance (ideal clocks, wires by fan-out)",
+              f"{'instance':16s} {'slack ps':>9s}  endpoint"]
+    for instance, slack, endpoint in sorted(unit_slack, key=lambda row: float(row[1])):
+        lines.append(f"{instance:16s} {float(slack):9.1f}  {endpoint}")
     lines += ["", f"cells {results.get('cells', '?')}, registers "
               f"{results.get('registers', '?')}, area {results.get('area', '?')} um2",
               f"worst slack by the layout estimate: {estimate:.1f} ps",
               f"worst slack with ideal clocks and unbuffered nets (WNS): {wns:.1f} ps",
               f"twenty worst paths: {build / 'paths.txt'}",
+              f"run time {wall:.0f} s, CPU {results.get('cpu', '?')}, "
+              f"peak {results.get('peak', 'memory ?')}",
               f"warnings in the log: {len(warnings)}"]
     lines += ["  " + w for w in warnings[:20]]
     (build / "summary.txt").write_text("\n".join(lines) + "\n")

@@ -51,4 +51,45 @@ report_design_area > $out_dir/area.txt
 report_wns > $out_dir/wns.txt
 report_tns > $out_dir/tns.txt
 report_checks -path_count 20 > $out_dir/paths.txt
-report_estimate > $out_dir/estimate.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+
+# WORST ENDPOINT BY UNIT
+# Register data pins, macro inputs and output ports, grouped by the first
+# instance below the top, with the setup slack of report_checks.
+set endpoints [all_registers -data_pins]
+foreach port [all_outputs] {
+  lappend endpoints $port
+}
+foreach macro [get_cells -hierarchical -filter "is_macro == true"] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    lappend endpoints $pin
+  }
+}
+
+set unit_slack [dict create]
+set unit_endpoint [dict create]
+foreach endpoint $endpoints {
+  set slack [get_property $endpoint slack_max]
+  if {$slack > 1e20} {
+    continue
+  }
+  # A pin of the top's own cells has one separator, a port none.
+  set path [split [get_full_name $endpoint] /]
+  set unit [expr {[llength $path] > 2 ? [lindex $path 0] : $top}]
+  if {![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit]} {
+    dict set unit_slack $unit $slack
+    dict set unit_endpoint $unit $endpoint
+  }
+}
+
+set report [open $out_dir/unit_slack.txt w]
+dict for {unit slack} $unit_slack {
+  puts $report [format "%s %.1f %s" $unit $slack [get_full_name [dict get $unit_endpoint $unit]]]
+}
+close $report
+
+set report [open $out_dir/unit_paths.txt w]
+close $report
+dict for {unit endpoint} $unit_endpoint {
+  report_checks -to [list $endpoint] >> $out_dir/unit_paths.txt
+}
