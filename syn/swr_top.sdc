@@ -9,6 +9,12 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# DESIGN RULES
+# Synthesis buffers only against a limit set on the design, so the library's
+# 320 ps slew limit is repeated here to keep high-fanout nets out of the
+# netlist that layout receives.
+set_max_transition 320 [current_design]
+
 # PORT DELAYS
 # The formatter, the decoder and the APB master each take 30 % of the cycle
 # outside the block, and hold their data 40 ps past the edge.
