@@ -191,7 +191,7 @@ module swr_itr
   swr_itr_loop u_loop (
       .clk               (clk),
       .rst_n             (rst_n),
-      .seq_loop_open     (seq_open),
+      .seq_loop_zps      (seq_nco_zps),
       .nco_preamble_end  (nco_preamble_end),
       .sync_fb_use       (sync_fb_use),
       .sync_fb_bit       (sync_fb_bit),

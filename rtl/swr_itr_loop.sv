@@ -5,7 +5,7 @@ module swr_itr_loop
 (
     input  logic                                          clk,
     input  logic                                          rst_n,
-    input  logic                                          seq_loop_open,
+    input  logic                                          seq_loop_zps,
     input  swr_itr_bit_t                                  nco_preamble_end,
     input  logic                                          sync_fb_use,
     input  swr_itr_bit_t                                  sync_fb_bit,
@@ -50,8 +50,8 @@ module swr_itr_loop
       term_q       <= '0;
       term_valid_q <= 1'b0;
     end else begin
-      term_valid_q <= sync_fb_use && seq_loop_open;
-      if (sync_fb_use && seq_loop_open) begin
+      term_valid_q <= sync_fb_use && !seq_loop_zps;
+      if (sync_fb_use) begin
         for (int l = 0; l < SWR_LANES; l++) begin
           logic signed  [SWR_E_W-1:0] err;
           logic signed  [SWR_E_W-1:0] err_prev;
@@ -84,7 +84,7 @@ module swr_itr_loop
       half_q       <= '0;
       half_valid_q <= 1'b0;
     end else begin
-      half_valid_q <= term_valid_q;
+      half_valid_q <= term_valid_q && !seq_loop_zps;
       if (term_valid_q) begin
         half_q[0] <= half_t'(term_q[0]) + half_t'(term_q[1]) + half_t'(term_q[2]) + half_t'(term_q[3]);
         half_q[1] <= half_t'(term_q[4]) + half_t'(term_q[5]) + half_t'(term_q[6]) + half_t'(term_q[7]);
@@ -113,7 +113,8 @@ module swr_itr_loop
       loop_nco_phase_trk <= '0;
       loop_nco_freq_pre  <= '0;
       loop_nco_freq_trk  <= '0;
-    end else if (!seq_loop_open) begin
+    end else if (seq_loop_zps) begin
+      // A zero-phase start drops every update still in flight.
       loop_nco_phase_pre <= '0;
       loop_nco_phase_trk <= '0;
       loop_nco_freq_pre  <= '0;

@@ -392,7 +392,9 @@ together),
 * ``freq = fsat(freq + df)``,
 
 where ``decision`` is set when the cycle made a decision, which then used the old
-D. The feed-forward load replaces both at its edge.
+D. The feed-forward load replaces both at its edge. Updates still in flight
+when the sector closes land as usual, and a zero-phase start drops every update
+still in flight, so none reaches a newer epoch or sector.
 
 The gains are the bank's. We ran the front-end chain testbench (front end,
 timing recovery and equalizer, with its chain model brought to the rules of this
