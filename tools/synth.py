@@ -150,6 +150,8 @@ def main():
         wns = float((build / "wns.txt").read_text().split()[-1])
         unit_slack = [line.split(maxsplit=2) for line in
                       (build / "unit_slack.txt").read_text().splitlines() if line]
+        groups = [line.split(maxsplit=1) for line in
+                  (build / "groups.txt").read_text().splitlines() if line]
     except (OSError, ValueError, IndexError) as error:
         return fail(f"a synthesis report could not be read: {error}")
     estimate, estimate_line = layout_estimate(log)
@@ -165,6 +167,9 @@ def main():
               f"{'instance':16s} {'slack ps':>9s}  endpoint"]
     for instance, slack, endpoint in sorted(unit_slack, key=lambda row: float(row[1])):
         lines.append(f"{instance:16s} {float(slack):9.1f}  {endpoint}")
+    lines += ["", "twenty worst endpoint groups (same timing)",
+              f"{'slack ps':>9s}  endpoints"]
+    lines += [f"{float(slack):9.1f}  {group}" for slack, group in groups]
     lines += ["", f"cells {results.get('cells', '?')}, registers "
               f"{results.get('registers', '?')}, area {results.get('area', '?')} um2",
               f"worst slack by the layout estimate: {estimate:.1f} ps",

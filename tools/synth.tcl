@@ -93,3 +93,40 @@ close $report
 dict for {unit endpoint} $unit_endpoint {
   report_checks -to [list $endpoint] >> $out_dir/unit_paths.txt
 }
+
+# WORST ENDPOINT GROUPS
+# The twenty worst endpoints are often the bits of one bus, so endpoints are
+# also grouped with their bit indices and register suffixes taken out, and the
+# worst path of each of the twenty worst groups is reported.
+set group_slack [dict create]
+set group_endpoint [dict create]
+foreach endpoint $endpoints {
+  set slack [get_property $endpoint slack_max]
+  if {$slack > 1e20} {
+    continue
+  }
+  regsub -all {\[[0-9]+\]} [get_full_name $endpoint] {[*]} group
+  regsub {\$_[A-Z0-9_]+_/} $group {/} group
+  if {![dict exists $group_slack $group] || $slack < [dict get $group_slack $group]} {
+    dict set group_slack $group $slack
+    dict set group_endpoint $group $endpoint
+  }
+}
+
+set ranked {}
+dict for {group slack} $group_slack {
+  lappend ranked [list $group $slack]
+}
+set ranked [lrange [lsort -real -index 1 $ranked] 0 19]
+
+set report [open $out_dir/groups.txt w]
+foreach row $ranked {
+  puts $report [format "%.1f %s" [lindex $row 1] [lindex $row 0]]
+}
+close $report
+
+set report [open $out_dir/group_paths.txt w]
+close $report
+foreach row $ranked {
+  report_checks -to [list [dict get $group_endpoint [lindex $row 0]]] >> $out_dir/group_paths.txt
+}
