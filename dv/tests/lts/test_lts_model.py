@@ -5,7 +5,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from swr_model.fixed import BANK, BANKS, CTL, DEC_WORD, PKG, wrap
-from swr_model.lts import ESTIMATE_DELAY, LtsModel, transition_class
+from swr_model.lts import ESTIMATE_DELAY, LtsModel
+from swr_model.lts_measure import shifted_samples
 
 TGT_UPD = PKG["swr_tgt_upd_t"]
 LTS_UPD = PKG["swr_lts_upd_t"]
@@ -19,26 +20,6 @@ def lts_bank(g1, g2, est=(0,) * 8, en=1, shift=9):
     bank["eq"]["tgt"] = [g1 & 0x3FF, g2 & 0x3FF]
     bank["lts"].update(est=[v & 0xFF for v in est], en=en, shift=shift)
     return bank
-
-
-def shifted_samples(rng, bits, g1, g2, shifts, noise):
-    """Equalized samples (1/16 target unit) of bits whose transitions are moved by shifts (1/256 T)."""
-    classes = [transition_class(bits, i) for i in range(len(bits))]
-
-    def moved(i):
-        if i < 1 or i >= len(bits) or classes[i] is None:
-            return 0
-        klass, sign = classes[i]
-        return sign * shifts[klass]
-
-    def level(i):
-        return 256 * (2 * bits[i] - 1) - moved(i) - moved(i + 1) if i >= 0 else -256
-
-    samples = []
-    for i in range(len(bits)):
-        x = 256 * level(i) + g1 * level(i - 1) + g2 * level(i - 2)
-        samples.append(max(-128, min(127, round(x / 4096 + rng.gauss(0.0, noise)))))
-    return samples
 
 
 class Bench:
@@ -135,7 +116,7 @@ class Bench:
             close_on_data = rng.random() < 0.5
         g1, g2 = (wrap(v, 10) for v in self.model.targets[bank])
         bits = [rng.randint(0, 1) for _ in range(8 * words)]
-        samples = shifted_samples(rng, bits, g1, g2, shifts, noise)
+        samples = shifted_samples(bits, g1, g2, shifts, noise, rng)
         llrs = [0 if rng.random() < zero_llr else rng.choice((-1, 1)) * rng.randint(1, 31) for _ in bits]
         updates = {index: (u1, u2) for index, u1, u2 in target_updates}
         base = {"valid": 1, "bank": bank, "seq": seq, "snap_en": snap_en}
@@ -270,7 +251,7 @@ async def test_reset_mid_traffic_then_load(dut):
 
     # part of the next sector, stopped inside its second window
     bits = [rng.randint(0, 1) for _ in range(8 * 21)]
-    samples = shifted_samples(rng, bits, 180, 70, SHIFTS[1], 1.0)
+    samples = shifted_samples(bits, 180, 70, SHIFTS[1], 1.0, rng)
     for index in range(21):
         ctl = {"valid": 1, "bank": 1, "seq": 6, "snap_en": 1, "sos": int(index == 0)}
         lanes = slice(8 * index, 8 * index + 8)
