@@ -84,20 +84,34 @@ class Bench:
         for _ in range(cycles):
             await self.tick()
 
+    async def reset(self, cycles=2):
+        """Reset for a few cycles; the model and the records of the port start over."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.det_dec_word.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.m_axis_tvalid.value) or int(dut.sector_done.value):
+                self.faults.append(f"cycle {self.cycle}: tvalid or sector done high in reset")
+        dut.rst_n.value = 1
+        self.model = OutModel()
+        self.dones, self.discards, self.port_sectors, self.beats_in_sector = [], [], [], 0
+
     # STREAM
 
-    async def sector(self, seq, beats, status=0, close_on_data=True, bubble=0.0):
-        """One sector of decision words: beats data words, then the close."""
+    async def sector(self, seq, beats, status=0, close_on_data=True, bubble=0.0, close=True):
+        """One sector of decision words: beats data words, then the close unless close is false."""
         rng = self.rng
         for index in range(beats):
             while rng.random() < bubble:
                 await self.tick()
             ctl = {"valid": 1, "seq": seq, "sos": int(index == 0)}
-            if close_on_data and index == beats - 1:
+            if close and close_on_data and index == beats - 1:
                 ctl.update(close=1, status=status)
             llr = [rng.randint(0, 63) for _ in range(8)]
             await self.tick({"ctl": ctl, "hard": rng.randint(0, 255), "llr": llr, "y": [0] * 8})
-        if beats == 0 or not close_on_data:
+        if close and (beats == 0 or not close_on_data):
             while rng.random() < bubble:
                 await self.tick()
             await self.tick({"ctl": {"valid": 1, "empty": 1, "close": 1, "status": status, "seq": seq,
@@ -243,3 +257,21 @@ async def test_full_buffer_and_free_record(dut):
     bench.compare(range(3))
     assert bench.port_sectors == [(0, 5120, 0), (1, 5120, 0), (2, 1, ABORT_RG | OVERFLOW)], \
         f"port sectors {bench.port_sectors}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reset_in_traffic(dut):
+    """Reset while beats are held and a sector is open, then a sector whose first word comes in the first cycle after it."""
+    bench = await started(dut, 46, ready_rate=0.3)
+    await bench.sector(0, 200)
+    await bench.sector(1, 0, NO_SYNC)
+    await bench.sector(2, 90, close=False)
+    await bench.reset()
+    bench.ready_rate = 0.7
+    await bench.sector(3, 40, bubble=0.1)
+    await bench.sector(4, 0, ABORT_RG)
+    await bench.sector(5, 17, ABORT_SG)
+    await bench.drain(3000)
+    bench.compare(range(3, 6))
+    assert bench.port_sectors == [(3, 40, 0), (4, 1, ABORT_RG), (5, 17, ABORT_SG)], \
+        f"port sectors after the reset {bench.port_sectors}"
