@@ -174,7 +174,6 @@ class Itr:
         self.sector = None
         self.open = False
         self.closed = False
-        self.done = False
         self.freq = 0
         self.sync_events = []
         self.snapshots = []
@@ -182,7 +181,9 @@ class Itr:
         self.acq = []
         self.updates = []
         self.due_counts = []
+        self.dropped = []
         self.decided_bits = 0
+        self.edge_d, self.edge_freq = {}, {}
         self._zero_phase()
 
     # SECTOR STATE
@@ -201,23 +202,26 @@ class Itr:
         self.load_cycle = None
         self.load_first_bit = None
         self.z_by_acq_bit = {}
-        self.edge_d = {}
-        self.edge_freq = {}
+
+        # loop updates still in flight never reach the new epoch
+        self.dropped.extend(sorted(set(self.edge_d) | set(self.edge_freq)))
+        self.edge_d, self.edge_freq = {}, {}
         self.decided = False
         self.pb = self.decided_bits + PREAMBLE_BITS
 
     def _open(self, ctl):
-        self.open, self.closed, self.done = True, False, False
+        self.open, self.closed = True, False
         status = STATUS.zero()
         status["bank_miss"] = ctl["status"]["bank_miss"]
-        self.sector = {"bank": ctl["bank"], "seq": ctl["seq"], "snap_en": ctl["snap_en"],
-                       "status": status, "sync_cycle": None}
         if ctl["bank_load"]:
             self.params = ItrParams.from_bank(self.banks[ctl["bank"]])
+
+        # a flush of the previous sector can still be in the decision pipeline
+        self.sector = {"bank": ctl["bank"], "seq": ctl["seq"], "snap_en": ctl["snap_en"], "status": status,
+                       "sync_cycle": None, "sync_bit": None, "data_bits": self.params.data_bits, "packer": [],
+                       "done": False}
         self.decided_bits = 0
-        self.packer = []
         self.suspended = False
-        self.sync_bit = None
         self.returned_bits = {}
         self.returned_words = 0
         self.search_done = False
@@ -267,10 +271,10 @@ class Itr:
             self._port(cycle, self.queue.popleft())
         self._edge(cycle)
 
-    def _enqueue(self, cycle, word):
+    def _enqueue(self, cycle, word, sector):
         word["placed"] = cycle
-        word["sector"] = self.sector
-        word["status"] = dict(self.sector["status"])
+        word["sector"] = sector
+        word["status"] = dict(sector["status"])
         self.queue.append(word)
 
     def _at(self, cycle, action):
@@ -287,10 +291,9 @@ class Itr:
         if ctl["close"] and ctl["snap_en"]:
             self.snapshots.append({"cycle": cycle + 1, "seq": ctl["seq"], "bank": ctl["bank"], "freq": self.freq})
 
-    def _ctl(self, empty, **fields):
+    def _ctl(self, sector, empty, **fields):
         ctl = CTL.zero()
-        ctl.update(valid=1, empty=empty, bank=self.sector["bank"], seq=self.sector["seq"],
-                   snap_en=self.sector["snap_en"])
+        ctl.update(valid=1, empty=empty, bank=sector["bank"], seq=sector["seq"], snap_en=sector["snap_en"])
         ctl.update(fields)
         return ctl
 
@@ -301,14 +304,16 @@ class Itr:
             return
         if ctl["sos"]:
             self._open(ctl)
-            sos_word = {"ctl": self._ctl(1, sos=1, bank_load=ctl["bank_load"]), "samples": [0] * LANES, "bits": []}
-            self._at(cycle + 6, lambda: self._enqueue(cycle + 6, sos_word))
+            sector = self.sector
+            sos_word = {"ctl": self._ctl(sector, 1, sos=1, bank_load=ctl["bank_load"]), "samples": [0] * LANES,
+                        "bits": []}
+            self._at(cycle + 6, lambda: self._enqueue(cycle + 6, sos_word, sector))
         if not self.open or self.closed:
             return
         if ctl["abort"]:
             self._flush(cycle, "abort_rg")
         elif ctl["servo"]:
-            if self.sync_bit is not None:
+            if self.sector["sync_bit"] is not None:
                 self._flush(cycle, "abort_sg")
             else:
                 self.suspended = True
@@ -340,7 +345,7 @@ class Itr:
     def _decide(self, cycle, flush=None):
         if flush is not None:
             if self.sample_words < 1:
-                self.packer_in[cycle + 5] = ([], flush)
+                self.packer_in[cycle + 5] = ([], flush, self.sector)
                 return
             self.history = self.history[1:] + [[0] * LANES]
             self.flags = self.flags[1:] + [0]
@@ -368,53 +373,56 @@ class Itr:
         if self.new_P < -ONE and flush is None:
             self.closed = True
             flush = "itr_overrun"
-        self.packer_in[cycle + 5] = (bits, flush)
+        self.packer_in[cycle + 5] = (bits, flush, self.sector)
 
     # PACKER
 
-    def _pack(self, cycle, bits, flush):
-        if not self.open or self.done:
+    def _pack(self, cycle, bits, flush, sector):
+        if sector["done"]:
             return
-        self.packer.extend(bits)
-        tail = None if self.sync_bit is None else self.sync_bit + self.params.data_bits + TAIL_BITS - 1
+        packer = sector["packer"]
+        packer.extend(bits)
+        tail = None if sector["sync_bit"] is None else sector["sync_bit"] + sector["data_bits"] + TAIL_BITS - 1
         formed, closing = [], False
-        while len(self.packer) >= LANES:
-            group, self.packer = self.packer[:LANES], self.packer[LANES:]
+        while len(packer) >= LANES:
+            group, packer = packer[:LANES], packer[LANES:]
             formed.append(group)
             if tail is not None and group[0].bit <= tail <= group[-1].bit:
                 closing = True
                 break
 
         # a tail bit in a word that is not full yet closes with zero padding
-        if not closing and tail is not None and any(instant.bit == tail for instant in self.packer):
-            formed.append(self.packer)
+        if not closing and tail is not None and any(instant.bit == tail for instant in packer):
+            formed.append(packer)
             closing = True
         if not closing and flush:
-            if self.packer:
-                formed.append(self.packer)
+            if packer:
+                formed.append(packer)
             closing = True
         else:
             flush = None
         if closing:
-            self.packer = []
-            self.done = True
-            self.closed = True
+            packer = []
+            sector["done"] = True
+            if sector is self.sector:
+                self.closed = True
+        sector["packer"] = packer
         for index, group in enumerate(formed):
             last = closing and index == len(formed) - 1
             if last and flush:
-                self.sector["status"][flush] = 1
-            self._enqueue(cycle, self._sample_word(group, close=last))
+                sector["status"][flush] = 1
+            self._enqueue(cycle, self._sample_word(sector, group, close=last), sector)
         if closing and not formed:
             if flush:
-                self.sector["status"][flush] = 1
-            self._enqueue(cycle, {"ctl": self._ctl(1, close=1), "samples": [0] * LANES, "bits": []})
+                sector["status"][flush] = 1
+            self._enqueue(cycle, {"ctl": self._ctl(sector, 1, close=1), "samples": [0] * LANES, "bits": []}, sector)
 
-    def _sample_word(self, group, close=False):
+    def _sample_word(self, sector, group, close=False):
         samples = [instant.z for instant in group] + [0] * (LANES - len(group))
         erase = sum(instant.erase << lane for lane, instant in enumerate(group))
-        data_end = None if self.sync_bit is None else self.sync_bit + self.params.data_bits - 1
+        data_end = None if sector["sync_bit"] is None else sector["sync_bit"] + sector["data_bits"] - 1
         dend = any(instant.bit == data_end for instant in group)
-        ctl = self._ctl(0, close=int(close), dend=int(dend), lane=(data_end & 7) if dend else 0, erase=erase)
+        ctl = self._ctl(sector, 0, close=int(close), dend=int(dend), lane=(data_end & 7) if dend else 0, erase=erase)
         return {"ctl": ctl, "samples": samples, "bits": [instant.bit for instant in group]}
 
     # ACQUISITION AND PREAMBLE LOOP
@@ -452,7 +460,7 @@ class Itr:
             self.edge_d[edge] = self.edge_d.get(edge, 0) - floor_shift(error << gain_p, kp_shift)
         if ki_shift:
             self.edge_freq.setdefault(edge, []).append(-floor_shift(error << gain_i, ki_shift))
-        self.updates.append({"edge": edge, "error": error})
+        self.updates.append({"edge": edge, "error": error, "seq": self.sector["seq"]})
 
     def _fsat(self, value):
         return min(max(value, -(1 << 23), (1 << 30) - self.params.tau30), (1 << 23) - 1)
@@ -513,28 +521,28 @@ class Itr:
                 window = [self.returned_bits.get(k - params.sync_len + 1 + i) for i in range(params.sync_len)]
                 if None not in window and sum(a != b for a, b in zip(window, pattern)) <= params.sync_max_err:
                     self.search_done = True
-                    self._at(cycle + 3, lambda k0=k + 1: self._sync(cycle + 3, k0))
+                    self._at(cycle + 3, lambda k0=k + 1, sector=self.sector: self._sync(cycle + 3, k0, sector))
                     return
             if k == end:
                 self.search_done = True
-                self._at(cycle + 3, lambda: self._no_sync(cycle + 3))
+                self._at(cycle + 3, lambda sector=self.sector: self._no_sync(cycle + 3, sector))
                 return
 
-    def _sync(self, cycle, k0):
-        if self.closed:
+    def _sync(self, cycle, k0, sector):
+        if self.closed or sector is not self.sector:
             return
-        self.sync_bit = k0
-        self.sector["sync_cycle"] = cycle
+        sector["sync_bit"] = k0
+        sector["sync_cycle"] = cycle
         self.sync_events.append({"cycle": cycle, "seq": self.sector["seq"], "word": k0 >> 3, "lane": k0 & 7})
 
-    def _no_sync(self, cycle):
-        if self.closed:
+    def _no_sync(self, cycle, sector):
+        if self.closed or sector is not self.sector:
             return
-        self.sector["status"]["no_sync"] = 1
-        self.closed = self.done = True
-        self.packer = []
+        sector["status"]["no_sync"] = 1
+        sector["done"] = self.closed = True
+        sector["packer"] = []
         self.packer_in = {}
-        self._enqueue(cycle, {"ctl": self._ctl(1, close=1), "samples": [0] * LANES, "bits": []})
+        self._enqueue(cycle, {"ctl": self._ctl(sector, 1, close=1), "samples": [0] * LANES, "bits": []}, sector)
 
     def _track(self, cycle, first, word):
         errors = [sat(e, 9) for e in word["err"]]

@@ -272,3 +272,45 @@ def test_servo_in_preamble_restarts_acquisition():
     assert len(restarted) == 2
     assert model.pb == restarted[1].bit + 192
     assert model.load_first_bit == 160
+
+
+# LOOP UPDATES AROUND A CLOSE
+
+
+def aborted_run(restart_gap=None, trk=(0, 4)):
+    """Zero samples, returned words with a steady error, and an abort after 60 words.
+
+    With ``restart_gap`` the next sector starts that many cycles after the abort.
+    """
+    model = itr.Itr([bank(tau=1.25, trk=trk, sync_window=1000)] * 3)
+    words = [(cycle, ctl(seq=1, snap_en=1, sos=int(cycle == 0), bank_load=int(cycle == 0)), [0] * 8)
+             for cycle in range(60)]
+    words.append((60, ctl(seq=1, snap_en=1, abort=1, empty=1), [0] * 8))
+    if restart_gap is not None:
+        words += [(60 + restart_gap + i, ctl(seq=2, sos=int(i == 0)), [0] * 8) for i in range(4)]
+    err = [3, -2, 5, 1, -4, 2, 0, -1]
+    returned = [(17 + w, {"ctl": ctl(seq=1), "ahat": 0b10110010, "y": [40, -30, 35, 20, -45, 30, -25, 10],
+                          "err": err}) for w in range(50)]
+    return model, model.run(words, returned)
+
+
+def test_updates_in_flight_at_a_close_land():
+    model, out = aborted_run()
+    late = [u for u in model.updates if u["edge"] > 60]
+    assert late, "no update was in flight at the abort"
+    assert not model.dropped
+    total = sum(-((u["error"] << 16) >> 4) for u in model.updates)
+    assert model.snapshots and model.snapshots[0]["freq"] == total
+    assert model.freq == total
+
+
+def test_zero_phase_start_drops_updates_in_flight():
+    model, out = aborted_run(restart_gap=2)
+    assert model.dropped and model.dropped == [u["edge"] for u in model.updates if u["edge"] >= 62]
+    assert model.freq == 0
+
+    # the flush after the abort still closes the first sector, ahead of the second sector's sos
+    closes = [w for w in out if w["ctl"]["close"]]
+    assert [(w["ctl"]["seq"], w["ctl"]["status"]["abort_rg"]) for w in closes] == [(1, 1)]
+    starts = [w for w in out if w["ctl"]["sos"]]
+    assert [w["ctl"]["seq"] for w in starts] == [1, 2] and starts[1]["cycle"] > closes[0]["cycle"]

@@ -301,6 +301,43 @@ def gate_check(banks, plan, record, context):
     assert [event["seq"] for event in record.sync] == [1, 2]
 
 
+def restart_build():
+    """Read gate drops in the data and the next sector starts two cycles later, with loop updates in flight."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=64)] * 3
+    config = channel.ChannelConfig(snr_db=22.0, ppm=-400.0)
+    cut, _ = make_sector(config, 71, 512)
+    first = chain.sector_plan(cut.words[:60], chain.sector_fields(seq=1), tail=1)
+    readback, second = make_sector(config, 72, 512, chain.sector_fields(seq=2, bank_load=0), lead=1)
+    return banks, first + second, dict(kind="abort_rg", readback=readback)
+
+
+def restart_check(banks, plan, record, context):
+    gate_check(banks, plan, record, context)
+    _, itr_model, _ = check_units(banks, plan, record)
+    assert any(update["seq"] == 1 for update in itr_model.updates if update["edge"] in itr_model.dropped), (
+        "no loop update of the aborted sector was in flight at the next sector start")
+
+
+def short_wedge_build():
+    """A one-word servo wedge while the preamble loop runs, then a whole sector."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=32)] * 3
+    config = channel.ChannelConfig(snr_db=22.0, ppm=-700.0)
+    rng = np.random.default_rng(43)
+    before = channel.readback(config=config, rng=rng, bits=channel.preamble_bits(200))
+    readback = channel.readback(data_bits=rng.integers(0, 2, 256), config=config, rng=rng)
+    words = list(before.words[:22]) + [np.zeros(8, dtype=int)] + list(readback.words)
+    plan = chain.sector_plan(words, chain.sector_fields(), servo=range(22, 23))
+    return banks, plan, dict(readback=readback)
+
+
+def short_wedge_check(banks, plan, record, context):
+    servo_check(banks, plan, record, context)
+    _, itr_model, _ = check_units(banks, plan, record)
+    assert itr_model.dropped, "no preamble loop update was in flight at the restart"
+
+
 def ranges_build(sectors=6):
     fir, target = TAPS
     banks = [chain.make_bank(fir, target, data_words=512, fe_loops=True, lms=True, gain_init=922)] * 3
@@ -438,6 +475,18 @@ async def test_read_gate_drop_in_data(dut):
 async def test_servo_gate_in_data(dut):
     banks, plan, record, context = await run(dut, gate_build("abort_sg"))
     gate_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_read_gate_drop_then_next_sector_at_once(dut):
+    banks, plan, record, context = await run(dut, restart_build())
+    restart_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_short_servo_wedge_in_preamble_loop(dut):
+    banks, plan, record, context = await run(dut, short_wedge_build())
+    short_wedge_check(banks, plan, record, context)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
