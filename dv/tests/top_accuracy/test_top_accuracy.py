@@ -21,27 +21,28 @@ SECTOR_BITS = 40960
 # 2. ACCURACY
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def test_accuracy_plain_viterbi(dut):
-    """BER over five 40,960-bit sectors at the floating-point model's 1e-3 SNR, fixed target, plain Viterbi."""
-    env = await test_top.started(dut, 101)
-    bank = make_bank(test_top.FIR, test_top.TARGET, head=4, zone=8, data_words=SECTOR_BITS // 8)
+def accuracy_bank(head):
+    bank = make_bank(test_top.FIR, test_top.TARGET, head=head, zone=8, data_words=SECTOR_BITS // 8)
     bank["fe"].update(gain_en=1, base_en=1)
     bank["eq"].update(lms_en=1)
-    await env.commit(0, bank)
+    bank["itr"]["sync_max_err"] = 2
+    return bank
 
+
+def accuracy_plans(heads):
     rng = np.random.default_rng(2026)
     plans = []
     while sum(len(p.readback.data_bits) for p in plans) < ACCURACY_BITS:
         config = channel.ChannelConfig(snr_db=test_top.ACCURACY_SNR_DB, phase=float(rng.uniform()))
         readback = channel.readback(None, config, rng, data_len=SECTOR_BITS)
-        plans.append(SectorPlan(readback, head=4, zone=8, gap=8))
-    await env.send(test_top.rows_of(plans))
-    await env.wait_beats_for(len(plans), limit=4000)
+        plans.append(SectorPlan(readback, head=heads[len(plans) % len(heads)], zone=8, gap=8))
+    return plans
 
-    port, _ = port_sectors(env.beats)
+
+def measure(dut, name, port, plans):
+    """BER of the port sectors against the written bits, a sector that did not close normally counting whole."""
     assert len(port) == len(plans), f"{len(port)} sectors on the port for {len(plans)} sent"
-    errors, bits, per_sector = 0, 0, []
+    errors, bits, per_sector, closes = 0, 0, [], []
     for beats, plan in zip(port, plans):
         written = plan.readback.data_bits
         hard, _ = sector_bits(beats)
@@ -50,21 +51,57 @@ async def test_accuracy_plain_viterbi(dut):
         else:
             sector_errors = int(np.count_nonzero(hard != written))
         per_sector.append(sector_errors)
+        closes.append((len(beats), beats[-1].status))
         errors += sector_errors
         bits += len(written)
     ber = errors / bits
 
     # floating-point chain on the same sectors, for reference
     flt_config = flt.calibrate(channel.ChannelConfig(snr_db=test_top.ACCURACY_SNR_DB))
-    flt_errors = sum(flt.detect(flt.FloatChain(flt_config).run(p.readback), p.readback)[2] for p in plans)
-    flt_ber = flt_errors / bits
+    flt_per_sector = [int(flt.detect(flt.FloatChain(flt_config).run(p.readback), p.readback)[2]) for p in plans]
+    flt_ber = sum(flt_per_sector) / bits
 
-    results.record("accuracy", snr_db=test_top.ACCURACY_SNR_DB, bits=bits, errors=errors, ber=ber,
-                   limit=BER_LIMIT, ratio_to_operating_ber=ber / BER_AT_OPERATING_POINT,
-                   float_ber_same_sectors=flt_ber, errors_per_sector=per_sector)
-    dut._log.info(f"accuracy: RTL BER {ber:.3e} ({errors} in {bits}), {ber / BER_AT_OPERATING_POINT:.2f} x 1e-3, "
-                  f"floating-point BER on the same sectors {flt_ber:.3e}")
+    results.record(name, snr_db=test_top.ACCURACY_SNR_DB, bits=bits, errors=errors, ber=ber, limit=BER_LIMIT,
+                   ratio_to_operating_ber=ber / BER_AT_OPERATING_POINT, float_ber_same_sectors=flt_ber,
+                   errors_per_sector=per_sector, float_errors_per_sector=flt_per_sector,
+                   beats_and_status=closes)
+    dut._log.info(f"{name}: RTL BER {ber:.3e} ({errors} in {bits}), {ber / BER_AT_OPERATING_POINT:.2f} x 1e-3, "
+                  f"floating-point BER on the same sectors {flt_ber:.3e}, per sector {per_sector}")
     assert ber <= BER_LIMIT, f"BER {ber:.3e} above {BER_LIMIT:.2e} ({errors} errors in {bits} bits)"
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_accuracy_plain_viterbi(dut):
+    """BER over five 40,960-bit sectors in a row on one bank, at the floating-point model's 1e-3 SNR."""
+    env = await test_top.started(dut, 101)
+    await env.commit(0, accuracy_bank(4))
+    plans = accuracy_plans((4,))
+    await env.send(test_top.rows_of(plans))
+    await env.wait_beats_for(len(plans), limit=4000)
+
+    port, _ = port_sectors(env.beats)
+    measure(dut, "accuracy", port, plans)
+    test_top.finish(env)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_accuracy_first_sector_after_switch(dut):
+    """The same sectors on two banks in turn, so every sector is the first after a switch and starts from its bank."""
+    env = await test_top.started(dut, 103)
+    for index, head in enumerate((4, 5)):
+        await env.commit(index, accuracy_bank(head))
+    plans = accuracy_plans((4, 5))
+    for index, plan in enumerate(plans):
+        await test_top.ready_bank(env, index % 2, limit=12000)
+        env.drained.clear()
+        env.rows.extend(topenv.sector_rows(plan, index))
+        await env.wait_for(lambda: len(env.rows) < 200, 12000, "rows of the previous sector")
+    await env.drained.wait()
+    await env.wait_beats_for(len(plans), limit=4000)
+
+    port, _ = port_sectors(env.beats)
+    assert [beats[0].seq for beats in port] == list(range(len(plans)))
+    measure(dut, "accuracy_first_sector_after_switch", port, plans)
     test_top.finish(env)
 
 
