@@ -16,6 +16,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 DEFAULT_SEED = 20261220
+# Compiler processes per Verilator build. Suites built side by side share the
+# cores, because eight large builds at four jobs each stopped with no message.
+COMPILE_JOBS = 4
 DEFAULT_TIMEOUT_S = 300
 BUILD_TIMEOUT_S = 900
 SIMULATORS = ("poppy", "verilator")
@@ -153,8 +156,7 @@ def verilator_commands(suite, build_dir, coverage):
     command += [f"-G{p}" for p in suite["parameters"]]
     command += suite["verilator_args"]
     command += [str(harness)] + [str(s) for s in suite["sources"]]
-    jobs = str(max(1, min(4, os.cpu_count() or 1)))
-    make = ["make", "-j", jobs, "-C", str(obj_dir), "-f", "Vtop.mk"]
+    make = ["make", "-j", str(COMPILE_JOBS), "-C", str(obj_dir), "-f", "Vtop.mk"]
     run = [str(obj_dir / suite["toplevel"])]
     run += [f"+{p.lstrip('+')}" for p in suite["plusargs"]]
     if coverage:
@@ -284,6 +286,8 @@ def main():
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
     build_root = (args.build or root / "build").resolve()
+    global COMPILE_JOBS
+    COMPILE_JOBS = max(1, min(4, (os.cpu_count() or 1) // max(1, args.jobs)))
     names = args.suites or list_suites(root)
     if not names:
         print("error: no suites found", file=sys.stderr)
