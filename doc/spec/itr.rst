@@ -6,7 +6,7 @@ NCO places the bit instants, eight interpolators compute the samples at the
 oldest eight pending instants of each sample word, and a packer forms 8-bit words
 for the equalizer. A second-order loop with a Mueller-Muller detector keeps the
 instants on the bit centres. On the preamble the unit acquires phase and
-frequency from its own samples, and after the preamble it tracks on the error
+frequency from the incoming samples, and after the preamble it tracks on the error
 that the equalizer returns. The unit also finds the sync mark in the returned
 tentative decisions and places the preamble, data-end and close markers.
 
@@ -229,18 +229,51 @@ clear on every output word, and ``erase`` holds the instants' erasure flags
 Acquisition
 -----------
 
-Acquisition works on the unit's own interpolated samples and the known 2T
-preamble. Bit k below is the k-th instant computed since the last zero-phase
-start. The reference vector is ``c_k = r_k + j*i_k`` with
-``r = (+1, +1, -1, -1)`` and ``i = (+1, -1, -1, +1)``, indexed by ``k mod 4``.
+Acquisition measures the phase of the 2T preamble on the sample words as they
+enter the unit, ahead of the history and the interpolators, in two blocks about
+100 samples apart. From the two block phases it forms a frequency estimate and
+the phase error of bit 160, and it loads both into the NCO before the decision
+that computes bit 160. Because the samples are on the ADC grid, the reference
+follows the nominal tau of the bank.
 
-**Blocks.** Block A covers bits 4 to 35 and block B bits 64 to 95. Each block
-gives ``R = sum r_k * z_k`` and ``I = sum i_k * z_k`` (s14). The sums are formed
-as two sums of four lanes at the end of d+5 and accumulated at the end of d+6.
-Bits 0 to 3 are left out because they read the cleared history.
+Sample word u counts the sample words that enter the history since the last
+zero-phase start. The start word itself is word 0 if it has samples. The zero
+word of a flush is not a sample word. Lane j of word u is sample
+``n = 8u + j``, and bit k of the NCO sits at ``k * tau`` samples before the
+load, so a reference that advances by ``1 / (4 tau)`` cycle per sample is on
+the bit grid of the NCO.
 
-**Fold.** The first of these conditions that holds gives the pattern alignment
-q and the folded vector (x0, y0):
+**Reference frequency.** F is ``1 / (4 tau)`` in 2^-24 cycle per sample (u23),
+formed from ``tau30`` with one Newton step:
+
+* ``tau16 = tau30 >> 14``,
+* ``R0 = RT7[(tau30 >> 23) & 127]`` with ``RT7[i] = rha(2^16 * 128 / (128 + i + 0.5))``,
+* ``E = (tau16 * R0) >> 14``,
+* ``R1 = (R0 * (2^19 - E)) >> 17``,
+* ``F = R1 << 5``.
+
+The unit recomputes F for each of the three banks all the time, with a latency
+of three cycles, and takes the value of the word's own bank at a ``bank_load``.
+The tau of a bank therefore must not change in the four cycles before a word
+with ``sos`` and ``bank_load`` for that bank enters the unit. Only idle banks can
+be written, and the front end alone takes five cycles, so this always holds in
+the chain.
+
+**Reference.** Sample n has the reference phase
+``ph(n) = (n * F - 2^21) mod 2^24`` (2^-24 cycle) and the table index
+``p = ph(n) >> 16``. The tables hold ``COS[p] = rha(127 * cos(2 pi p / 256))``
+and ``SIN[p] = rha(127 * sin(2 pi p / 256))`` (s8). The offset of 2^21 (1/8
+cycle) places the bit centres of the NCO at the centres of the fold quadrants
+below.
+
+**Blocks.** Block A covers words 2 to 5 (samples 16 to 47) and block B words 14
+to 19 (samples 112 to 159). Words 0 and 1 are left out because the reference of
+a new epoch is not ready for them. Block A gives
+
+* ``RA = sum x_n * COS[p]`` and ``IA = - sum x_n * SIN[p]`` (s21).
+
+**Phase of block A.** The first of these conditions that holds gives the
+pattern alignment q and the folded vector (x0, y0):
 
 .. list-table::
    :header-rows: 1
@@ -248,118 +281,128 @@ q and the folded vector (x0, y0):
    * - condition
      - q
      - (x0, y0)
-   * - ``R >= |I|``
+   * - ``RA >= |IA|``
      - 0
-     - (R, I)
-   * - ``I >= |R|``
+     - (RA, IA)
+   * - ``IA >= |RA|``
      - 1
-     - (I, -R)
-   * - ``-R >= |I|``
+     - (IA, -RA)
+   * - ``-RA >= |IA|``
      - 2
-     - (-R, -I)
+     - (-RA, -IA)
    * - otherwise
      - 3
-     - (-I, R)
+     - (-IA, RA)
 
-The expected preamble level of bit k is then ``a_k = r_((k + q) mod 4)``. Block
-B is rotated with block A's q to give (xB, yB).
-
-**Phase of block A.** A vectoring CORDIC of 10 iterations (i = 0 to 9) starts
-from ``x = x0 << 4``, ``y = y0 << 4`` (s19), ``th = 0`` (s18, 2^-16 T) and a unit
-vector ``ux = 9949``, ``uy = 0`` (s16). With ``s = +1`` when ``y >= 0`` and -1
-otherwise, each iteration takes
+The expected preamble level of bit k is ``a_k = r_((k + q) mod 4)`` with
+``r = (+1, +1, -1, -1)``. A vectoring CORDIC of 10 iterations (i = 0 to 9)
+starts from ``x = x0``, ``y = y0`` (s22) and ``th = 0`` (s18, 2^-16 T). With
+``s = +1`` when ``y >= 0`` and -1 otherwise, each iteration takes
 
 * ``x' = x + s * (y >>> i)``, ``y' = y - s * (x >>> i)``,
-* ``ux' = ux + s * (uy >>> i)``, ``uy' = uy - s * (ux >>> i)``,
 * ``th' = th + s * A_i``, with ``A_i = rha(2^16 * (2/pi) * atan(2^-i))``.
 
 The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
-81. ``thA = th`` is the phase of block A in T, positive when the instants are
-late. ``m4``, the value of x after iterations 0 to 3, measures the amplitude, and
-(ux, uy) ends at about ``2^14 * (cos thA, -sin thA)``.
+81. ``thA = th`` is the timing error of the NCO at the centre of block A
+(sample 31.5) in T, positive when the instants are late.
 
-**Coefficients.** Feed-forward needs ``m4 >= 2^13``. With L the position of the
-leading one of ``m4``, ``idx = (m4 >> (L - 5)) & 31`` and
-``RT = rha(2^21 / (32 + idx + 0.5))`` (u16):
+**Coefficients.** From block A and tau:
 
-* ``CF = (tau30 >> 14) * 18274`` (u32). 18274 is ``rha(2^20 * K4 * (2/pi) / 60)``
-  with ``K4 = 1.642484`` the CORDIC gain of four iterations, and 60 bits is the
-  distance between the block centres.
-* ``cf = (CF * RT) >> (L + 16)`` (u19) and ``cfp = (CF * 281 * RT) >> (L + 23)``
-  (u21). 281/128 is (60 + 80.5)/64, which extrapolates from the centre of block
-  B (bit 79.5) to bit 160 and converts to NCO units.
-* ``wx = (uy * cf) >>> 16`` and ``wy = (ux * cf) >>> 16`` (s18).
-* ``wxp = (uy * cfp) >>> 16`` and ``wyp = (ux * cfp) >>> 16`` (s20).
-* ``tht = (thA * (tau30 >> 14)) >>> 8`` (s30), the phase of block A in NCO
-  units.
+* ``ra = RA >>> 7`` and ``ia = IA >>> 7`` (s14),
+* ``M2 = ra^2 + ia^2`` (u28). Feed-forward needs ``M2 >= 2^14``.
+* With L the position of the leading one of M2, ``RT = rha(2^21 / (32 + idx +
+  0.5))`` (u16) for ``idx = (M2 >> (L - 5)) & 31``,
+* ``TT = (tau16 * tau16) >> 16`` (u18) and
+  ``TE = 160 * TT - ((63 * tau16) >> 1)`` (u26),
+* ``GF = (TT * 68466) >> 16`` and ``GS = (TE * 68466) >> 22``, where
+  ``68466 = rha(2^24 * (2/pi) * (32/48) / 104)``,
+* ``KF = (GF * RT) >> 20`` (u15) and ``KS = (GS * RT) >> 20`` (u16),
+* ``tht = (thA * tau16) >>> 8`` (s30), the phase of block A in NCO units.
 
-**Frequency and phase.** When block B is complete,
+**Block B.** Each sample of block B has its own pair of weights, formed from
+block A before the sample arrives:
 
-* ``fest = xB * wx + yB * wy`` (s32), the drift in 2^-30 sample per bit,
-* ``step = xB * wxp + yB * wyp + tht`` (s30), the phase at bit 160 in NCO
-  units.
+* ``P = -(SIN[p] * ra + COS[p] * ia) >>> 6`` (s16),
+* ``gF = (P * KF) >>> (L - 9)`` (s22) and ``gS = (P * KS) >>> (L - 9)`` (s23).
 
-For the decision d that computed bit 95, the four products are registered at
-the end of d+7, and ``fest`` and ``step`` are formed in d+8 and held.
+Over block B,
+
+* ``fest = sum x_n * gF``, the drift in 2^-30 sample per bit,
+* ``step = tht + sum x_n * gS``, the phase of bit 160 in NCO units.
+
+Both sums are exact (38 bits hold them). ``sum x_n * gF`` is the imaginary part
+of block B's correlation rotated by the conjugate of block A's, over
+``|A|^2``. It is the phase difference of the blocks as long as
+``|B| = 1.5 |A|``, which the block lengths give at a constant amplitude. The
+block centres are 104 samples apart, so ``fest = tau^2 * dth / 104`` with dth
+the phase difference in T, and ``step`` extrapolates the phase from the centre
+of block A to bit 160, ``(160 tau - 31.5) / 104`` times dth on, in NCO units.
 
 **Load.** The load takes place at the end of the first cycle after which the
-next decision's first bit is 153 or later. That cycle is never before d+8,
-because a decision holds at most 8 bits. At that edge ``freq = fsat(-fest)``
+next decision's first bit is 153 or later. At that edge ``freq = fsat(-fest)``
 and ``D = sat(-step, 27)``, in place of any loop update (none can land there,
 because the preamble loop starts with the load decision and the returned error
-after bit 192). The load decision then holds bit 160 or an earlier bit,
-and the new frequency is used from the third decision after the load (see NCO).
-The load is skipped when ``acq_kp_shift`` is zero or ``m4 < 2^13``. Block A's
+after bit 192). The load decision then holds bit 160 or an earlier bit, and the
+new frequency is used from the third decision after the load (see NCO). The
+load is skipped when ``acq_kp_shift`` is zero or ``M2 < 2^14``. Block A's
 alignment is kept in every case.
 
-The block centres are 60 bits apart rather than about 100 because the result
-must reach the NCO before the decision that holds bit 160, and block B's result
-takes nine cycles from its last decision. At one decision a cycle, bit 95 is
-decided in the decision that holds bits 88 to 95 and the load decision holds
-bits 160 to 167.
+The decision just before the load decision is made for word 19 or a later word,
+so it comes at least two cycles after word 19 enters. The RTL multiplies each
+sample of block B by its weights in the cycle it enters, adds the lanes in two
+groups of four in the next, and the load takes the accumulator together with
+the last word's groups. Block B cannot end later than word 19 for this reason.
+The weights of word 14 are formed while words 10 to 13 enter, and the last of
+their steps needs KF and KS, which are ready seven cycles after word 5 enters.
+This sets the gap between the blocks.
 
 Acquisition accuracy
 --------------------
 
 We ran the reference of this chapter (``dv/tests/itr_unit/itr_ref.py``) on the
 synthetic channel with its defaults (PW50 of 2 T, 0.02 T position jitter,
-tau 1.001) at +1,000 and -1,000 ppm, random initial phase, 100 sectors each,
-with ``acq_kp_shift`` = 3 and the other shifts zero. The error is the
-interpolated instant of bit 160 (phase quantization included) against the bit's
-nominal centre. The RTL matches the reference bit for bit on the acquisition
-test of the bring-up suite, which is one such sector.
+tau 1.001), with the ADC codes scaled by 4 to the front end's output format.
+Each case is 300 sectors at random initial phase with ``acq_kp_shift`` = 3 and
+the other shifts zero. The error of a sector is the median over bits 160 to 167
+of the interpolated instant (phase quantization included) against the bit's
+true centre.
 
 .. list-table::
    :header-rows: 1
 
    * - SNR
-     - RMS error at bit 160
+     - RMS error at bit 160, +1,000 ppm
+     - RMS error at bit 160, -1,000 ppm
      - largest error
    * - no noise
-     - 0.021 T
-     - 0.063 T
+     - 0.010 T
+     - 0.015 T
+     - 0.036 T
    * - 28 dB
-     - 0.035 T
-     - 0.105 T
+     - 0.017 T
+     - 0.019 T
+     - 0.054 T
    * - 24 dB
-     - 0.048 T
-     - 0.114 T
+     - 0.023 T
+     - 0.025 T
+     - 0.073 T
    * - 20 dB
-     - 0.075 T
-     - 0.189 T
+     - 0.035 T
+     - 0.035 T
+     - 0.101 T
+   * - 18.5 dB
+     - 0.041 T
+     - 0.040 T
+     - 0.120 T
 
-The front-end chain testbench, with the equalizer and at 18.5 dB (where the
-floating-point detector reaches a BER of 1e-3), measured 0.100 T at +1,000 ppm
-and 0.094 T at -1,000 ppm over 16 sectors each.
-
-The error is set by the noise in the two 32-bit block phases, scaled by the
-extrapolation from the centre of block B to bit 160. The target of 0.05 T RMS is
-met from about 24 dB and missed below it. Even a least-squares fit over every
-preamble bit up to bit 95 would leave about 0.07 T at 20 dB, so meeting the
-target at 18.5 dB needs phase information from later bits than this pipeline can
-use before bit 160. A longer distance between the blocks would need block B's
-measurement ahead of the interpolators, on the raw samples, which this design
-does not do.
+At 18.5 dB, where the floating-point detector reaches a BER of 1e-3, the
+reference meets the target of 0.05 T RMS at both offsets. The loaded frequency
+then has an RMS error of about 460 ppm at -1,000 ppm. At +1,000 ppm the true tau
+is 1.000, so the lower bound of ``freq`` clips about half of the estimates and
+the error is smaller. The noise in the two block phases sets the figure, and
+most of it comes from block B, because the extrapolation to bit 160 scales it by
+1.24 and block A's by 0.24. The front-end chain testbench has not yet been run
+on this design.
 
 Loop
 ----
@@ -405,8 +448,8 @@ delay, and every sector of the range test closed with ``itr_overrun``. A
 reference-only study at 18.5 dB showed why the lower bound on ``freq`` is
 needed: without it two of twelve sectors overran, because a feed-forward
 frequency far off pulled tau + freq below one. The feed-forward frequency has
-an RMS error of about 700 ppm at 20 dB, so the tracking loop finishes the
-pull-in.
+an RMS error of a few hundred ppm (see Acquisition accuracy), so the tracking
+loop finishes the pull-in.
 
 Returned words are counted from the returned ``sos`` word of the open sector,
 so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
