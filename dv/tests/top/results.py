@@ -9,6 +9,8 @@ STATUS_NAMES = ("no_sync", "abort_rg", "abort_sg", "overflow", "itr_overrun", "b
 GATE_CASES = ("servo_preamble", "servo_sync", "servo_data", "read_gate_data", "read_gate_tail",
               "read_gate_postamble")
 OUTPUT_CASES = ("status_only_beat", "record_fifo_full", "buffer_full", "buffer_empty")
+DETECTOR_CASES = ("short_last_window", "no_data", "adc_bubble")
+SWITCH_BINS = [(a, b) for a in range(3) for b in range(3) if a != b] + ["same"]
 
 
 def results_dir():
@@ -33,8 +35,8 @@ def cover_status_bit(name):
     pass
 
 
-@CoverPoint("top.bank_switch", xf=lambda previous, bank: (previous, bank),
-            bins=[(a, b) for a in range(3) for b in range(3)])
+@CoverPoint("top.bank_switch", xf=lambda previous, bank: (previous, bank) if previous != bank else "same",
+            bins=SWITCH_BINS)
 def cover_bank_switch(previous, bank):
     pass
 
@@ -46,6 +48,11 @@ def cover_gate(case):
 
 @CoverPoint("top.output", bins=list(OUTPUT_CASES))
 def cover_output(case):
+    pass
+
+
+@CoverPoint("top.detector", bins=list(DETECTOR_CASES))
+def cover_detector(case):
     pass
 
 

@@ -108,7 +108,7 @@ def data_word_row(plan, bit):
 BANK_IDS = ((3, 5), (7, 12), (11, 40))
 
 
-def three_banks(frozen=True, words=(128, 96, 64), taus=(1.001, 1.002, 1.003), shifts=(1, 0, 2)):
+def three_banks(frozen=True, words=(128, 96, 60), taus=(1.001, 1.002, 1.003), shifts=(1, 0, 2)):
     build = frozen_bank if frozen else make_bank
     return [build(FIR, TARGET, head=BANK_IDS[b][0], zone=BANK_IDS[b][1], data_words=words[b], tau=taus[b],
                   llr_shift=shifts[b]) for b in range(3)]
@@ -291,7 +291,8 @@ async def test_switch_between_all_banks(dut):
     plans = []
     for index, bank in enumerate(order):
         await ready_bank(env, bank)
-        plan = on_bank(banks, bank, seed=30 + index, snr=26.0, lead=1, gap=6)
+        plan = on_bank(banks, bank, seed=30 + index, snr=26.0, lead=1, gap=6,
+                       bubbles=(40, 41, 97) if index == 0 else ())
         plans.append(plan)
         env.drained.clear()
         env.rows.extend(topenv.sector_rows(plan, index))
@@ -308,6 +309,8 @@ async def test_switch_between_all_banks(dut):
     assert [seq for _, _, seq in env.dones] == list(range(len(order)))
     for previous, bank in zip(order, order[1:]):
         results.cover_bank_switch(previous, bank)
+    results.cover_detector("adc_bubble")
+    results.cover_detector("short_last_window")
     finish(env)
 
 
@@ -348,6 +351,7 @@ async def test_switch_abort_switch(dut):
     _, port = assert_chain(env, banks, decisions_for((0, 1, 2)))
     assert [beats[-1].status for beats in port] == [0, STATUS["abort_rg"], 0]
     assert len(port[1]) == 1 and port[1][0].data == 0, "aborted sector should be one status-only beat"
+    results.cover_detector("no_data")
     assert_decodes(port[2], plans[2].readback.data_bits, "sector on bank 2 after the abort")
     results.cover_output("status_only_beat")
     results.cover_bank_switch(0, 1)
@@ -493,6 +497,7 @@ async def error_then_normal(dut, seed, broken, cover=None):
     assert [seq for _, _, seq in env.dones] == [0, 1]
     if cover:
         results.cover_gate(cover)
+    results.cover_bank_switch(0, 0)
     return env, port
 
 
@@ -520,6 +525,20 @@ async def test_read_gate_drop_in_postamble(dut):
 
     env, port = await error_then_normal(dut, 71, broken, "read_gate_tail")
     assert port[0][-1].status == STATUS["abort_rg"], f"status {port[0][-1].status:#x}"
+    finish(env)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_read_gate_drop_after_tail(dut):
+    """Read gate and adc_valid fall in the postamble after the last tail bit's look-ahead: a normal close."""
+    def broken(banks):
+        plan = on_bank(banks, 0, seed=78, snr=24.0)
+        plan.drop_at = data_word_row(plan, 1024 + 31) - plan.lead + 3
+        return plan
+
+    env, port = await error_then_normal(dut, 78, broken, "read_gate_postamble")
+    assert port[0][-1].status == 0, f"status {port[0][-1].status:#x}"
+    assert len(port[0]) == 128
     finish(env)
 
 
