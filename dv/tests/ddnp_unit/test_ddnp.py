@@ -121,8 +121,10 @@ class Bench:
         return self.cycle - 1
 
     def metrics(self, engine):
-        word = int(self.dut.bm_set.value) >> (engine * SET_W)
-        return BM_SET.unpack(word & ((1 << SET_W) - 1))
+        # Only this engine's slice is converted, because idle lanes hold X after reset.
+        bits = str(self.dut.bm_set.value)
+        low = len(bits) - (engine + 1) * SET_W
+        return BM_SET.unpack(int(bits[low:low + SET_W], 2))
 
     def snapshot(self):
         """The header, and the table once the header is valid (it is X before the first write)."""
