@@ -299,3 +299,24 @@ async def test_integrator_follows_shift_model(dut):
     dut._log.info(f"estimates {final}, worst class {error} LSB off after three sectors")
     assert abs(final[1] + final[5]) <= 1, "run-2 mean left zero"
     assert error < first_error, "the estimates did not move toward the injected shifts"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_saturation_bit_exact(dut):
+    """Estimates loaded at the limits and a step of one per unit of gradient drive the accumulators into saturation."""
+    rng = random.Random(36)
+    banks = [lts_bank(205, 51, (127, -128, 127, -128, 127, -128, 127, -128), en=1, shift=0),
+             lts_bank(-300, 200, (-128, 127, -128, 127, -128, 127, -128, 127), en=1, shift=1),
+             lts_bank(511, -512, (0,) * 8, en=1, shift=15)]
+    bench = Bench(dut, banks)
+    await bench.start()
+    for bank in range(3):
+        await bench.load_target(bank)
+    for seq, bank in enumerate((0, 1, 2, 0)):
+        await bench.sector(rng, bank, 40, [rng.randint(-60, 60) for _ in range(8)], seq, load=True, noise=30.0,
+                           bubble=0.05)
+    await bench.idle(2 * ESTIMATE_DELAY)
+    bench.compare()
+    extremes = sum(v in (127, -128) for _, _, est in bench.updates for v in est)
+    dut._log.info(f"{len(bench.updates)} updates, {extremes} estimates at a limit")
+    assert extremes >= 20, "the accumulators never reached a limit"
