@@ -74,13 +74,21 @@ def assert_chain(env, banks, decisions, first=0):
     return expected, port
 
 
-def finish(env):
+async def finish(env):
+    await env.cycles(3)
     env.check_clean()
+    if not env.resets:
+        frames = 0
+        while not env.sink.empty():
+            env.sink.recv_nowait()
+            frames += 1
+        tlasts = sum(beat.last for beat in env.beats)
+        assert frames == tlasts, f"the stream sink received {frames} frames, the monitor saw {tlasts} tlast beats"
     results.cover_statuses(status for _, status, _ in env.dones)
     results.export_coverage()
 
 
-async def started(dut, seed, ready_rate=1.0):
+async def started(dut, seed, ready_rate=0.8):
     env = TopEnv(dut, seed=seed)
     env.record_rows = True
     await env.start(ready_rate)
@@ -132,7 +140,7 @@ def beat_limit(bits):
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_noiseless_sector_bit_exact(dut):
     """A noiseless 4,096-bit sector on bank 0, loops frozen: error-free and bit-exact against the chain model."""
-    env = await started(dut, 11)
+    env = await started(dut, 11, ready_rate=1.0)
     bank = frozen_bank(FIR, TARGET, head=3, zone=5, data_words=512)
     banks = [bank, frozen_bank(FIR, TARGET), frozen_bank(FIR, TARGET)]
     await env.commit(0, bank)
@@ -146,7 +154,7 @@ async def test_noiseless_sector_bit_exact(dut):
     assert port[0][-1].status == 0, f"status {port[0][-1].status:#x}"
     assert_decodes(port[0], plan.readback.data_bits, "noiseless sector")
     assert_chain(env, banks, [chain.sector_start(0, 0, 1, snap_en=1)])
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
@@ -165,7 +173,7 @@ async def test_noiseless_sector_live_loops(dut):
     port, _ = port_sectors(env.beats)
     assert len(port) == 1 and port[0][-1].status == 0
     assert_decodes(port[0], plan.readback.data_bits, "noiseless sector, loops live")
-    finish(env)
+    await finish(env)
 
 
 # 3. LATENCY
@@ -174,7 +182,7 @@ async def test_noiseless_sector_live_loops(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_latency_full_sector(dut):
     """Every bit of a 40,960-bit sector, from its ADC word to the first beat carrying its LLR, against 320 cycles."""
-    env = await started(dut, 13)
+    env = await started(dut, 13, ready_rate=1.0)
     bits = 40960
     bank = make_bank(FIR, TARGET, head=2, zone=9, data_words=bits // 8)
     await env.commit(0, bank)
@@ -196,7 +204,7 @@ async def test_latency_full_sector(dut):
                    limit_cycles=320, bits=bits)
     dut._log.info(f"latency: max {latency.max()} cycles at data bit {worst}, min {latency.min()}")
     assert latency.max() <= 320, f"latency {latency.max()} cycles at data bit {worst}, limit 320"
-    finish(env)
+    await finish(env)
 
 
 # 5. BANK SWITCHING
@@ -276,7 +284,7 @@ async def test_first_commit_after_reset_each_bank(dut):
         assert ddnp_snap["table_bits"] == bank["ddnp"]["table_bits"], "DDNP table snapshot differs from the bank"
         lts_snap = PKG["swr_lts_snap_t"].unpack(words_value(save[72:74]))
         assert lts_snap["est"] == bank["lts"]["est"], f"LTS snapshot {lts_snap['est']}"
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=16, timeout_unit="ms")
@@ -311,7 +319,7 @@ async def test_switch_between_all_banks(dut):
         results.cover_bank_switch(previous, bank)
     results.cover_detector("adc_bubble")
     results.cover_detector("short_last_window")
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -331,7 +339,7 @@ async def test_short_read_gate_gap(dut):
         assert beats[-1].status == 0, f"sector {bank}: status {beats[-1].status:#x}"
         assert_decodes(beats, plans[bank].readback.data_bits, f"sector on bank {bank}")
     assert_chain(env, banks, decisions_for((0, 1, 2)))
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -356,7 +364,7 @@ async def test_switch_abort_switch(dut):
     results.cover_output("status_only_beat")
     results.cover_bank_switch(0, 1)
     results.cover_bank_switch(1, 2)
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
@@ -395,7 +403,7 @@ async def test_commit_in_last_window_and_servo_gate(dut):
         assert len(beats) == banks[index]["det"]["data_words"], f"sector {index} did not run on bank {index}"
     results.cover_bank_switch(0, 1)
     results.cover_bank_switch(1, 2)
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
@@ -449,7 +457,7 @@ async def test_back_to_back_short_sectors_save_buffers(dut):
             f"buffer {buffer} count {count}: front-end gain of another bank"
         assert eq_word & 0x3FF == bank["eq"]["fir"][0], f"buffer {buffer} count {count}: FIR of another bank"
     assert snapshots, "no consistent snapshot was read"
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -476,7 +484,7 @@ async def test_bank_miss(dut):
     assert [beats[-1].status for beats in port] == [0, STATUS["bank_miss"]]
     assert_decodes(port[1], plans[1].readback.data_bits, "sector with a bank miss")
     assert await env.read(0x0040) == 2, "CNT_BANK_MISS"
-    finish(env)
+    await finish(env)
 
 
 # 6. ERRORS AND MODES
@@ -512,7 +520,7 @@ async def test_read_gate_drop_mid_window(dut):
     env, port = await error_then_normal(dut, 70, broken, "read_gate_data")
     assert port[0][-1].status == STATUS["abort_rg"], f"status {port[0][-1].status:#x}"
     assert 0 < len(port[0]) < 128, f"aborted sector carried {len(port[0])} beats"
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -525,7 +533,7 @@ async def test_read_gate_drop_in_postamble(dut):
 
     env, port = await error_then_normal(dut, 71, broken, "read_gate_tail")
     assert port[0][-1].status == STATUS["abort_rg"], f"status {port[0][-1].status:#x}"
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -539,7 +547,7 @@ async def test_read_gate_drop_after_tail(dut):
     env, port = await error_then_normal(dut, 78, broken, "read_gate_postamble")
     assert port[0][-1].status == 0, f"status {port[0][-1].status:#x}"
     assert len(port[0]) == 128
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -556,7 +564,7 @@ async def test_servo_gate_in_preamble(dut):
     assert port[0][-1].status == 0, f"status {port[0][-1].status:#x}"
     assert_decodes(port[0], plan.readback.data_bits, "sector with servo gate in the preamble")
     results.cover_gate("servo_preamble")
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -570,7 +578,7 @@ async def test_servo_gate_in_sync_search(dut):
 
     env, port = await error_then_normal(dut, 77, broken, "servo_sync")
     dut._log.info(f"servo gate over the sync mark: {len(port[0])} beats, status {port[0][-1].status:#x}")
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -584,7 +592,7 @@ async def test_servo_gate_in_data(dut):
 
     env, port = await error_then_normal(dut, 73, broken, "servo_data")
     assert port[0][-1].status == STATUS["abort_sg"], f"status {port[0][-1].status:#x}"
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
@@ -602,7 +610,7 @@ async def test_no_sync(dut):
     assert env.dones[0][1] == STATUS["no_sync"]
     assert await env.read(topenv.CNT_NO_SYNC) == 1
     results.cover_output("status_only_beat")
-    finish(env)
+    await finish(env)
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
@@ -634,7 +642,7 @@ async def test_record_fifo_full(dut):
     for index, beats in enumerate(port):
         assert_decodes(beats, plans[index].readback.data_bits, f"sector {index}")
     results.cover_output("record_fifo_full")
-    finish(env)
+    await finish(env)
 
 
 async def apb_read_raw(env, address, limit=8):
@@ -694,4 +702,4 @@ async def test_reset_mid_traffic(dut):
     assert len(env.dones) == dones_before + 1 and env.dones[-1][2] == 0
     assert_chain(env, banks, decisions_for((0,)), beats_at_reset)
     assert_decodes(port[0], plan.readback.data_bits, "sector after reset")
-    finish(env)
+    await finish(env)

@@ -176,6 +176,7 @@ class TopEnv:
         self.rows_driven = 0
         self.errors = []
         self.reset_cycles = 0
+        self.resets = 0
         self.ready_rate = 1.0
 
     # START AND RESET
@@ -215,6 +216,7 @@ class TopEnv:
         self.sink.set_pause_generator(pauses())
 
     async def reset(self, cycles=3):
+        self.resets += 1
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
         self.rows.clear()

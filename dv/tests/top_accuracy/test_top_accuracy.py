@@ -73,7 +73,7 @@ def measure(dut, name, port, plans):
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_accuracy_plain_viterbi(dut):
     """BER over five 40,960-bit sectors in a row on one bank, at the floating-point model's 1e-3 SNR."""
-    env = await test_top.started(dut, 101)
+    env = await test_top.started(dut, 101, ready_rate=1.0)
     await env.commit(0, accuracy_bank(4))
     plans = accuracy_plans((4,))
     await env.send(test_top.rows_of(plans))
@@ -81,13 +81,13 @@ async def test_accuracy_plain_viterbi(dut):
 
     port, _ = port_sectors(env.beats)
     measure(dut, "accuracy", port, plans)
-    test_top.finish(env)
+    await test_top.finish(env)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_accuracy_first_sector_after_switch(dut):
     """The same sectors on two banks in turn, so every sector is the first after a switch and starts from its bank."""
-    env = await test_top.started(dut, 103)
+    env = await test_top.started(dut, 103, ready_rate=1.0)
     for index, head in enumerate((4, 5)):
         await env.commit(index, accuracy_bank(head))
     plans = accuracy_plans((4, 5))
@@ -102,7 +102,7 @@ async def test_accuracy_first_sector_after_switch(dut):
     port, _ = port_sectors(env.beats)
     assert [beats[0].seq for beats in port] == list(range(len(plans)))
     measure(dut, "accuracy_first_sector_after_switch", port, plans)
-    test_top.finish(env)
+    await test_top.finish(env)
 
 
 # 6. STALL LONGER THAN THE BUFFER
@@ -158,4 +158,4 @@ async def test_stall_longer_than_buffer(dut):
         problems.append("sector 2: stored beats are not the model's first 1,024")
     assert not problems, "\n".join(problems)
     results.cover_output("status_only_beat")
-    test_top.finish(env)
+    await test_top.finish(env)
