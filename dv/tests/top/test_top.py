@@ -670,7 +670,7 @@ async def apb_read_raw(env, address, limit=8):
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_reset_mid_traffic(dut):
-    """Reset in the middle of a sector with beats flowing; a read whose access phase is the first cycle after it."""
+    """Reset in the middle of a sector with ADC words and beats flowing; a read whose access phase is the first cycle after it."""
     env = await started(dut, 76, ready_rate=0.7)
     banks = three_banks()
     await env.commit(0, banks[0])
@@ -680,7 +680,7 @@ async def test_reset_mid_traffic(dut):
     await env.wait_for(lambda: len(env.beats) >= 20, 3000, "beats of the first sector")
     dones_before = len(env.dones)
 
-    await env.reset(3)
+    await env.reset(3, keep_rows=True)
     beats_at_reset = len(env.beats)
     data, error, waits = await apb_read_raw(env, 0x0000)
     assert (data, error) == (topenv.ID_VALUE, 0), f"first read after reset {data:#x} pslverr {error}"
@@ -688,8 +688,11 @@ async def test_reset_mid_traffic(dut):
     states, active = await env.bank_states()
     assert states == [topenv.IDLE] * 3 and active == 3, f"bank states after reset {states}, active {active}"
 
+    # the words taken in reset start nothing, and the lost sector has no sector done
+    await env.cycles(400)
+    assert len(env.beats) == beats_at_reset and len(env.dones) == dones_before, "output after the reset"
+
     env.driven.clear()
-    await env.cycles(4)
     await env.commit(0, banks[0])
     plan = on_bank(banks, 0, seed=92, lead=2)
     await env.send(rows_of([plan]))

@@ -215,15 +215,18 @@ class TopEnv:
 
         self.sink.set_pause_generator(pauses())
 
-    async def reset(self, cycles=3):
+    async def reset(self, cycles=3, keep_rows=False):
+        """Reset for some cycles; with ``keep_rows`` the ADC and gate rows go on until the release."""
         self.resets += 1
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
-        self.rows.clear()
-        self.drained.set()
+        if not keep_rows:
+            self.rows.clear()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        self.rows.clear()
+        self.drained.set()
 
     async def cycles(self, count):
         for _ in range(count):
