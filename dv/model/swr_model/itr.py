@@ -14,15 +14,13 @@ FREQ_W = 24
 D_W = 27
 PREAMBLE_BITS = 192
 TAIL_BITS = 32
-BLOCK_A = (4, 36)
-BLOCK_B = (64, 96)
+BLOCK_A = (2, 6)              # sample words, end exclusive
+BLOCK_B = (14, 20)
 LOAD_FIRST_BIT = 153
-REF_R = (1, 1, -1, -1)
-REF_I = (1, -1, -1, 1)
+LEVELS = (1, 1, -1, -1)
 CORDIC_ANGLES = (32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81)
-CORDIC_UNIT = 9949
-CF_GAIN = 18274
-EXTRAPOLATE = 281
+BLOCK_GAIN = 68466            # 2^24 (2/pi) (32/48) / 104
+MIN_M2 = 1 << 14
 FOLD_SWAP = {0: lambda r, i: (r, i), 1: lambda r, i: (i, -r), 2: lambda r, i: (-r, -i), 3: lambda r, i: (-i, r)}
 
 
@@ -59,6 +57,22 @@ TABLE = interp_table()
 
 # ACQUISITION ARITHMETIC
 
+RT7 = [rha(2**16 * 128 / (128 + i + 0.5)) for i in range(128)]
+COS = [rha(127 * math.cos(2 * math.pi * p / 256)) for p in range(256)]
+SIN = [rha(127 * math.sin(2 * math.pi * p / 256)) for p in range(256)]
+
+
+def reference_frequency(tau30):
+    """1 / (4 tau) in 2^-24 cycle per sample, by one Newton step from a 128-entry table."""
+    tau16 = tau30 >> 14
+    r0 = RT7[(tau30 >> 23) & 127]
+    e = (tau16 * r0) >> 14
+    return ((r0 * ((1 << 19) - e)) >> 17) << 5
+
+
+def reference_index(n, freq):
+    return ((n * freq - (1 << 21)) % (1 << 24)) >> 16
+
 
 def fold(real, imag):
     """Pattern alignment q and the folded vector."""
@@ -74,38 +88,44 @@ def fold(real, imag):
 
 
 def cordic(x0, y0, iterations=10):
-    """Vectoring CORDIC: (theta in 2^-16 T, m4, ux, uy)."""
-    x, y, theta, ux, uy = x0 << 4, y0 << 4, 0, CORDIC_UNIT, 0
-    m4 = None
+    """Vectoring CORDIC angle in 2^-16 T."""
+    x, y, theta = x0, y0, 0
     for i in range(iterations):
         s = 1 if y >= 0 else -1
         x, y = x + s * (y >> i), y - s * (x >> i)
-        ux, uy = ux + s * (uy >> i), uy - s * (ux >> i)
         theta += s * CORDIC_ANGLES[i]
-        if i == 3:
-            m4 = x
-    return theta, m4, ux, uy
+    return theta
 
 
-def feed_forward(block_a, block_b, tau30):
-    """Frequency and phase step from the two block sums, or None when m4 is too small."""
-    q, (x0, y0) = fold(*block_a)
-    xb, yb = FOLD_SWAP[q](*block_b)
-    theta, m4, ux, uy = cordic(x0, y0)
-    result = {"q": q, "theta": theta, "m4": m4, "ux": ux, "uy": uy, "xb": xb, "yb": yb}
-    if m4 < (1 << 13):
+def block_a_result(real, imag, tau30):
+    """Alignment, phase and the block-B coefficients from block A's correlation."""
+    q, (x0, y0) = fold(real, imag)
+    theta = cordic(x0, y0)
+    ra, ia = real >> 7, imag >> 7
+    m2 = ra * ra + ia * ia
+    result = {"q": q, "theta": theta, "ra": ra, "ia": ia, "m2": m2, "block_a": (real, imag)}
+    if m2 < MIN_M2:
         return result
-    lead = m4.bit_length() - 1
-    index = (m4 >> (lead - 5)) & 31
+
+    # reciprocal of |A|^2 from its leading one and five bits below it
+    lead = m2.bit_length() - 1
+    index = (m2 >> (lead - 5)) & 31
     reciprocal = rha(2**21 / (32 + index + 0.5))
-    scale = (tau30 >> 14) * CF_GAIN
-    cf = (scale * reciprocal) >> (lead + 16)
-    cfp = (scale * EXTRAPOLATE * reciprocal) >> (lead + 23)
-    wx, wy = (uy * cf) >> 16, (ux * cf) >> 16
-    wxp, wyp = (uy * cfp) >> 16, (ux * cfp) >> 16
-    theta_nco = (theta * (tau30 >> 14)) >> 8
-    result.update(fest=xb * wx + yb * wy, step=xb * wxp + yb * wyp + theta_nco, cf=cf)
+    tau16 = tau30 >> 14
+    tt = (tau16 * tau16) >> 16
+    te = 160 * tt - ((63 * tau16) >> 1)
+    gain_f = (tt * BLOCK_GAIN) >> 16
+    gain_s = (te * BLOCK_GAIN) >> 22
+    result.update(lead=lead, reciprocal=reciprocal, kf=(gain_f * reciprocal) >> 20,
+                  ks=(gain_s * reciprocal) >> 20, tht=(theta * tau16) >> 8)
     return result
+
+
+def block_b_weights(result, p):
+    """Frequency and phase weights of one block-B sample with table index p."""
+    projection = (-(SIN[p] * result["ra"] + COS[p] * result["ia"])) >> 6
+    shift = result["lead"] - 9
+    return floor_shift(projection * result["kf"], shift), floor_shift(projection * result["ks"], shift)
 
 
 # UNIT MODEL
@@ -171,6 +191,7 @@ class Itr:
     def __init__(self, banks):
         self.banks = banks
         self.params = ItrParams()
+        self.reference = reference_frequency(self.params.tau30)
         self.sector = None
         self.open = False
         self.closed = False
@@ -196,7 +217,9 @@ class Itr:
         self.flags = [0, 0, 0]
         self.sample_words = 0
         self.acq_bits = 0
-        self.block_sums = {"A": [0, 0], "B": [0, 0]}
+        self.block_a = [0, 0]
+        self.block_b = [0, 0]
+        self.coefficients = None
         self.q = 0
         self.ff = None
         self.load_cycle = None
@@ -215,6 +238,7 @@ class Itr:
         status["bank_miss"] = ctl["status"]["bank_miss"]
         if ctl["bank_load"]:
             self.params = ItrParams.from_bank(self.banks[ctl["bank"]])
+            self.reference = reference_frequency(self.params.tau30)
 
         # a flush of the previous sector can still be in the decision pipeline
         self.sector = {"bank": ctl["bank"], "seq": ctl["seq"], "snap_en": ctl["snap_en"], "status": status,
@@ -324,6 +348,7 @@ class Itr:
                 self._zero_phase()
             self.history = self.history[1:] + [list(samples)]
             self.flags = self.flags[1:] + [ctl["erase"]]
+            self._measure(cycle, self.sample_words, samples)
             self.sample_words += 1
             if self.sample_words >= 2:
                 self.pending_decision = (cycle + 1, None)
@@ -427,20 +452,33 @@ class Itr:
 
     # ACQUISITION AND PREAMBLE LOOP
 
+    def _measure(self, cycle, word, samples):
+        if BLOCK_A[0] <= word < BLOCK_A[1]:
+            for lane, x in enumerate(samples):
+                p = reference_index(8 * word + lane, self.reference)
+                self.block_a[0] += x * COS[p]
+                self.block_a[1] -= x * SIN[p]
+            if word == BLOCK_A[1] - 1:
+                self.coefficients = block_a_result(*self.block_a, self.params.tau30)
+                self.q = self.coefficients["q"]
+        elif BLOCK_B[0] <= word < BLOCK_B[1]:
+            if "kf" in self.coefficients:
+                for lane, x in enumerate(samples):
+                    weight_f, weight_s = block_b_weights(self.coefficients, reference_index(8 * word + lane,
+                                                                                            self.reference))
+                    self.block_b[0] += x * weight_f
+                    self.block_b[1] += x * weight_s
+
+            # the lane sums of the last word join the accumulator two cycles after it enters
+            if word == BLOCK_B[1] - 1:
+                self.ff = dict(self.coefficients, ready=cycle + 2)
+                if "kf" in self.coefficients:
+                    self.ff.update(fest=self.block_b[0], step=self.coefficients["tht"] + self.block_b[1])
+                self.acq.append(self.ff)
+
     def _acquire(self, cycle, bits):
         for instant in bits:
-            k = instant.acq_bit
-            self.z_by_acq_bit[k] = instant.z
-            for name, (start, stop) in (("A", BLOCK_A), ("B", BLOCK_B)):
-                if start <= k < stop:
-                    self.block_sums[name][0] += REF_R[k % 4] * instant.z
-                    self.block_sums[name][1] += REF_I[k % 4] * instant.z
-            if k == BLOCK_A[1] - 1:
-                self.q = fold(*self.block_sums["A"])[0]
-            if k == BLOCK_B[1] - 1:
-                self.ff = feed_forward(self.block_sums["A"], self.block_sums["B"], self.params.tau30)
-                self.ff.update(block_a=list(self.block_sums["A"]), block_b=list(self.block_sums["B"]), ready=cycle + 8)
-                self.acq.append(self.ff)
+            self.z_by_acq_bit[instant.acq_bit] = instant.z
 
         # Mueller-Muller on the own samples of decisions from bit 153 on, to preamble bit 191
         if not bits or bits[0].acq_bit < LOAD_FIRST_BIT:
@@ -450,7 +488,7 @@ class Itr:
             k = instant.acq_bit
             if k < PREAMBLE_BITS:
                 active = True
-                now, before = REF_R[(k + self.q) % 4], REF_R[(k - 1 + self.q) % 4]
+                now, before = LEVELS[(k + self.q) % 4], LEVELS[(k - 1 + self.q) % 4]
                 total += self.z_by_acq_bit.get(k - 1, 0) * now - instant.z * before
         if active:
             self._loop_update(cycle + 7, total, self.params.acq_kp_shift, self.params.acq_ki_shift)
@@ -467,8 +505,8 @@ class Itr:
 
     def _edge(self, cycle):
         load = None
-        if (self.open and self.ff is not None and self.load_cycle is None
-                and cycle >= self.ff["ready"] and self.acq_bits >= LOAD_FIRST_BIT):
+        if self.open and self.load_cycle is None and self.acq_bits >= LOAD_FIRST_BIT:
+            assert self.ff is not None and cycle >= self.ff["ready"], f"block B not ready for the load at cycle {cycle}"
             self.load_cycle = cycle
             self.load_first_bit = self.acq_bits
             if self.params.acq_kp_shift and "fest" in self.ff:

@@ -133,13 +133,42 @@ def test_overrun_closes_the_sector():
 
 def test_cordic_angle():
     for angle in np.linspace(-0.49, 0.49, 15):
-        x0 = int(round(800 * math.cos(angle * math.pi / 2)))
-        y0 = int(round(800 * math.sin(angle * math.pi / 2)))
-        theta, m4, ux, uy = itr.cordic(x0, y0)
-        assert theta / 65536 == pytest.approx(angle, abs=0.002)
-        assert m4 == pytest.approx(800 * 16 * 1.642484, rel=0.01)
-        assert ux == pytest.approx(2**14 * math.cos(angle * math.pi / 2), abs=40)
-        assert uy == pytest.approx(-(2**14) * math.sin(angle * math.pi / 2), abs=40)
+        x0 = int(round(40000 * math.cos(angle * math.pi / 2)))
+        y0 = int(round(40000 * math.sin(angle * math.pi / 2)))
+        assert itr.cordic(x0, y0) / 65536 == pytest.approx(angle, abs=0.002)
+
+
+@pytest.mark.parametrize("tau", [1.0, 1.001, 1.2345, 1.5, 1.999])
+def test_reference_frequency(tau):
+    tau30 = int(round(tau * 2**30))
+    assert itr.reference_frequency(tau30) == pytest.approx(2**22 / tau, rel=3e-5)
+
+
+def test_reference_tables():
+    assert itr.COS[0] == 127 and itr.SIN[64] == 127 and itr.COS[128] == -127
+    assert itr.reference_index(0, 1 << 22) == 224
+    assert itr.reference_index(1, 1 << 22) == 32
+
+
+def test_block_b_weights_measure_the_phase_difference():
+    """Block B turned by d radians from block A gives fest near tau^2 (2/pi) sin(d) / 104."""
+    tau = 1.001
+    tau30 = int(round(tau * 2**30))
+    freq = itr.reference_frequency(tau30)
+    amplitude, phase = 300.0, 0.3
+    samples = np.arange(160)
+    cycles = samples * freq / 2**24 - 0.125
+    for turn in (-0.2, 0.0, 0.15):
+        x = np.round(amplitude * np.cos(2 * np.pi * cycles + phase + (samples >= 112) * turn)).astype(int)
+        real = sum(int(x[n]) * itr.COS[itr.reference_index(n, freq)] for n in range(16, 48))
+        imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, freq)] for n in range(16, 48))
+        result = itr.block_a_result(real, imag, tau30)
+        fest = 0
+        for n in range(112, 160):
+            weight_f, _ = itr.block_b_weights(result, itr.reference_index(n, freq))
+            fest += int(x[n]) * weight_f
+        expected = tau**2 * (2 / np.pi) * np.sin(turn) / 104 * 2**30
+        assert fest == pytest.approx(expected, abs=0.03 * 2**30 / 104)
 
 
 def test_fold():
@@ -170,10 +199,8 @@ def test_feed_forward_load(ppm, seed):
     model.run(sample_words(x))
     drift = (sector.tau_true - 1.001) * 2**30
     assert model.load_first_bit == 160
-    # per-block phase errors of about 0.01 T move the 60-bit frequency estimate by up to half
-    assert -model.acq[0]["fest"] == pytest.approx(drift, rel=0.6)
-    assert abs(phase_error(model, sector, 160)) < 0.12
-    assert abs(phase_error(model, sector, 160)) < abs(phase_error(model, sector, 120)) + 0.05
+    assert -model.acq[0]["fest"] == pytest.approx(drift, rel=0.25)
+    assert abs(phase_error(model, sector, 160)) < 0.05
 
 
 def test_no_load_without_gain():
