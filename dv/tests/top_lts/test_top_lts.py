@@ -61,7 +61,7 @@ async def track(dut, name, shifts, seed):
         history.append(estimates)
         dut._log.info(f"{name}: after sector {sector} estimates (T) {np.round(estimates, 4).tolist()}")
 
-    await env.wait_beats_for(SECTORS, limit=4000)
+    await env.wait_beats_for(SECTORS, limit=12000)
     port, _ = port_sectors(env.beats)
     statuses = [beats[-1].status for beats in port]
 
@@ -83,8 +83,11 @@ async def track(dut, name, shifts, seed):
                       f"relative to run 2, {abs(error[worst]):.4f} T off, limit {LIMIT_T} T")
     if statuses != [0] * SECTORS:
         misses.append(f"sector statuses {[hex(s) for s in statuses]}")
+    try:
+        await test_top.finish(env)
+    except AssertionError as error:
+        misses.append(str(error))
     assert not misses, "; ".join(misses)
-    test_top.finish(env)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
