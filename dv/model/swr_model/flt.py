@@ -57,12 +57,11 @@ class FltConfig:
     # timing recovery
     tau: float = 1.001
     phases: int = INTERP_PHASES
-    acq_mode: str = "spec"           # or "corrected", which moves the phase after the first block
-    acq_block: int = 32              # bits per phase measurement
-    acq_first: int = 4               # first instant of the first block
-    acq_spacing: int = 60            # instants between the block starts
-    acq_delay_words: int = 1         # measurement to correction, in words, "corrected" mode
-    acq_load_bit: int = 160          # first instant after the load, "spec" mode
+    acq_block_a: tuple = (16, 48)    # samples since the zero-phase start, end exclusive
+    acq_block_b: tuple = (112, 160)
+    acq_load_bit: int = 160          # first instant after the load
+    acq_freq_delay_words: int = 2    # the loaded frequency reaches the instants this many words later
+    acq_delay_words: int = 7         # preamble loop, error to NCO
     acq_kp: float = 2.0**-3
     acq_ki: float = 2.0**-11
     trk_kp: float = 2.0**-9
@@ -119,6 +118,39 @@ def shift_of(levels, i, estimates):
 
 
 # PREAMBLE PHASE
+
+
+def block_correlation(x, start, stop, tau):
+    """Correlation of samples start to stop-1 with the 2T reference on the nominal bit grid."""
+    n = np.arange(start, stop)
+    return np.sum(x[n] * np.exp(-2j * np.pi * (n / (4.0 * tau) - 0.125)))
+
+
+def feed_forward(x, tau, block_a=(16, 48), block_b=(112, 160), load_bit=160):
+    """Alignment q, phase of block A in T, drift in samples per bit and the phase of load_bit in samples.
+
+    The drift is the imaginary part of block B's correlation turned back by block
+    A's, over |A|^2 and scaled by the block lengths, which is the phase
+    difference of the blocks for small differences at a constant amplitude.
+    """
+    a = block_correlation(x, *block_a, tau)
+    b = block_correlation(x, *block_b, tau)
+    if a.real >= abs(a.imag):
+        q = 0
+    elif a.imag >= abs(a.real):
+        q = 1
+    elif -a.real >= abs(a.imag):
+        q = 2
+    else:
+        q = 3
+    theta = 2.0 / np.pi * np.angle(a * (-1j) ** q)
+    centre_a = 0.5 * (block_a[0] + block_a[1] - 1)
+    span = 0.5 * (block_b[0] + block_b[1] - 1) - centre_a
+    lengths = (block_a[1] - block_a[0]) / (block_b[1] - block_b[0])
+    difference = 2.0 / np.pi * lengths * (b * np.conj(a)).imag / abs(a) ** 2
+    drift = tau**2 * difference / span
+    phase = tau * (theta + (load_bit * tau - centre_a) / span * difference)
+    return q, theta, drift, phase
 
 
 def preamble_phase(z, first_label):
@@ -183,16 +215,13 @@ class FloatChain:
         step = config.tau
         next_instant = 0.0
         label_offset = 0
-        phase_pipe = []
         acq_pipe = []
         trk_pipe = []
+        freq_pending = None
         events = {}
         count = 0
         equalized = 0
         preamble_end = config.preamble_len
-        block_one = (config.acq_first, config.acq_first + config.acq_block)
-        block_two = (block_one[0] + config.acq_spacing, block_one[0] + config.acq_spacing + config.acq_block)
-        measured = {}
 
         while count + LANES <= capacity:
             times = next_instant + step * np.arange(LANES)
@@ -259,54 +288,23 @@ class FloatChain:
             if config.frozen:
                 continue
 
-            # acquisition on the interpolated preamble
-            for name, (start, stop) in (("one", block_one), ("two", block_two)):
-                if name not in measured and count >= stop:
-                    eps = preamble_phase(z[start:stop], start + label_offset)
-                    measured[name] = (eps, count, 0.5 * (start + stop - 1) + label_offset)
-                    phase_pipe.append((count + config.acq_delay_words * LANES, name))
+            # feed-forward load from the two blocks on the front-end samples
+            if "freq_load_bit" not in events and count >= config.acq_load_bit:
+                assert filled >= config.acq_block_b[1], "block B is not complete at the load"
+                q, _, drift, phase = feed_forward(x, config.tau, config.acq_block_a, config.acq_block_b,
+                                                  config.acq_load_bit)
+                label_offset = (q + 2) % 4 - 2
+                next_instant -= phase
+                freq_pending = (count + config.acq_freq_delay_words * LANES, drift)
+                events["freq_load_bit"] = count
+                events["freq_estimate"] = drift
+            if freq_pending and count >= freq_pending[0]:
+                step -= freq_pending[1]
+                freq_pending = None
 
-            if config.acq_mode == "spec":
-                phase_pipe.clear()
-                if "two" in measured and count >= config.acq_load_bit and "freq_load_bit" not in events:
-                    eps_one, _, centre_one = measured["one"]
-                    eps_two, _, centre_two = measured["two"]
-                    whole = int(np.round(eps_one))
-                    label_offset += whole
-                    difference = eps_two - eps_one
-                    difference -= 4.0 * np.round(difference / 4.0)
-                    drift = difference / (centre_two - centre_one)
-                    phase = eps_one - whole + drift * (count - centre_one)
-                    next_instant -= phase * step
-                    step -= drift * step
-                    events["freq_load_bit"] = count
-                    events["freq_estimate"] = drift * step
-
-            while phase_pipe and phase_pipe[0][0] <= count:
-                _, name = phase_pipe.pop(0)
-                eps, _, centre = measured[name]
-                if name == "one":
-                    # zero-phase start and relabel to the nearest bit
-                    whole = int(np.round(eps))
-                    fraction = eps - whole
-                    label_offset += whole
-                    next_instant -= fraction * step
-                    measured["one_applied"] = fraction * step
-                    events["zero_phase_bit"] = count + label_offset
-                else:
-                    eps_one, _, centre_one = measured["one"]
-                    whole = int(np.round(eps_one))
-                    drift = (eps - (eps_one - whole)) * step + measured["one_applied"]
-                    freq = drift / (centre - centre_one)
-                    now = count + label_offset
-                    step -= freq
-                    next_instant -= (eps * step + freq * (now - centre))
-                    events["freq_load_bit"] = now
-                    events["freq_estimate"] = freq
-
-            # loops: known-pattern acquisition, then Mueller-Muller tracking
+            # loops: known-pattern acquisition from the load word on, then Mueller-Muller tracking
             first_label = label_offset + count - LANES
-            if first_label < preamble_end and "freq_load_bit" in events:
+            if first_label < preamble_end and count - LANES >= events.get("freq_load_bit", count):
                 eps = preamble_phase(z[count - LANES:count], first_label)
                 acq_pipe.append(eps - np.round(eps))
                 if len(acq_pipe) > config.acq_delay_words:

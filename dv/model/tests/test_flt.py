@@ -39,9 +39,25 @@ def test_chain_locks_and_reads_at_maximum_offset():
     assert np.sqrt(np.mean(late**2)) < 0.06
 
 
+@pytest.mark.parametrize("ppm,phase", [(1000.0, 0.3), (-1000.0, 0.8), (0.0, 0.55)])
+def test_feed_forward_on_a_clean_preamble(ppm, phase):
+    config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, ppm=ppm, phase=phase)
+    sector = channel.readback(config=config, rng=np.random.default_rng(7), data_len=64)
+    q, theta, drift, shift = flt.feed_forward(sector.adc / config.adc_peak, config.tau)
+    assert abs(theta) <= 0.5
+    assert drift == pytest.approx(config.tau - sector.tau_true, abs=1e-4)
+    corrected = 160 * config.tau - shift
+    assert np.min(np.abs(sector.bit_time - corrected)) < 0.02
+
+
 def test_acquisition_error_is_small_at_high_snr():
     errors = flt.acquisition_error(35.0, 1000.0, trials=8)
     assert np.sqrt(np.mean(errors**2)) < 0.03
+
+
+def test_acquisition_meets_the_target_at_the_accuracy_snr():
+    errors = flt.acquisition_error(18.5, 1000.0, trials=60)
+    assert np.sqrt(np.mean(errors**2)) < 0.05
 
 
 def test_lts_estimator_on_ideal_timing():
