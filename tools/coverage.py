@@ -123,7 +123,7 @@ def main():
                "--coverage", "--build", str(args.build), "-j", str(args.jobs)] + args.suites
     tests_ok = subprocess.run(command, stdin=subprocess.DEVNULL).returncode == 0
 
-    data = sorted(args.build.glob("*-verilator-cov/coverage.dat"))
+    data = sorted(args.build.glob("*-verilator-cov/**/coverage.dat"))
     if not data:
         print("error: no coverage data was written")
         print("0 passed, 2 failed")

@@ -5,6 +5,7 @@ import argparse
 import configparser
 import json
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -39,7 +40,7 @@ def read_suite(root, name):
         raise SuiteError(f"{path}: no [suite] section")
     section = parser["suite"]
     known = {"toplevel", "sources", "modules", "defines", "parameters", "timeout_s",
-             "seed", "includes", "plusargs", "verilator_args", "poppy_args"}
+             "seed", "includes", "plusargs", "verilator_args", "poppy_args", "split_tests"}
     unknown = set(section.keys()) - known
     if unknown:
         raise SuiteError(f"{path}: unknown keys {sorted(unknown)}")
@@ -61,11 +62,27 @@ def read_suite(root, name):
         "poppy_args": shlex.split(section.get("poppy_args", "")),
         "timeout_s": int(section.get("timeout_s", str(DEFAULT_TIMEOUT_S))),
         "seed": int(section.get("seed", str(DEFAULT_SEED))),
+        "split_tests": section.getboolean("split_tests", fallback=False),
     }
     for source in suite["sources"]:
         if not source.is_file():
             raise SuiteError(f"{path}: source {source} is missing")
     return suite
+
+
+def discover_tests(suite):
+    """Full names of the tests that the suite's modules declare with a decorator."""
+    pattern = re.compile(r"@cocotb\.test\b(?:\([^)]*\))?\s*(?:@[^\n]*\n\s*)*"
+                         r"async\s+def\s+(\w+)")
+    names = []
+    for module in suite["modules"].split(","):
+        path = suite["dir"] / f"{module}.py"
+        if not path.is_file():
+            raise SuiteError(f"{path}: test module missing")
+        names += [f"{module}.{name}" for name in pattern.findall(path.read_text())]
+    if not names:
+        raise SuiteError(f"{suite['dir']}: split_tests is set but no test was found")
+    return names
 
 
 def list_suites(root):
@@ -132,7 +149,7 @@ def poppy_commands(suite, build_dir):
     command += [str(s) for s in suite["sources"]]
     check = command[:2] + ["--lint-only"] + command[2:]
     command += [f"+{p.lstrip('+')}" for p in suite["plusargs"]]
-    return [check], command
+    return [check], lambda run_dir: command
 
 
 # VERILATOR
@@ -157,11 +174,15 @@ def verilator_commands(suite, build_dir, coverage):
     command += suite["verilator_args"]
     command += [str(harness)] + [str(s) for s in suite["sources"]]
     make = ["make", "-j", str(COMPILE_JOBS), "-C", str(obj_dir), "-f", "Vtop.mk"]
-    run = [str(obj_dir / suite["toplevel"])]
-    run += [f"+{p.lstrip('+')}" for p in suite["plusargs"]]
-    if coverage:
-        run += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
-    run += [f"+verilator+seed+{suite['seed'] % 2147483647 or 1}", "+verilator+rand+reset+2"]
+    def run(run_dir):
+        words = [str(obj_dir / suite["toplevel"])]
+        words += [f"+{p.lstrip('+')}" for p in suite["plusargs"]]
+        if coverage:
+            words += [f"+verilator+coverage+file+{run_dir / 'coverage.dat'}"]
+        words += [f"+verilator+seed+{suite['seed'] % 2147483647 or 1}",
+                  "+verilator+rand+reset+2"]
+        return words
+
     return [command, make], run
 
 
@@ -231,37 +252,77 @@ def run_suite(root, name, sim, coverage, build_root, test_filter):
             result["status"] = "no-build"
             return result
 
-    if shutil.which(run[0]) is None and not Path(run[0]).is_file():
-        result["problems"].append(f"{run[0]} not found")
+    first = run(build_dir)[0]
+    if shutil.which(first) is None and not Path(first).is_file():
+        result["problems"].append(f"{first} not found")
         return result
-    log = build_dir / "sim.log"
-    started = time.monotonic()
-    code, timed_out = run_logged(run, build_dir, env, log, suite["timeout_s"])
-    result["seconds"] = time.monotonic() - started
-    if timed_out:
-        result["status"] = "timeout"
-        result["problems"].append(f"timeout after {suite['timeout_s']} s, see {log}")
-    elif code != 0:
-        result["problems"].append(f"simulator exit {code}, see {log}")
-        result["problems"] += error_lines(log)
 
-    results_file = build_dir / "results.xml"
+    if suite["split_tests"] and not test_filter:
+        try:
+            names = discover_tests(suite)
+        except SuiteError as error:
+            result["problems"].append(str(error))
+            return result
+        jobs = []
+        for test in names:
+            run_dir = build_dir / test
+            run_dir.mkdir()
+            test_env = dict(env, COCOTB_TEST_FILTER=f"^{re.escape(test)}$",
+                            COCOTB_RESULTS_FILE=str(run_dir / "results.xml"))
+            jobs.append((run(run_dir), run_dir, test_env))
+        with ThreadPoolExecutor(max_workers=len(jobs)) as pool:
+            parts = list(pool.map(lambda job: run_once(*job, suite["timeout_s"]), jobs))
+    else:
+        parts = [run_once(run(build_dir), build_dir, env, suite["timeout_s"])]
+
+    # MERGE
+    statuses = {part["status"] for part in parts}
+    for part in parts:
+        result["passed"] += part["passed"]
+        result["failed"] += part["failed"]
+        result["tests"] += part["tests"]
+        result["problems"] += part["problems"]
+    result["seconds"] = max(part["seconds"] for part in parts)
+    if "timeout" in statuses:
+        result["status"] = "timeout"
+    elif "error" in statuses:
+        result["status"] = "error"
+    else:
+        result["status"] = "fail" if "fail" in statuses else "pass"
+    if coverage and not list(build_dir.glob("**/coverage.dat")):
+        result["problems"].append("no coverage.dat written")
+    return result
+
+
+def run_once(command, run_dir, env, timeout_s):
+    """Run the simulator once in run_dir and read its results file."""
+    part = {"status": "error", "passed": 0, "failed": 0, "tests": [], "problems": []}
+    log = run_dir / "sim.log"
+    started = time.monotonic()
+    code, timed_out = run_logged(command, run_dir, env, log, timeout_s)
+    part["seconds"] = time.monotonic() - started
+    if timed_out:
+        part["status"] = "timeout"
+        part["problems"].append(f"timeout after {timeout_s} s, see {log}")
+    elif code != 0:
+        part["problems"].append(f"simulator exit {code}, see {log}")
+        part["problems"] += error_lines(log)
+
+    results_file = run_dir / "results.xml"
     if not results_file.is_file():
-        result["problems"].append(f"no results file, see {log}")
-        return result
+        part["problems"].append(f"no results file, see {log}")
+        return part
     try:
         passed, failed, tests = read_results(results_file)
     except ElementTree.ParseError as error:
-        result["problems"].append(f"unreadable results file: {error}")
-        return result
-    result.update(passed=passed, failed=failed, tests=tests)
+        part["problems"].append(f"unreadable results file: {error}")
+        return part
+    part.update(passed=passed, failed=failed, tests=tests)
     if passed + failed == 0:
-        result["problems"].append("no test ran")
-    elif result["status"] != "timeout":
-        result["status"] = "fail" if failed or result["problems"] else "pass"
-    if coverage and not (build_dir / "coverage.dat").is_file():
-        result["problems"].append("no coverage.dat written")
-    return result
+        part["problems"].append("no test ran")
+    elif part["status"] != "timeout":
+        part["status"] = "fail" if failed or part["problems"] else "pass"
+    return part
 
 
 def main():
