@@ -24,6 +24,8 @@ module swr_itr
   logic                                                seq_nco_zps;
   logic                                                seq_nco_sector_start;
   logic            [   SWR_ITR_TAU_W-1:0]              seq_nco_tau;
+  logic                                                seq_acq_load;
+  logic            [      SWR_BANK_W-1:0]              seq_acq_bank;
   logic                                                seq_nco_decide;
   logic                                                seq_nco_sos;
   swr_itr_flush_t                                      seq_nco_flush;
@@ -58,6 +60,8 @@ module swr_itr
       .seq_nco_zps         (seq_nco_zps),
       .seq_nco_sector_start(seq_nco_sector_start),
       .seq_nco_tau         (seq_nco_tau),
+      .seq_acq_load        (seq_acq_load),
+      .seq_acq_bank        (seq_acq_bank),
       .seq_nco_decide      (seq_nco_decide),
       .seq_nco_sos         (seq_nco_sos),
       .seq_nco_flush       (seq_nco_flush),
@@ -143,20 +147,25 @@ module swr_itr
   logic signed [1:0][SWR_Z_W+2:0] acq_loop_group;
 
   swr_itr_acq u_acq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .seq_acq_zps   (seq_nco_zps),
-      .nco_epoch     (nco_epoch),
-      .par_tau       (par_itr.tau[30:14]),
-      .par_ff_en     (par_itr.acq_kp_shift != '0),
-      .interp_slot   (interp_slot),
-      .interp_z      (interp_z),
-      .acq_nco_enable(acq_nco_enable),
-      .acq_nco_ready (acq_nco_ready),
-      .acq_nco_step  (acq_nco_step),
-      .acq_nco_fest  (acq_nco_fest),
-      .acq_loop_valid(acq_loop_valid),
-      .acq_loop_group(acq_loop_group)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_banks      (cfg_banks),
+      .seq_acq_zps    (seq_nco_zps),
+      .seq_acq_push   (seq_nco_push && !seq_nco_zero),
+      .seq_acq_load   (seq_acq_load),
+      .seq_acq_bank   (seq_acq_bank),
+      .seq_acq_samples(seq_nco_samples),
+      .nco_epoch      (nco_epoch),
+      .par_tau        (par_itr.tau[30:14]),
+      .par_ff_en      (par_itr.acq_kp_shift != '0),
+      .interp_slot    (interp_slot),
+      .interp_z       (interp_z),
+      .acq_nco_enable (acq_nco_enable),
+      .acq_nco_ready  (acq_nco_ready),
+      .acq_nco_step   (acq_nco_step),
+      .acq_nco_fest   (acq_nco_fest),
+      .acq_loop_valid (acq_loop_valid),
+      .acq_loop_group (acq_loop_group)
   );
 
   // SYNC SEARCH

@@ -1,11 +1,16 @@
-// Preamble acquisition: block phases, frequency estimate and the preamble timing error.
+// Preamble acquisition on the incoming sample words, and the preamble timing error.
 module swr_itr_acq
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input swr_banks_t cfg_banks,
     input logic seq_acq_zps,
+    input logic seq_acq_push,  // sample word of the epoch in this cycle
+    input logic seq_acq_load,
+    input logic [SWR_BANK_W-1:0] seq_acq_bank,
+    input logic [SWR_LANES-1:0][SWR_X_W-1:0] seq_acq_samples,
     input logic nco_epoch,
     input logic [SWR_ITR_TAU_W-2:14] par_tau,  // tau in 2^-16, below 2
     input logic par_ff_en,
@@ -19,27 +24,50 @@ module swr_itr_acq
     output logic signed [1:0][SWR_Z_W+2:0] acq_loop_group
 );
 
-  localparam int unsigned AFirst = 4;
-  localparam int unsigned ALast = 35;
-  localparam int unsigned BFirst = 64;
-  localparam int unsigned BLast = 95;
+  localparam int unsigned WordW = 5;
+  localparam int unsigned AFirst = 2;
+  localparam int unsigned ALast = 5;
+  localparam int unsigned BFirst = 14;
+  localparam int unsigned BLast = 19;
   localparam int unsigned LoopFirst = 153;
   localparam int unsigned PreambleBits = 192;
-  localparam int unsigned CordicW = 19;
+  localparam int unsigned TauW = SWR_ITR_TAU_W - 15;  // 17
+  localparam int unsigned ProdW = SWR_X_W + SWR_ITR_TRIG_W;
+  localparam int unsigned GroupW = ProdW + 2;
+  localparam int unsigned BlockW = 21;
+  localparam int unsigned AmpW = 14;
+  localparam int unsigned PowerW = 28;
+  localparam int unsigned CordicW = 22;
   localparam int unsigned AngleW = 18;
-  localparam int unsigned UnitW = 16;
+  localparam int unsigned WeightW = 16;
+  localparam int unsigned KfW = 15;
+  localparam int unsigned KsW = 16;
+  localparam int unsigned GainW = 23;
+  localparam int unsigned BProdW = SWR_X_W + GainW;
+  localparam int unsigned BGroupW = BProdW + 2;
+  localparam int unsigned AccW = 38;
   localparam int unsigned Iterations = 10;
-  localparam int unsigned KF = 18274;  // rha(2^20 * K4 * (2/pi) / 60)
-  localparam int unsigned UnitStart = 9949;
-  localparam int unsigned AmplitudeMin = 1 << 13;
-  localparam int unsigned GroupW = SWR_Z_W + 3;
-  localparam int unsigned TermW = SWR_Z_W + 2;
+  localparam int unsigned CfConst = 68466;  // rha(2^24 * (2/pi) * (32/48) / 104)
+  localparam int unsigned PowerMin = 1 << 14;
+  localparam int unsigned MmGroupW = SWR_Z_W + 3;
+  localparam int unsigned MmTermW = SWR_Z_W + 2;
 
-  typedef logic signed [SWR_ITR_BLOCK_W-1:0] block_t;
+  typedef logic [SWR_ITR_REF_W-1:0] phase_t;
+  typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [GroupW-1:0] group_t;
+  typedef logic signed [BlockW-1:0] block_t;
+  typedef logic signed [AmpW-1:0] amp_t;
   typedef logic signed [CordicW-1:0] cordic_t;
   typedef logic signed [AngleW-1:0] angle_t;
-  typedef logic signed [UnitW-1:0] unit_t;
+  typedef logic signed [WeightW-1:0] weight_t;
+  typedef logic signed [GainW-1:0] gain_t;
+  typedef logic signed [BProdW-1:0] bprod_t;
+  typedef logic signed [BGroupW-1:0] bgroup_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic signed [MmGroupW-1:0] mm_group_t;
+  typedef logic signed [AmpW+SWR_ITR_TRIG_W-1:0] trig_prod_t;
+  typedef logic signed [WeightW+KfW:0] wf_t;
+  typedef logic signed [WeightW+KsW:0] ws_t;
 
   localparam logic [Iterations-1:0][AngleW-1:0] Angle = {
     AngleW'(81),
@@ -91,123 +119,597 @@ module swr_itr_acq
     endcase
   endfunction
 
+  // REFERENCE STEP OF EACH BANK
+  // Every bank's F is kept ready, because a bank load needs it at the edge of its own sos word.
+  typedef struct packed {
+    swr_itr_fref_t f;
+    phase_t        a_empty;   // 8F - 1/8
+    phase_t        a_sample;  // 16F - 1/8
+    phase_t        b_empty;   // 40F - 1/8
+    phase_t        b_sample;  // 48F - 1/8
+  } ref_set_t;
+
+  localparam phase_t EighthCycle = phase_t'(1 << 21);
+
+  logic     [SWR_BANKS-1:0][    16:0] bank_r0_q;
+  logic     [SWR_BANKS-1:0][TauW-1:0] bank_tau_q;
+  logic     [SWR_BANKS-1:0][    19:0] bank_e_q;
+  logic     [SWR_BANKS-1:0][    16:0] bank_r0_late_q;
+  logic     [SWR_BANKS-1:0][    17:0] bank_r1_q;
+  ref_set_t [SWR_BANKS-1:0]           bank_ref_q;
+
+  // These registers have no reset, so a sector that starts in the first cycle after reset finds them ready.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      swr_itr_fref_t f;
+      bank_r0_q[b]      <= SWR_ITR_RECIP_TAU[cfg_banks[b].itr.tau[29:23]];
+      bank_tau_q[b]     <= cfg_banks[b].itr.tau[30:14];
+      bank_e_q[b]       <= 20'((34'(bank_tau_q[b]) * 34'(bank_r0_q[b])) >> 14);
+      bank_r0_late_q[b] <= bank_r0_q[b];
+      bank_r1_q[b]      <= 18'((37'(bank_r0_late_q[b]) * (37'(1 << 19) - 37'(bank_e_q[b]))) >> 17);
+      f = swr_itr_fref_t'(bank_r1_q[b]) << 5;
+      bank_ref_q[b] <= '{
+          f: f,
+          a_empty: (phase_t'(f) << 3) - EighthCycle,
+          a_sample: (phase_t'(f) << 4) - EighthCycle,
+          b_empty: (phase_t'(f) << 5) + (phase_t'(f) << 3) - EighthCycle,
+          b_sample: (phase_t'(f) << 5) + (phase_t'(f) << 4) - EighthCycle
+      };
+    end
+  end
+
+  // REFERENCE OF THE EPOCH
+  ref_set_t epoch_ref_q;
+  ref_set_t ref_c;
+  ref_set_t bank_ref_c;
+
+  always_comb begin
+    unique case (seq_acq_bank)
+      2'd1:    bank_ref_c = bank_ref_q[1];
+      2'd2:    bank_ref_c = bank_ref_q[2];
+      default: bank_ref_c = bank_ref_q[0];
+    endcase
+    ref_c = seq_acq_load ? bank_ref_c : epoch_ref_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_ref_q <= '0;
+    end else if (seq_acq_load) begin
+      epoch_ref_q <= bank_ref_c;
+    end
+  end
+
+  // SAMPLE WORD INDEX
+  logic [WordW-1:0] word_q;  // index the next sample word gets
+  logic [WordW-1:0] word_c;
+  logic             in_a_c;
+  logic             in_b_c;
+
+  assign word_c = seq_acq_zps ? '0 : word_q;
+  assign in_a_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= WordW'(ALast));
+  assign in_b_c = seq_acq_push && (word_c >= WordW'(BFirst)) && (word_c <= WordW'(BLast));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q <= '0;
+    end else if (seq_acq_zps) begin
+      word_q <= seq_acq_push ? WordW'(1) : '0;
+    end else if (seq_acq_push && (word_q != '1)) begin
+      word_q <= word_q + WordW'(1);
+    end
+  end
+
+  // REFERENCE PHASES
+  // After the sample word v, the A table holds word v + 1 and the B table word v + 5.
+  // The tables are not ready for words 0 and 1 of an epoch, which no block uses.
+  phase_t                        base_a_q;  // lane 0 of word v + 2
+  phase_t                        base_b_q;  // lane 0 of word v + 6
+  phase_t        [SWR_LANES-1:0] lane_q;  // j * F
+  swr_itr_trig_t [SWR_LANES-1:0] cos_a_q;
+  swr_itr_trig_t [SWR_LANES-1:0] sin_a_q;
+  swr_itr_trig_t [SWR_LANES-1:0] cos_b_q;
+  swr_itr_trig_t [SWR_LANES-1:0] sin_b_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_a_q <= '0;
+      base_b_q <= '0;
+      lane_q   <= '0;
+      cos_a_q  <= '0;
+      sin_a_q  <= '0;
+      cos_b_q  <= '0;
+      sin_b_q  <= '0;
+    end else begin
+      if (seq_acq_push) begin
+        for (int j = 0; j < SWR_LANES; j++) begin
+          logic [7:0] index_a;
+          logic [7:0] index_b;
+          index_a = 8'((base_a_q + lane_q[j]) >> 16);
+          index_b = 8'((base_b_q + lane_q[j]) >> 16);
+          cos_a_q[j] <= swr_itr_cos(index_a);
+          sin_a_q[j] <= swr_itr_sin(index_a);
+          cos_b_q[j] <= swr_itr_cos(index_b);
+          sin_b_q[j] <= swr_itr_sin(index_b);
+        end
+      end
+      if (seq_acq_zps) begin
+        base_a_q <= seq_acq_push ? ref_c.a_sample : ref_c.a_empty;
+        base_b_q <= seq_acq_push ? ref_c.b_sample : ref_c.b_empty;
+        for (int j = 0; j < SWR_LANES; j++) begin
+          lane_q[j] <= phase_t'(ref_c.f * swr_itr_fref_t'(j));
+        end
+      end else if (seq_acq_push) begin
+        base_a_q <= base_a_q + (phase_t'(epoch_ref_q.f) << 3);
+        base_b_q <= base_b_q + (phase_t'(epoch_ref_q.f) << 3);
+      end
+    end
+  end
+
+  // BLOCK A PRODUCTS, GROUPS AND SUMS
+  prod_t  [SWR_LANES-1:0] prod_ac_q;
+  prod_t  [SWR_LANES-1:0] prod_as_q;
+  logic                   prod_a_q;
+  logic                   prod_a_last_q;
+  group_t [          1:0] grp_ac_q;
+  group_t [          1:0] grp_as_q;
+  logic                   grp_a_q;
+  logic                   grp_a_last_q;
+  block_t                 sum_ra_q;
+  block_t                 sum_ia_q;
+  logic                   done_a_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_ac_q     <= '0;
+      prod_as_q     <= '0;
+      prod_a_q      <= 1'b0;
+      prod_a_last_q <= 1'b0;
+      grp_ac_q      <= '0;
+      grp_as_q      <= '0;
+      grp_a_q       <= 1'b0;
+      grp_a_last_q  <= 1'b0;
+      sum_ra_q      <= '0;
+      sum_ia_q      <= '0;
+      done_a_q      <= 1'b0;
+    end else if (seq_acq_zps) begin
+      prod_a_q      <= 1'b0;
+      prod_a_last_q <= 1'b0;
+      grp_a_q       <= 1'b0;
+      grp_a_last_q  <= 1'b0;
+      sum_ra_q      <= '0;
+      sum_ia_q      <= '0;
+      done_a_q      <= 1'b0;
+    end else begin
+      prod_a_q      <= in_a_c;
+      prod_a_last_q <= in_a_c && (word_c == WordW'(ALast));
+      if (in_a_c) begin
+        for (int j = 0; j < SWR_LANES; j++) begin
+          prod_ac_q[j] <= prod_t'(signed'(seq_acq_samples[j])) * prod_t'(cos_a_q[j]);
+          prod_as_q[j] <= prod_t'(signed'(seq_acq_samples[j])) * prod_t'(sin_a_q[j]);
+        end
+      end
+
+      grp_a_q      <= prod_a_q;
+      grp_a_last_q <= prod_a_last_q;
+      if (prod_a_q) begin
+        for (int g = 0; g < 2; g++) begin
+          grp_ac_q[g] <= group_t'(prod_ac_q[4*g]) + group_t'(prod_ac_q[4*g+1]) +
+                         group_t'(prod_ac_q[4*g+2]) + group_t'(prod_ac_q[4*g+3]);
+          grp_as_q[g] <= group_t'(prod_as_q[4*g]) + group_t'(prod_as_q[4*g+1]) +
+                         group_t'(prod_as_q[4*g+2]) + group_t'(prod_as_q[4*g+3]);
+        end
+      end
+
+      if (grp_a_q) begin
+        sum_ra_q <= sum_ra_q + block_t'(grp_ac_q[0]) + block_t'(grp_ac_q[1]);
+        sum_ia_q <= sum_ia_q - block_t'(grp_as_q[0]) - block_t'(grp_as_q[1]);
+      end
+      done_a_q <= grp_a_last_q;
+    end
+  end
+
+  // STATIC PRODUCTS OF TAU
+  // tau changes only at a bank load, long before block A ends, so these settle in time.
+  logic [TauW-1:0] tau16;
+  logic [17:0] tt_q;  // tau^2, 2^-16
+  logic [22:0] tau63_q;  // (63 * tau16) >> 1
+  logic [25:0] te_q;  // tau * (160 tau - 31.5), 2^-16
+  logic [18:0] gf_q;
+  logic [19:0] gs_q;
+
+  assign tau16 = par_tau;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_q    <= '0;
+      tau63_q <= '0;
+      te_q    <= '0;
+      gf_q    <= '0;
+      gs_q    <= '0;
+    end else begin
+      tt_q    <= 18'((34'(tau16) * 34'(tau16)) >> 16);
+      tau63_q <= 23'(((24'(tau16) << 6) - 24'(tau16)) >> 1);
+      te_q    <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau63_q);
+      gf_q    <= 19'((35'(tt_q) * 35'(CfConst)) >> 16);
+      gs_q    <= 20'((43'(te_q) * 43'(CfConst)) >> 22);
+    end
+  end
+
+  // BLOCK A PHASE AND ALIGNMENT
+  logic   [1:0] align_q;  // pattern alignment q of block A
+  logic   [1:0] fold_q_c;
+  block_t       fold_x_c;
+  block_t       fold_y_c;
+
+  always_comb begin
+    block_t abs_r;
+    block_t abs_i;
+    abs_r = sum_ra_q[BlockW-1] ? -sum_ra_q : sum_ra_q;
+    abs_i = sum_ia_q[BlockW-1] ? -sum_ia_q : sum_ia_q;
+    if (sum_ra_q >= abs_i) begin
+      fold_q_c = 2'd0;
+      fold_x_c = sum_ra_q;
+      fold_y_c = sum_ia_q;
+    end else if (sum_ia_q >= abs_r) begin
+      fold_q_c = 2'd1;
+      fold_x_c = sum_ia_q;
+      fold_y_c = -sum_ra_q;
+    end else if (-sum_ra_q >= abs_i) begin
+      fold_q_c = 2'd2;
+      fold_x_c = -sum_ra_q;
+      fold_y_c = -sum_ia_q;
+    end else begin
+      fold_q_c = 2'd3;
+      fold_x_c = -sum_ia_q;
+      fold_y_c = sum_ra_q;
+    end
+  end
+
+  // CORDIC, TWO ITERATIONS A CYCLE
+  // Each pass has constant shifts, so no barrel shifter sits in the chain.
+  typedef struct packed {
+    cordic_t x;
+    cordic_t y;
+    angle_t  th;
+  } cordic_state_t;
+
+  function automatic cordic_state_t iterate(input cordic_state_t v, input int unsigned i);
+    cordic_state_t r;
+    if (v.y[CordicW-1]) begin
+      r.x  = v.x - (v.y >>> i);
+      r.y  = v.y + (v.x >>> i);
+      r.th = v.th - angle_t'(Angle[i]);
+    end else begin
+      r.x  = v.x + (v.y >>> i);
+      r.y  = v.y - (v.x >>> i);
+      r.th = v.th + angle_t'(Angle[i]);
+    end
+    return r;
+  endfunction
+
+  cordic_state_t       cordic_q;
+  logic          [4:0] pass_q;  // one-hot, pass p runs iterations 2p and 2p + 1
+  logic                th_ready_q;
+  cordic_state_t       pass_c;
+
+  always_comb begin
+    pass_c = cordic_q;
+    for (int p = 0; p < 5; p++) begin
+      if (pass_q[p]) begin
+        pass_c = iterate(iterate(cordic_q, 2 * p), 2 * p + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_q    <= '0;
+      cordic_q   <= '0;
+      pass_q     <= '0;
+      th_ready_q <= 1'b0;
+    end else if (seq_acq_zps) begin
+      align_q    <= '0;
+      pass_q     <= '0;
+      th_ready_q <= 1'b0;
+    end else begin
+      pass_q     <= {pass_q[3:0], done_a_q};
+      th_ready_q <= pass_q[4];
+      if (done_a_q) begin
+        align_q  <= fold_q_c;
+        cordic_q <= '{x: cordic_t'(fold_x_c), y: cordic_t'(fold_y_c), th: '0};
+      end else if (pass_q != '0) begin
+        cordic_q <= pass_c;
+      end
+    end
+  end
+
+  // phase of block A in NCO units, from two products with the halves of tau16
+  logic signed [             26:0] tht_hi_q;
+  logic signed [             25:0] tht_lo_q;
+  logic                            tht_ready_q;
+  logic signed [SWR_ITR_POS_W-1:0] tht_c;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tht_hi_q    <= '0;
+      tht_lo_q    <= '0;
+      tht_ready_q <= 1'b0;
+    end else if (seq_acq_zps) begin
+      tht_ready_q <= 1'b0;
+    end else begin
+      tht_ready_q <= th_ready_q;
+      if (th_ready_q) begin
+        tht_hi_q <= 27'(cordic_q.th) * $signed({18'd0, tau16[16:8]});
+        tht_lo_q <= 26'(cordic_q.th) * $signed({18'd0, tau16[7:0]});
+      end
+    end
+  end
+
+  assign tht_c = SWR_ITR_POS_W'(((36'(tht_hi_q) <<< 8) + 36'(tht_lo_q)) >>> 8);
+
+  // AMPLITUDE AND GAINS
+  amp_t              ra_c;
+  amp_t              ia_c;
+  logic [2*AmpW-2:0] sq_r_q;
+  logic [2*AmpW-2:0] sq_i_q;
+  logic              sq_ready_q;
+  logic [PowerW-1:0] power_q;
+  logic              power_ready_q;
+  logic [       4:0] lead_q;
+  logic [      15:0] rt_q;
+  logic              rt_ready_q;
+  logic              amp_ok_q;
+  logic [   KfW-1:0] kf_q;
+  logic [   KsW-1:0] ks_q;
+  logic [       4:0] lead_c;
+  logic [       4:0] idx_c;
+
+  assign ra_c = amp_t'(sum_ra_q >>> 7);
+  assign ia_c = amp_t'(sum_ia_q >>> 7);
+
+  always_comb begin
+    lead_c = '0;
+    for (int b = 0; b < PowerW; b++) begin
+      if (power_q[b]) begin
+        lead_c = 5'(b);
+      end
+    end
+    idx_c = 5'((power_q >> (lead_c - 5'd5)) & PowerW'(31));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_r_q        <= '0;
+      sq_i_q        <= '0;
+      sq_ready_q    <= 1'b0;
+      power_q       <= '0;
+      power_ready_q <= 1'b0;
+      lead_q        <= '0;
+      rt_q          <= '0;
+      rt_ready_q    <= 1'b0;
+      amp_ok_q      <= 1'b0;
+      kf_q          <= '0;
+      ks_q          <= '0;
+    end else if (seq_acq_zps) begin
+      sq_ready_q    <= 1'b0;
+      power_ready_q <= 1'b0;
+      rt_ready_q    <= 1'b0;
+      amp_ok_q      <= 1'b0;
+    end else begin
+      sq_ready_q    <= done_a_q;
+      power_ready_q <= sq_ready_q;
+      rt_ready_q    <= power_ready_q;
+      if (done_a_q) begin
+        sq_r_q <= (2 * AmpW - 1)'(ra_c * ra_c);
+        sq_i_q <= (2 * AmpW - 1)'(ia_c * ia_c);
+      end
+      if (sq_ready_q) begin
+        power_q <= PowerW'(sq_r_q) + PowerW'(sq_i_q);
+      end
+      if (power_ready_q) begin
+        lead_q   <= lead_c;
+        rt_q     <= recip(idx_c);
+        amp_ok_q <= power_q >= PowerW'(PowerMin);
+      end
+      if (rt_ready_q) begin
+        kf_q <= KfW'((35'(gf_q) * 35'(rt_q)) >> 20);
+        ks_q <= KsW'((36'(gs_q) * 36'(rt_q)) >> 20);
+      end
+    end
+  end
+
+  // BLOCK B WEIGHTS
+  // The weights of a sample word are built while the five words before it enter:
+  // table, products with block A, sum, products with the gains, shift.
+  trig_prod_t [SWR_LANES-1:0] prod_sr_q;
+  trig_prod_t [SWR_LANES-1:0] prod_ci_q;
+  weight_t    [SWR_LANES-1:0] weight_q;
+  wf_t        [SWR_LANES-1:0] prod_wf_q;
+  ws_t        [SWR_LANES-1:0] prod_ws_q;
+  gain_t      [SWR_LANES-1:0] gain_f_q;
+  gain_t      [SWR_LANES-1:0] gain_s_q;
+  logic       [          4:0] shift_c;
+
+  assign shift_c = lead_q - 5'd9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_sr_q <= '0;
+      prod_ci_q <= '0;
+      weight_q  <= '0;
+      prod_wf_q <= '0;
+      prod_ws_q <= '0;
+      gain_f_q  <= '0;
+      gain_s_q  <= '0;
+    end else if (seq_acq_push) begin
+      for (int j = 0; j < SWR_LANES; j++) begin
+        logic signed [23:0] sum;
+        prod_sr_q[j] <= trig_prod_t'(signed'(sin_b_q[j])) * trig_prod_t'(ra_c);
+        prod_ci_q[j] <= trig_prod_t'(signed'(cos_b_q[j])) * trig_prod_t'(ia_c);
+        sum = -(24'(signed'(prod_sr_q[j])) + 24'(signed'(prod_ci_q[j])));
+        weight_q[j]  <= weight_t'(sum >>> 6);
+        prod_wf_q[j] <= wf_t'(signed'(weight_q[j])) * wf_t'(signed'({1'b0, kf_q}));
+        prod_ws_q[j] <= ws_t'(signed'(weight_q[j])) * ws_t'(signed'({1'b0, ks_q}));
+        gain_f_q[j]  <= gain_t'(signed'(prod_wf_q[j]) >>> shift_c);
+        gain_s_q[j]  <= gain_t'(signed'(prod_ws_q[j]) >>> shift_c);
+      end
+    end
+  end
+
+  // BLOCK B PRODUCTS, GROUPS AND SUMS
+  bprod_t  [SWR_LANES-1:0] prod_bf_q;
+  bprod_t  [SWR_LANES-1:0] prod_bs_q;
+  logic                    prod_b_q;
+  logic                    prod_b_last_q;
+  bgroup_t [          1:0] grp_bf_q;
+  bgroup_t [          1:0] grp_bs_q;
+  logic                    grp_b_q;
+  logic                    grp_b_last_q;
+  acc_t                    sum_f_q;
+  acc_t                    sum_s_q;
+  logic                    done_b_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_bf_q     <= '0;
+      prod_bs_q     <= '0;
+      prod_b_q      <= 1'b0;
+      prod_b_last_q <= 1'b0;
+      grp_bf_q      <= '0;
+      grp_bs_q      <= '0;
+      grp_b_q       <= 1'b0;
+      grp_b_last_q  <= 1'b0;
+      sum_f_q       <= '0;
+      sum_s_q       <= '0;
+      done_b_q      <= 1'b0;
+    end else if (seq_acq_zps) begin
+      prod_b_q      <= 1'b0;
+      prod_b_last_q <= 1'b0;
+      grp_b_q       <= 1'b0;
+      grp_b_last_q  <= 1'b0;
+      sum_f_q       <= '0;
+      sum_s_q       <= '0;
+      done_b_q      <= 1'b0;
+    end else begin
+      prod_b_q      <= in_b_c;
+      prod_b_last_q <= in_b_c && (word_c == WordW'(BLast));
+      if (in_b_c) begin
+        for (int j = 0; j < SWR_LANES; j++) begin
+          prod_bf_q[j] <= bprod_t'(signed'(seq_acq_samples[j])) * bprod_t'(gain_f_q[j]);
+          prod_bs_q[j] <= bprod_t'(signed'(seq_acq_samples[j])) * bprod_t'(gain_s_q[j]);
+        end
+      end
+
+      grp_b_q      <= prod_b_q;
+      grp_b_last_q <= prod_b_last_q;
+      if (prod_b_q) begin
+        for (int g = 0; g < 2; g++) begin
+          grp_bf_q[g] <= bgroup_t'(prod_bf_q[4*g]) + bgroup_t'(prod_bf_q[4*g+1]) +
+                         bgroup_t'(prod_bf_q[4*g+2]) + bgroup_t'(prod_bf_q[4*g+3]);
+          grp_bs_q[g] <= bgroup_t'(prod_bs_q[4*g]) + bgroup_t'(prod_bs_q[4*g+1]) +
+                         bgroup_t'(prod_bs_q[4*g+2]) + bgroup_t'(prod_bs_q[4*g+3]);
+        end
+      end
+
+      // The phase of block A is preset before the first group of block B arrives.
+      if (grp_b_q) begin
+        sum_f_q <= sum_f_q + acc_t'(grp_bf_q[0]) + acc_t'(grp_bf_q[1]);
+        sum_s_q <= sum_s_q + acc_t'(grp_bs_q[0]) + acc_t'(grp_bs_q[1]);
+      end else if (tht_ready_q) begin
+        sum_s_q <= acc_t'(tht_c);
+      end
+      done_b_q <= done_b_q || grp_b_last_q;
+    end
+  end
+
+  // RESULT
+  // The load can come two cycles after word 19 enters, so it takes the last groups directly.
+  acc_t fest_c;
+  acc_t step_c;
+
+  assign fest_c = sum_f_q + (grp_b_q ? acc_t'(grp_bf_q[0]) + acc_t'(grp_bf_q[1]) : '0);
+  assign step_c = sum_s_q + (grp_b_q ? acc_t'(grp_bs_q[0]) + acc_t'(grp_bs_q[1]) : '0);
+
+  function automatic acc_t clip(input acc_t value, input int unsigned width);
+    acc_t high;
+    high = (acc_t'(1) <<< (width - 1)) - acc_t'(1);
+    if (value > high) begin
+      return high;
+    end
+    if (value < -high - acc_t'(1)) begin
+      return -high - acc_t'(1);
+    end
+    return value;
+  endfunction
+
+  assign acq_nco_fest   = SWR_ITR_TAU_W'(clip(fest_c, SWR_ITR_TAU_W));
+  assign acq_nco_step   = SWR_ITR_POS_W'(clip(step_c, SWR_ITR_POS_W));
+  assign acq_nco_ready  = done_b_q || grp_b_last_q;
+  assign acq_nco_enable = par_ff_en && amp_ok_q;
+
+  // PREAMBLE TIMING ERROR
   // Only decisions of this epoch count here
   logic unused_slot;
   assign unused_slot = ^{interp_slot.sos, interp_slot.flush, interp_slot.sector};
 
-  // SLOT OF THIS EPOCH
   logic         slot_live;
   swr_itr_bit_t slot_first;
 
   assign slot_live  = interp_slot.valid && (interp_slot.count != '0) && (interp_slot.epoch == nco_epoch);
   assign slot_first = interp_slot.acq_bit;
 
-  // BLOCK TERMS
-  logic        [        1:0] align_q;  // pattern alignment q of block A
   logic signed [SWR_Z_W-1:0] last_z_q;
-  group_t      [        1:0] sum_r_c;
-  group_t      [        1:0] sum_i_c;
-  group_t      [        1:0] sum_mm_c;
-  logic                      in_a_c;
-  logic                      in_b_c;
-  logic                      done_a_c;
-  logic                      done_b_c;
+  mm_group_t   [        1:0] sum_mm_c;
   logic                      in_loop_c;
 
   always_comb begin
-    sum_r_c  = '0;
-    sum_i_c  = '0;
     sum_mm_c = '0;
-    in_a_c   = 1'b0;
-    in_b_c   = 1'b0;
     for (int j = 0; j < SWR_LANES; j++) begin
       swr_itr_bit_t               k;
       logic signed  [SWR_Z_W-1:0] z;
       logic signed  [SWR_Z_W-1:0] z_prev;
-      logic                       use_a;
-      logic                       use_b;
       logic                       use_mm;
-      logic         [        1:0] phase;
       logic         [        1:0] level_phase;
       logic                       level_low;
       logic                       prev_low;
-      logic signed  [  TermW-1:0] term;
+      logic signed  [MmTermW-1:0] term;
 
       k = slot_first + swr_itr_bit_t'(j);
       z = signed'(interp_z[j]);
       z_prev = (j == 0) ? last_z_q : signed'(interp_z[(j+SWR_LANES-1)%SWR_LANES]);
-      use_a  = slot_live && (j < int'(interp_slot.count)) && (k >= swr_itr_bit_t'(AFirst)) &&
-               (k <= swr_itr_bit_t'(ALast));
-      use_b  = slot_live && (j < int'(interp_slot.count)) && (k >= swr_itr_bit_t'(BFirst)) &&
-               (k <= swr_itr_bit_t'(BLast));
       use_mm = slot_live && (j < int'(interp_slot.count)) &&
                (slot_first >= swr_itr_bit_t'(LoopFirst)) && (k < swr_itr_bit_t'(PreambleBits));
-      phase = k[1:0];
-
-      // reference r = (+1, +1, -1, -1) and i = (+1, -1, -1, +1)
-      if (use_a || use_b) begin
-        sum_r_c[j/4] = sum_r_c[j/4] + (phase[1] ? -group_t'(z) : group_t'(z));
-        sum_i_c[j/4] = sum_i_c[j/4] + ((phase == 2'd1 || phase == 2'd2) ? -group_t'(z) : group_t'(z));
-      end
-      in_a_c = in_a_c || use_a;
-      in_b_c = in_b_c || use_b;
 
       // Mueller-Muller on the known pattern, a_k = r[(k + q) mod 4]
       // a is -1 where (k + q) mod 4 is 2 or 3
-      level_phase = phase + align_q;
-      level_low   = level_phase[1];
-      prev_low    = level_phase[1] ^ !level_phase[0];
-      term = level_low ? -TermW'(z_prev) : TermW'(z_prev);
-      term = term - (prev_low ? -TermW'(z) : TermW'(z));
+      level_phase = k[1:0] + align_q;
+      level_low = level_phase[1];
+      prev_low = level_phase[1] ^ !level_phase[0];
+      term = level_low ? -MmTermW'(z_prev) : MmTermW'(z_prev);
+      term = term - (prev_low ? -MmTermW'(z) : MmTermW'(z));
       if (use_mm) begin
-        sum_mm_c[j/4] = sum_mm_c[j/4] + group_t'(term);
+        sum_mm_c[j/4] = sum_mm_c[j/4] + mm_group_t'(term);
       end
     end
-    done_a_c = slot_live && (slot_first <= swr_itr_bit_t'(ALast)) &&
-               (slot_first + swr_itr_bit_t'(interp_slot.count) > swr_itr_bit_t'(ALast));
-    done_b_c = slot_live && (slot_first <= swr_itr_bit_t'(BLast)) &&
-               (slot_first + swr_itr_bit_t'(interp_slot.count) > swr_itr_bit_t'(BLast));
     in_loop_c = slot_live && (slot_first >= swr_itr_bit_t'(LoopFirst)) &&
                 (slot_first < swr_itr_bit_t'(PreambleBits));
   end
 
-  // STAGE 1: GROUP SUMS
-  group_t [1:0] grp_r_q;
-  group_t [1:0] grp_i_q;
-  group_t [1:0] grp_mm_q;
-  logic         grp_a_q;
-  logic         grp_b_q;
-  logic         grp_done_a_q;
-  logic         grp_done_b_q;
-  logic         grp_loop_q;
+  mm_group_t [1:0] grp_mm_q;
+  logic            grp_loop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grp_r_q      <= '0;
-      grp_i_q      <= '0;
-      grp_mm_q     <= '0;
-      grp_a_q      <= 1'b0;
-      grp_b_q      <= 1'b0;
-      grp_done_a_q <= 1'b0;
-      grp_done_b_q <= 1'b0;
-      grp_loop_q   <= 1'b0;
-      last_z_q     <= '0;
+      grp_mm_q   <= '0;
+      grp_loop_q <= 1'b0;
+      last_z_q   <= '0;
     end else if (seq_acq_zps) begin
-      grp_a_q      <= 1'b0;
-      grp_b_q      <= 1'b0;
-      grp_done_a_q <= 1'b0;
-      grp_done_b_q <= 1'b0;
-      grp_loop_q   <= 1'b0;
-      last_z_q     <= '0;
+      grp_loop_q <= 1'b0;
+      last_z_q   <= '0;
     end else begin
-      grp_r_q      <= sum_r_c;
-      grp_i_q      <= sum_i_c;
-      grp_mm_q     <= sum_mm_c;
-      grp_a_q      <= in_a_c;
-      grp_b_q      <= in_b_c;
-      grp_done_a_q <= done_a_c;
-      grp_done_b_q <= done_b_c;
-      grp_loop_q   <= in_loop_c;
+      grp_mm_q   <= sum_mm_c;
+      grp_loop_q <= in_loop_c;
       if (slot_live) begin
         last_z_q <= signed'(interp_z[3'(interp_slot.count-SWR_ITR_COUNT_W'(1))]);
       end
@@ -216,403 +718,5 @@ module swr_itr_acq
 
   assign acq_loop_valid = grp_loop_q;
   assign acq_loop_group = grp_mm_q;
-
-  // STAGE 2: BLOCK ACCUMULATORS AND THE FOLD OF BLOCK A
-  block_t       r_a_q;
-  block_t       i_a_q;
-  block_t       r_b_q;
-  block_t       i_b_q;
-  logic         done_b_q;
-  block_t       r_a_c;
-  block_t       i_a_c;
-  logic   [1:0] fold_q_c;
-  block_t       fold_x_c;
-  block_t       fold_y_c;
-
-  function automatic void fold(input block_t r, input block_t i, output logic [1:0] q,
-                               output block_t x, output block_t y);
-    block_t abs_r;
-    block_t abs_i;
-    abs_r = r[SWR_ITR_BLOCK_W-1] ? -r : r;
-    abs_i = i[SWR_ITR_BLOCK_W-1] ? -i : i;
-    if (r >= abs_i) begin
-      q = 2'd0;
-      x = r;
-      y = i;
-    end else if (i >= abs_r) begin
-      q = 2'd1;
-      x = i;
-      y = -r;
-    end else if (-r >= abs_i) begin
-      q = 2'd2;
-      x = -r;
-      y = -i;
-    end else begin
-      q = 2'd3;
-      x = -i;
-      y = r;
-    end
-  endfunction
-
-  function automatic void rotate(input logic [1:0] q, input block_t r, input block_t i,
-                                 output block_t x, output block_t y);
-    unique case (q)
-      2'd0: begin
-        x = r;
-        y = i;
-      end
-      2'd1: begin
-        x = i;
-        y = -r;
-      end
-      2'd2: begin
-        x = -r;
-        y = -i;
-      end
-      2'd3: begin
-        x = -i;
-        y = r;
-      end
-    endcase
-  endfunction
-
-  // Block B accumulates already rotated by block A's alignment, which is known by then
-  block_t grp_x_c;
-  block_t grp_y_c;
-
-  always_comb begin
-    rotate(align_q, block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]),
-           block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]), grp_x_c, grp_y_c);
-  end
-
-  always_comb begin
-    r_a_c = r_a_q + (grp_a_q ? block_t'(grp_r_q[0]) + block_t'(grp_r_q[1]) : '0);
-    i_a_c = i_a_q + (grp_a_q ? block_t'(grp_i_q[0]) + block_t'(grp_i_q[1]) : '0);
-    fold(r_a_c, i_a_c, fold_q_c, fold_x_c, fold_y_c);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_a_q    <= '0;
-      i_a_q    <= '0;
-      r_b_q    <= '0;
-      i_b_q    <= '0;
-      done_b_q <= 1'b0;
-    end else if (seq_acq_zps) begin
-      r_a_q    <= '0;
-      i_a_q    <= '0;
-      r_b_q    <= '0;
-      i_b_q    <= '0;
-      done_b_q <= 1'b0;
-    end else begin
-      r_a_q <= r_a_c;
-      i_a_q <= i_a_c;
-      if (grp_b_q) begin
-        r_b_q <= r_b_q + grp_x_c;
-        i_b_q <= i_b_q + grp_y_c;
-      end
-      done_b_q <= grp_done_b_q;
-    end
-  end
-
-  // STATIC PRODUCTS OF TAU
-  // tau changes only at a bank load, long before block A ends, so these settle in time.
-  logic [16:0] tau16_q;
-  logic [23:0] cf_hi_q;
-  logic [23:0] cf_lo_q;
-  logic [31:0] cf_tau_q;
-  logic [36:0] cf25_q;
-  logic [40:0] cfp_tau_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tau16_q   <= '0;
-      cf_hi_q   <= '0;
-      cf_lo_q   <= '0;
-      cf_tau_q  <= '0;
-      cf25_q    <= '0;
-      cfp_tau_q <= '0;
-    end else begin
-      tau16_q   <= par_tau;
-      cf_hi_q   <= 24'(tau16_q[16:8]) * 24'(KF);
-      cf_lo_q   <= 24'(tau16_q[7:0]) * 24'(KF);
-      cf_tau_q  <= (32'(cf_hi_q) << 8) + 32'(cf_lo_q);
-      cf25_q    <= (37'(cf_tau_q) << 4) + (37'(cf_tau_q) << 3) + 37'(cf_tau_q);  // 25 = 281 - 256
-      cfp_tau_q <= (41'(cf_tau_q) << 8) + 41'(cf25_q);
-    end
-  end
-
-  // CORDIC, TWO ITERATIONS A CYCLE
-  typedef enum logic [2:0] {
-    CoefIdle,
-    CoefIter01,
-    CoefIter23,
-    CoefIter45,
-    CoefIter67,
-    CoefIter89,
-    CoefWeights,
-    CoefReady
-  } coef_state_e;
-
-  coef_state_e        coef_state_q;
-  cordic_t            cx_q;
-  cordic_t            cy_q;
-  angle_t             th_q;
-  unit_t              ux_q;
-  unit_t              uy_q;
-  logic        [17:0] m4_q;
-  logic        [ 4:0] lead_q;
-  logic        [15:0] rt_q;
-  logic               amp_ok_q;
-  logic               weights_ok_q;
-
-  cordic_t            cx_c;
-  cordic_t            cy_c;
-  angle_t             th_c;
-  unit_t              ux_c;
-  unit_t              uy_c;
-
-  // Each state's pair of iterations has constant shifts, so no barrel shifter sits in the chain.
-  typedef struct packed {
-    cordic_t x;
-    cordic_t y;
-    angle_t  th;
-    unit_t   ux;
-    unit_t   uy;
-  } cordic_state_t;
-
-  function automatic cordic_state_t iterate(input cordic_state_t v, input int unsigned i);
-    cordic_state_t r;
-    if (v.y[CordicW-1]) begin
-      r.x  = v.x - (v.y >>> i);
-      r.y  = v.y + (v.x >>> i);
-      r.ux = v.ux - (v.uy >>> i);
-      r.uy = v.uy + (v.ux >>> i);
-      r.th = v.th - angle_t'(Angle[i]);
-    end else begin
-      r.x  = v.x + (v.y >>> i);
-      r.y  = v.y - (v.x >>> i);
-      r.ux = v.ux + (v.uy >>> i);
-      r.uy = v.uy - (v.ux >>> i);
-      r.th = v.th + angle_t'(Angle[i]);
-    end
-    return r;
-  endfunction
-
-  cordic_state_t       now_c;
-  cordic_state_t       next_c;
-  cordic_state_t [4:0] pair_c;
-
-  assign now_c = '{x: cx_q, y: cy_q, th: th_q, ux: ux_q, uy: uy_q};
-
-  always_comb begin
-    for (int p = 0; p < 5; p++) begin
-      pair_c[p] = iterate(iterate(now_c, 2 * p), 2 * p + 1);
-    end
-    case (coef_state_q)
-      CoefIter23: next_c = pair_c[1];
-      CoefIter45: next_c = pair_c[2];
-      CoefIter67: next_c = pair_c[3];
-      CoefIter89: next_c = pair_c[4];
-      default:    next_c = pair_c[0];
-    endcase
-  end
-
-  assign cx_c = next_c.x;
-  assign cy_c = next_c.y;
-  assign th_c = next_c.th;
-  assign ux_c = next_c.ux;
-  assign uy_c = next_c.uy;
-
-  // Leading one of the amplitude
-  logic [4:0] lead_c;
-  logic [4:0] idx_c;
-
-  always_comb begin
-    lead_c = '0;
-    for (int b = 0; b < 18; b++) begin
-      if (m4_q[b]) begin
-        lead_c = 5'(b);
-      end
-    end
-    idx_c = 5'((m4_q >> (lead_c - 5'd5)) & 18'd31);
-  end
-
-  // COEFFICIENTS
-  logic [31:0] pr_a_q;  // CF[31:16] * RT
-  logic [31:0] pr_b_q;  // CF[15:0] * RT
-  logic [24:0] pr_c_q;  // CFP[40:32] * RT
-  logic [31:0] pr_d_q;  // CFP[31:16] * RT
-  logic [31:0] pr_e_q;  // CFP[15:0] * RT
-  logic [18:0] cf_q;
-  logic [20:0] cfp_q;
-
-  logic [47:0] pr_c;
-  logic [56:0] prp_c;
-  assign pr_c  = (48'(pr_a_q) << 16) + 48'(pr_b_q);
-  assign prp_c = (57'(pr_c_q) << 32) + (57'(pr_d_q) << 16) + 57'(pr_e_q);
-
-  // Weights in two steps: products with the upper and lower parts of cf, then their sum
-  logic signed [26:0] wxa_q;
-  logic signed [25:0] wxb_q;
-  logic signed [26:0] wya_q;
-  logic signed [25:0] wyb_q;
-  logic signed [26:0] wxpa_q;
-  logic signed [25:0] wxpb_q;
-  logic signed [26:0] wypa_q;
-  logic signed [25:0] wypb_q;
-  logic signed [26:0] tha_q;
-  logic signed [26:0] thb_q;
-
-  logic signed [SWR_ITR_W_W-1:0] wx_q;
-  logic signed [SWR_ITR_W_W-1:0] wy_q;
-  logic signed [SWR_ITR_WP_W-1:0] wxp_q;
-  logic signed [SWR_ITR_WP_W-1:0] wyp_q;
-  logic signed [SWR_ITR_POS_W-1:0] tht_q;
-
-  function automatic logic signed [26:0] part(input unit_t u, input logic [10:0] c);
-    return 27'(u) * $signed({16'd0, c});
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      coef_state_q <= CoefIdle;
-      cx_q         <= '0;
-      cy_q         <= '0;
-      th_q         <= '0;
-      ux_q         <= '0;
-      uy_q         <= '0;
-      m4_q         <= '0;
-      lead_q       <= '0;
-      rt_q         <= '0;
-      amp_ok_q     <= 1'b0;
-      weights_ok_q <= 1'b0;
-      align_q      <= '0;
-      pr_a_q       <= '0;
-      pr_b_q       <= '0;
-      pr_c_q       <= '0;
-      pr_d_q       <= '0;
-      pr_e_q       <= '0;
-      cf_q         <= '0;
-      cfp_q        <= '0;
-      wxa_q        <= '0;
-      wxb_q        <= '0;
-      wya_q        <= '0;
-      wyb_q        <= '0;
-      wxpa_q       <= '0;
-      wxpb_q       <= '0;
-      wypa_q       <= '0;
-      wypb_q       <= '0;
-      tha_q        <= '0;
-      thb_q        <= '0;
-      wx_q         <= '0;
-      wy_q         <= '0;
-      wxp_q        <= '0;
-      wyp_q        <= '0;
-      tht_q        <= '0;
-    end else if (seq_acq_zps) begin
-      coef_state_q <= CoefIdle;
-      amp_ok_q     <= 1'b0;
-      weights_ok_q <= 1'b0;
-      align_q      <= '0;
-    end else begin
-      unique case (coef_state_q)
-        CoefIdle: begin
-          if (grp_done_a_q) begin
-            align_q      <= fold_q_c;
-            cx_q         <= cordic_t'(fold_x_c) <<< 4;
-            cy_q         <= cordic_t'(fold_y_c) <<< 4;
-            th_q         <= '0;
-            ux_q         <= unit_t'(UnitStart);
-            uy_q         <= '0;
-            coef_state_q <= CoefIter01;
-          end
-        end
-        CoefIter01, CoefIter23, CoefIter45, CoefIter67, CoefIter89: begin
-          cx_q         <= cx_c;
-          cy_q         <= cy_c;
-          th_q         <= th_c;
-          ux_q         <= ux_c;
-          uy_q         <= uy_c;
-          coef_state_q <= coef_state_e'(coef_state_q + 3'd1);
-          if (coef_state_q == CoefIter23) begin
-            m4_q <= 18'(cx_c);
-          end
-          if (coef_state_q == CoefIter45) begin
-            lead_q   <= lead_c;
-            rt_q     <= recip(idx_c);
-            amp_ok_q <= m4_q >= 18'(AmplitudeMin);
-          end
-          if (coef_state_q == CoefIter67) begin
-            pr_a_q <= 32'(cf_tau_q[31:16]) * 32'(rt_q);
-            pr_b_q <= 32'(cf_tau_q[15:0]) * 32'(rt_q);
-            pr_c_q <= 25'(cfp_tau_q[40:32]) * 25'(rt_q);
-            pr_d_q <= 32'(cfp_tau_q[31:16]) * 32'(rt_q);
-            pr_e_q <= 32'(cfp_tau_q[15:0]) * 32'(rt_q);
-          end
-          if (coef_state_q == CoefIter89) begin
-            cf_q  <= 19'(pr_c >> (6'(lead_q) + 6'd16));
-            cfp_q <= 21'(prp_c >> (6'(lead_q) + 6'd23));
-          end
-        end
-        CoefWeights: begin
-          wxa_q        <= part(uy_q, 11'(cf_q[18:10]));
-          wxb_q        <= 26'(part(uy_q, {1'b0, cf_q[9:0]}));
-          wya_q        <= part(ux_q, 11'(cf_q[18:10]));
-          wyb_q        <= 26'(part(ux_q, {1'b0, cf_q[9:0]}));
-          wxpa_q       <= part(uy_q, cfp_q[20:10]);
-          wxpb_q       <= 26'(part(uy_q, {1'b0, cfp_q[9:0]}));
-          wypa_q       <= part(ux_q, cfp_q[20:10]);
-          wypb_q       <= 26'(part(ux_q, {1'b0, cfp_q[9:0]}));
-          tha_q        <= 27'(th_q) * $signed({18'd0, tau16_q[16:8]});
-          thb_q        <= 27'(th_q) * $signed({19'd0, tau16_q[7:0]});
-          coef_state_q <= CoefReady;
-        end
-        CoefReady: begin
-          wx_q <= SWR_ITR_W_W'(((37'(wxa_q) <<< 10) + 37'(wxb_q)) >>> 16);
-          wy_q <= SWR_ITR_W_W'(((37'(wya_q) <<< 10) + 37'(wyb_q)) >>> 16);
-          wxp_q <= SWR_ITR_WP_W'(((37'(wxpa_q) <<< 10) + 37'(wxpb_q)) >>> 16);
-          wyp_q <= SWR_ITR_WP_W'(((37'(wypa_q) <<< 10) + 37'(wypb_q)) >>> 16);
-          tht_q <= SWR_ITR_POS_W'(((36'(tha_q) <<< 8) + 36'(thb_q)) >>> 8);
-          weights_ok_q <= 1'b1;
-        end
-      endcase
-    end
-  end
-
-  // BLOCK B PRODUCTS
-  block_t                          xb_c;
-  block_t                          yb_c;
-  logic                            prod_valid_q;
-  logic signed [SWR_ITR_TAU_W-1:0] p_fx_q;
-  logic signed [SWR_ITR_TAU_W-1:0] p_fy_q;
-  logic signed [             33:0] p_px_q;
-  logic signed [             33:0] p_py_q;
-
-  assign xb_c = r_b_q;
-  assign yb_c = i_b_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prod_valid_q <= 1'b0;
-      p_fx_q       <= '0;
-      p_fy_q       <= '0;
-      p_px_q       <= '0;
-      p_py_q       <= '0;
-    end else if (seq_acq_zps) begin
-      prod_valid_q <= 1'b0;
-    end else if (done_b_q && weights_ok_q) begin
-      prod_valid_q <= 1'b1;
-      p_fx_q       <= SWR_ITR_TAU_W'(xb_c) * SWR_ITR_TAU_W'(wx_q);
-      p_fy_q       <= SWR_ITR_TAU_W'(yb_c) * SWR_ITR_TAU_W'(wy_q);
-      p_px_q       <= 34'(xb_c) * 34'(wxp_q);
-      p_py_q       <= 34'(yb_c) * 34'(wyp_q);
-    end
-  end
-
-  assign acq_nco_fest   = p_fx_q + p_fy_q;
-  assign acq_nco_step   = SWR_ITR_POS_W'(p_px_q + p_py_q + 34'(tht_q));
-  assign acq_nco_ready  = prod_valid_q;
-  assign acq_nco_enable = par_ff_en && amp_ok_q;
 
 endmodule

@@ -21,6 +21,8 @@ module swr_itr_seq
     output logic                                                seq_nco_zps,
     output logic                                                seq_nco_sector_start,
     output logic            [   SWR_ITR_TAU_W-1:0]              seq_nco_tau,
+    output logic                                                seq_acq_load,
+    output logic            [      SWR_BANK_W-1:0]              seq_acq_bank,
     // slot of this cycle
     output logic                                                seq_nco_decide,
     output logic                                                seq_nco_sos,
@@ -165,6 +167,8 @@ module swr_itr_seq
   end
 
   assign seq_nco_tau    = load ? cfg_banks[ctl.bank].itr.tau : par_q.tau;
+  assign seq_acq_load   = load;
+  assign seq_acq_bank   = ctl.bank;
   assign par_itr        = par_q;
   assign par_data_words = data_words_q;
 

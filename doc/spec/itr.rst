@@ -252,10 +252,11 @@ formed from ``tau30`` with one Newton step:
 * ``R1 = (R0 * (2^19 - E)) >> 17``,
 * ``F = R1 << 5``.
 
-The unit recomputes F for each of the three banks all the time, with a latency
-of three cycles, and takes the value of the word's own bank at a ``bank_load``.
-The tau of a bank therefore must not change in the four cycles before a word
-with ``sos`` and ``bank_load`` for that bank enters the unit. Only idle banks can
+The unit recomputes F for each of the three banks in every cycle, in reset as
+well, with a latency of four cycles, and takes the value of the word's own bank
+at a ``bank_load``. The tau of a bank therefore must not change in the four
+cycles before a word with ``sos`` and ``bank_load`` for that bank enters the
+unit. Only idle banks can
 be written, and the front end alone takes five cycles, so this always holds in
 the chain.
 

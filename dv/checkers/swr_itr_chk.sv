@@ -14,6 +14,11 @@ module swr_itr_chk
     input logic                 nco_load,
     input logic                 acq_nco_enable,
     input logic                 acq_nco_ready,
+    input swr_banks_t           cfg_banks,
+    input logic                 acq_load,
+    input logic          [ 1:0] acq_bank,
+    input logic                 acq_preset,
+    input logic                 acq_b_group,
     input logic          [ 4:0] pack_held,
     input logic          [ 1:0] pack_fill,
     input logic          [ 1:0] pack_push,
@@ -104,5 +109,33 @@ module swr_itr_chk
   load_after_block_b :
   assert property (@(posedge clk) disable iff (!rst_n)
     nco_load && acq_nco_enable |-> acq_nco_ready);
+
+  // ACQUISITION REFERENCE AND SUMS
+  // The reference step of a bank trails its tau by four cycles.
+  logic [SWR_BANKS-1:0][2:0] tau_age_q;
+  logic [SWR_BANKS-1:0][SWR_ITR_TAU_W-1:0] tau_last_q;
+  logic [2:0] load_age;
+
+  // The step is computed in reset as well, so the age is not reset either.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      tau_last_q[b] <= cfg_banks[b].itr.tau;
+      if (cfg_banks[b].itr.tau !== tau_last_q[b]) begin
+        tau_age_q[b] <= '0;
+      end else if (tau_age_q[b] != 3'd7) begin
+        tau_age_q[b] <= tau_age_q[b] + 3'd1;
+      end
+    end
+  end
+
+  // age 3 here and no change now means four cycles with the same tau up to the load
+  assign load_age = (acq_bank < 2'd3) && (cfg_banks[acq_bank].itr.tau == tau_last_q[acq_bank]) ?
+      tau_age_q[acq_bank] : 3'd0;
+
+  bank_tau_settled_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd3);
+
+  phase_preset_apart_from_block_b :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acq_preset && acq_b_group));
 
 endmodule

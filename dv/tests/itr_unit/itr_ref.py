@@ -4,23 +4,22 @@ import math
 import os
 import sys
 
-import numpy as np
-
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "gen"))
 import swr_itr_taps  # noqa: E402
 
 ONE = 1 << 24
 CORDIC_ANGLE = [32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81]
-UNIT_START = 9949
-KF = 18274
-EXTRAPOLATE = 281
+CF = 68466
 R_PATTERN = (1, 1, -1, -1)
-I_PATTERN = (1, -1, -1, 1)
-BLOCK_A = (4, 36)
-BLOCK_B = (64, 96)
+WORDS_A = range(2, 6)
+WORDS_B = range(14, 20)
 LOAD_BIT = 153
 PREAMBLE_BITS = 192
 RECIP = [int(math.floor(2**21 / (32 + i + 0.5) + 0.5)) for i in range(32)]
+RECIP_TAU = [int(math.floor(2**16 * 128 / (128 + i + 0.5) + 0.5)) for i in range(128)]
+COS = [int(math.copysign(math.floor(abs(127 * math.cos(2 * math.pi * p / 256)) + 0.5),
+                         math.cos(2 * math.pi * p / 256))) for p in range(256)]
+SIN = [COS[(p - 64) % 256] for p in range(256)]
 COEF = swr_itr_taps.table()
 
 
@@ -39,44 +38,62 @@ def fold(r, i):
     return 3, -i, r
 
 
-def rotate(q, r, i):
-    return {0: (r, i), 1: (i, -r), 2: (-r, -i), 3: (-i, r)}[q]
-
-
-def cordic(x0, y0):
-    x, y, th, ux, uy = x0 << 4, y0 << 4, 0, UNIT_START, 0
-    m4 = None
+def cordic(x, y):
+    th = 0
     for i in range(10):
         s = 1 if y >= 0 else -1
         x, y = x + s * (y >> i), y - s * (x >> i)
-        ux, uy = ux + s * (uy >> i), uy - s * (ux >> i)
         th += s * CORDIC_ANGLE[i]
-        if i == 3:
-            m4 = x
-    return th, m4, ux, uy
+    return th
 
 
-def coefficients(block_a, tau30):
-    q, x0, y0 = fold(*block_a)
-    th, m4, ux, uy = cordic(x0, y0)
+def reference_step(tau30):
+    """Reference frequency, 1 / (4 tau) in 2^-24 cycle per sample."""
     tau16 = tau30 >> 14
-    result = {"q": q, "th": th, "m4": m4, "ok": m4 >= (1 << 13)}
+    r0 = RECIP_TAU[(tau30 >> 23) & 127]
+    e = (tau16 * r0) >> 14
+    r1 = (r0 * ((1 << 19) - e)) >> 17
+    return r1 << 5
+
+
+def lane_phase(step, word, lane):
+    return ((8 * word + lane) * step - (1 << 21)) % ONE
+
+
+def block_a(words, step):
+    r = i = 0
+    for u in WORDS_A:
+        for j, x in enumerate(words[u]):
+            p = lane_phase(step, u, j) >> 16
+            r += x * COS[p]
+            i -= x * SIN[p]
+    return r, i
+
+
+def coefficients(r_a, i_a, tau30):
+    tau16 = tau30 >> 14
+    q, x0, y0 = fold(r_a, i_a)
+    th = cordic(x0, y0)
+    ra, ia = r_a >> 7, i_a >> 7
+    m2 = ra * ra + ia * ia
+    result = {"q": q, "th": th, "m2": m2, "ok": m2 >= (1 << 14), "ra": ra, "ia": ia}
     if not result["ok"]:
         return result
-    lead = m4.bit_length() - 1
-    idx = (m4 >> (lead - 5)) & 31
-    product = tau16 * KF * RECIP[idx]
-    cf = product >> (lead + 16)
-    cfp = (product * EXTRAPOLATE) >> (lead + 23)
-    result.update(
-        cf=cf,
-        wx=(uy * cf) >> 16,
-        wy=(ux * cf) >> 16,
-        wxp=(uy * cfp) >> 16,
-        wyp=(ux * cfp) >> 16,
-        tht=(th * tau16) >> 8,
-    )
+    lead = m2.bit_length() - 1
+    rt = RECIP[(m2 >> (lead - 5)) & 31]
+    tt = (tau16 * tau16) >> 16
+    te = 160 * tt - ((63 * tau16) >> 1)
+    gf = (tt * CF) >> 16
+    gs = (te * CF) >> 22
+    result.update(lead=lead, kf=(gf * rt) >> 20, ks=(gs * rt) >> 20, tht=(th * tau16) >> 8)
     return result
+
+
+def weights(c, step, word, lane):
+    p = lane_phase(step, word, lane) >> 16
+    p6 = (-(SIN[p] * c["ra"] + COS[p] * c["ia"])) >> 6
+    shift = c["lead"] - 9
+    return (p6 * c["kf"]) >> shift, (p6 * c["ks"]) >> shift
 
 
 def interpolate(hist, base, phase):
@@ -102,7 +119,8 @@ class Itr:
         self.bits = 0
         self.z = []
         self.positions = []   # instant positions, in 2^-24 sample from sample 0
-        self.blocks = {}
+        self.raw = []
+        self.step = reference_step(tau30)
         self.coef = None
         self.load = None
         self.pending = []     # (cycle, d_delta, freq_delta)
@@ -126,6 +144,8 @@ class Itr:
         self.hist_erase = self.hist_erase[8:] + [(erase >> lane) & 1 for lane in range(8)]
         self.words += 1
         self.cycle += 1
+        self.raw.append([int(s) for s in samples])
+        self.measure(len(self.raw) - 1)
         count = 0
         if self.words >= 2:
             count = self.decide()
@@ -163,24 +183,21 @@ class Itr:
         self.acquire(first_bit, count)
         return count
 
-    def block_sums(self, start, stop):
-        r = sum(R_PATTERN[k % 4] * self.z[k] for k in range(start, stop))
-        i = sum(I_PATTERN[k % 4] * self.z[k] for k in range(start, stop))
-        return r, i
+    def measure(self, word):
+        """Block A and block B on the sample words, ahead of the interpolators."""
+        if word == WORDS_A[-1]:
+            self.coef = coefficients(*block_a(self.raw, self.step), self.tau30)
+        if word == WORDS_B[-1] and self.coef["ok"]:
+            fest = step = 0
+            for u in WORDS_B:
+                for j, x in enumerate(self.raw[u]):
+                    gf, gs = weights(self.coef, self.step, u, j)
+                    fest += x * gf
+                    step += x * gs
+            self.load = (fest, step + self.coef["tht"])
 
     def acquire(self, first_bit, count):
         last = first_bit + count
-        if "a" not in self.blocks and last >= BLOCK_A[1]:
-            self.blocks["a"] = self.block_sums(*BLOCK_A)
-            self.coef = coefficients(self.blocks["a"], self.tau30)
-        if "b" not in self.blocks and last >= BLOCK_B[1]:
-            self.blocks["b"] = self.block_sums(*BLOCK_B)
-            c = self.coef
-            if c["ok"]:
-                xb, yb = rotate(c["q"], *self.blocks["b"])
-                fest = xb * c["wx"] + yb * c["wy"]
-                step = xb * c["wxp"] + yb * c["wyp"] + c["tht"]
-                self.load = (fest, step)
         # the load lands at the edge after which the next first bit is >= 153
         if not self.loaded and last >= LOAD_BIT:
             self.loaded = True

@@ -392,6 +392,59 @@ async def acquisition_bit_exact(dut):
 
 
 @cocotb.test()
+async def acquisition_other_bank_with_gaps(dut):
+    """Bank 2 at tau 1.37 and -1,000 ppm with input gaps up to block B: the load stays bit-exact."""
+    tau = round(1.37 * TAU_ONE)
+    await reset(dut, itr_par(tau=round(1.001 * TAU_ONE), acq_kp=3))
+    dut.itr_par2.value = itr_par(tau=tau, acq_kp=3)
+    # a bank's tau must be stable for four cycles before its sector starts
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    rng = np.random.default_rng(21)
+    gaps = random.Random(21)
+    config = channel.ChannelConfig(ppm=-1000.0, snr_db=24.0, tau=1.37)
+    readback = channel.readback(config=config, rng=rng, data_len=512)
+    model = Itr(tau, acq_kp=3)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1, bank=2))
+    for index, word in enumerate(readback.adc.reshape(-1, LANES)[:48]):
+        # gaps only before the load, because the model counts loop delays in words
+        if index < 19:
+            for _ in range(gaps.choice((0, 0, 1, 2))):
+                await run.step(x_word(bank=2) if gaps.random() < 0.5 else 0)
+        smp = [int(v) for v in np.clip(word * 4, -128, 127)]
+        model.push(smp)
+        await run.step(x_word(smp, bank=2))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1, bank=2))
+    await run.idle(16)
+    assert model.loaded and model.load is not None and model.coef["ok"]
+    check_stream(run, model.z, {"abort_rg": 1})
+
+
+@cocotb.test()
+async def acquisition_skipped_when_weak(dut):
+    """A preamble too weak for block A (M2 below 2^14) loads nothing, and the preamble loop still runs."""
+    tau = round(1.001 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau, acq_kp=3))
+    rng = np.random.default_rng(22)
+    config = channel.ChannelConfig(ppm=1000.0, snr_db=24.0, tau=1.001)
+    readback = channel.readback(config=config, rng=rng, data_len=512)
+    model = Itr(tau, acq_kp=3)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for word in readback.adc.reshape(-1, LANES)[:40]:
+        smp = [int(v) for v in word // 4]
+        model.push(smp)
+        await run.step(x_word(smp))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    assert model.loaded and not model.coef["ok"]
+    check_stream(run, model.z, {"abort_rg": 1})
+
+
+@cocotb.test()
 async def bubbles_and_erasures(dut):
     """Input gaps and control-only words leave the frozen output unchanged; erasures follow the instants."""
     tau = int(1.13 * TAU_ONE)
