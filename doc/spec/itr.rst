@@ -402,8 +402,24 @@ then has an RMS error of about 460 ppm at -1,000 ppm. At +1,000 ppm the true tau
 is 1.000, so the lower bound of ``freq`` clips about half of the estimates and
 the error is smaller. The noise in the two block phases sets the figure, and
 most of it comes from block B, because the extrapolation to bit 160 scales it by
-1.24 and block A's by 0.24. The front-end chain testbench has not yet been run
-on this design.
+1.24 and block A's by 0.24.
+
+The front-end chain testbench (front end, timing recovery and equalizer, with
+the phase measured from the chain's outputs against the channel's true bit
+centres) gave the following at 18.5 dB over 16 sectors each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - RMS error at bit 160
+     - largest error
+   * - +1,000 ppm
+     - 0.033 T
+     - 0.080 T
+   * - -1,000 ppm
+     - 0.038 T
+     - 0.081 T
 
 Loop
 ----
