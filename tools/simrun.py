@@ -325,6 +325,26 @@ def run_once(command, run_dir, env, timeout_s):
     return part
 
 
+KNOWN_FAILURES = "dv/tests/known_failures.txt"
+
+
+def read_known_failures(path):
+    """Map (suite, test) to the reason of every listed known failure."""
+    known = {}
+    if not path.is_file():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        entry, _, reason = line.partition("#")
+        entry = entry.strip()
+        if not entry:
+            continue
+        suite, _, test = entry.partition(":")
+        if not test.strip() or not reason.strip():
+            raise SystemExit(f"{path}:{number}: expected 'suite: module.test  # reason'")
+        known[(suite.strip(), test.strip())] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("suites", nargs="*", help="suite names; all when none given")
@@ -360,11 +380,20 @@ def main():
                                args.test) for n in names]
         results = [f.result() for f in futures]
 
-    total_passed = total_failed = 0
+    known = read_known_failures(root / KNOWN_FAILURES)
+    total_passed = total_failed = total_known = 0
     broken = False
     for result in results:
         for test, status in result["tests"]:
-            print(f"  {status}  {result['name']}: {test}")
+            reason = known.get((result["name"], test))
+            if reason is not None and status == "FAIL":
+                print(f"  KNOWN {result['name']}: {test} ({reason})")
+                result["failed"] -= 1
+                total_known += 1
+            elif reason is not None:
+                print(f"  {status}  {result['name']}: {test} (listed as a known failure)")
+            else:
+                print(f"  {status}  {result['name']}: {test}")
         for problem in result["problems"]:
             print(f"  ERROR {result['name']}: {problem}")
         seconds = result.get("seconds")
@@ -379,6 +408,8 @@ def main():
         broken |= bool(result["problems"])
     if args.json:
         args.json.write_text(json.dumps(results, indent=1, default=str))
+    if total_known:
+        print(f"{total_known} known failures, listed in {KNOWN_FAILURES}")
     print(f"{total_passed} passed, {total_failed} failed")
     return 1 if (broken or total_failed) else 0
 
