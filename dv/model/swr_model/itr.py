@@ -416,13 +416,12 @@ class Itr:
                 closing = True
                 break
 
-        # a tail bit in a word that is not full yet closes with zero padding
-        if not closing and tail is not None and any(instant.bit == tail for instant in packer):
-            formed.append(packer)
-            closing = True
+        # a flush that forms the word with the last tail bit is a normal close
         if not closing and flush:
             if packer:
                 formed.append(packer)
+                if tail is not None and any(instant.bit == tail for instant in packer):
+                    flush = None
             closing = True
         else:
             flush = None
@@ -464,8 +463,8 @@ class Itr:
         elif BLOCK_B[0] <= word < BLOCK_B[1]:
             if "kf" in self.coefficients:
                 for lane, x in enumerate(samples):
-                    weight_f, weight_s = block_b_weights(self.coefficients, reference_index(8 * word + lane,
-                                                                                            self.reference))
+                    p = reference_index(8 * word + lane, self.reference)
+                    weight_f, weight_s = block_b_weights(self.coefficients, p)
                     self.block_b[0] += x * weight_f
                     self.block_b[1] += x * weight_s
 

@@ -24,9 +24,7 @@ def check_units(banks, plan, record):
     problems.append(chain.compare("front end", record.fe, within(fe_words, end)))
 
     itr_words, itr_model = chain.itr_expected(banks, record.fe, record.fb)
-    tail_lanes = close_lanes(itr_model, banks)
-    problems.append(chain.compare("timing recovery", record.itr, within(itr_words, end),
-                                  mask=lambda g, w, gw, ww: mask_close(g, w, gw, ww, tail_lanes)))
+    problems.append(chain.compare("timing recovery", record.itr, within(itr_words, end)))
     syncs = [event for event in itr_model.sync_events if event["cycle"] < end]
     if record.sync != syncs:
         problems.append(f"sync position: seen {record.sync}, expected {syncs}")
@@ -56,26 +54,6 @@ def check_units(banks, plan, record):
 
 def fb_rows(words):
     return [(cycle, word["ctl"], [word["ahat"]] + list(word["y"]) + list(word["err"])) for cycle, word in words]
-
-
-def close_lanes(itr_model, banks):
-    """Lane of the last tail bit per sector sequence number."""
-    lanes = {}
-    for event in itr_model.sync_events:
-        data_bits = 8 * banks[0]["det"]["data_words"]
-        lanes[event["seq"]] = (8 * event["word"] + event["lane"] + data_bits + 31) & 7
-    return lanes
-
-
-def mask_close(got_ctl, want_ctl, got, want, tail_lanes):
-    """The specification leaves open what follows the last tail bit in a normal close word."""
-    status = want_ctl["status"]
-    normal = want_ctl["close"] and not want_ctl["empty"] and not any(status[bit] for bit in NORMAL_END)
-    if normal and want_ctl["seq"] in tail_lanes:
-        keep = tail_lanes[want_ctl["seq"]] + 1
-        got[2][keep:] = want[2][keep:] = [0] * (8 - keep)
-        got_ctl["erase"] &= (1 << keep) - 1
-        want_ctl["erase"] &= (1 << keep) - 1
 
 
 def assert_clean(problems):
@@ -149,7 +127,21 @@ def acquisition_build(ppm, seed, sectors=16):
         readback, part = make_sector(config, seed + index, 128, chain.sector_fields(seq=index + 1), lead=3)
         readbacks.append(readback)
         plan += part
-    return banks, plan, dict(readbacks=readbacks, ppm=ppm)
+    return banks, plan, dict(readbacks=readbacks, label=f"{ppm:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB")
+
+
+def zone_build(seed=300, sectors=6):
+    """Another zone's tau, offsets of both signs, and ADC bubbles inside both blocks and between them."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, tau=1.37, data_words=16)] * 3
+    plan, readbacks = [], []
+    for index in range(sectors):
+        config = channel.ChannelConfig(snr_db=24.0, tau=1.37, ppm=1000.0 if index % 2 else -1000.0)
+        fields = chain.sector_fields(seq=index + 1, bank_load=int(index == 0))
+        readback, part = make_sector(config, seed + index, 128, fields, lead=3, bubbles=(3, 9, 15, 19))
+        readbacks.append(readback)
+        plan += part
+    return banks, plan, dict(readbacks=readbacks, label="tau 1.37 at +/-1000 ppm and 24 dB with bubbles")
 
 
 def acquisition_check(banks, plan, record, context, log=print):
@@ -169,7 +161,7 @@ def acquisition_check(banks, plan, record, context, log=print):
         position = float(np.median([found[k] - (k - 160) * spacing for k in range(160, 168)]))
         errors.append(chain.phase_at(readback, position))
     rms = float(np.sqrt(np.mean(np.square(errors))))
-    log(f"{context['ppm']:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB: RMS phase error at preamble bit 160 "
+    log(f"{context['label']}: RMS phase error at preamble bit 160 "
         f"{rms:.4f} T over {len(errors)} sectors, largest {np.max(np.abs(errors)):.3f} T")
     assert_clean(problems)
     assert rms < 0.05, f"RMS phase error {rms:.4f} T at bit 160 is not below 0.05 T"
@@ -413,6 +405,12 @@ async def test_acquisition_plus_1000_ppm(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_acquisition_minus_1000_ppm(dut):
     banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 200))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_acquisition_other_zone_with_bubbles(dut):
+    banks, plan, record, context = await run(dut, zone_build())
     acquisition_check(banks, plan, record, context, log=dut._log.info)
 
 
