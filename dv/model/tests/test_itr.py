@@ -220,10 +220,10 @@ def returned_word(seq, bits, err=None):
     return value
 
 
-def run_with_returns(bits_written, sync_bit, data_words=16, max_err=0, window=64, flip=()):
+def run_with_returns(bits_written, sync_bit, data_words=16, max_err=0, window=64, flip=(), tau=1.0):
     """Feed zero samples and return the written bits as decisions one word a cycle later."""
-    samples = np.zeros(8 * (len(bits_written) // 8 + 4), dtype=int)
-    model = itr.Itr([bank(tau=1.0, sync_pattern=0xE35A, sync_max_err=max_err, sync_window=window,
+    samples = np.zeros(8 * (int(len(bits_written) * tau) // 8 + 4), dtype=int)
+    model = itr.Itr([bank(tau=tau, sync_pattern=0xE35A, sync_max_err=max_err, sync_window=window,
                           data_words=data_words)] * 3)
     words = sample_words(samples)
     decided = list(bits_written)
@@ -256,6 +256,16 @@ def test_sync_found_and_markers():
     preamble = [w["ctl"]["preamble"] for w in out if not w["ctl"]["empty"]]
     assert preamble == sorted(preamble, reverse=True)
     assert all(w["ctl"]["preamble"] == 0 for w in out if w["cycle"] > event["cycle"] and not w["ctl"]["empty"])
+
+
+def test_normal_close_word_fills_like_any_word():
+    """At tau 1.37 the last tail bit enters the packer with fewer than eight bits held."""
+    model, out = run_with_returns(sector_bits(sync_at=196), 212, tau=1.37)
+    tail = 212 + 128 + 31
+    close = [w for w in out if w["ctl"]["close"]]
+    assert len(close) == 1 and out[-1] is close[0]
+    assert close[0]["bits"] == list(range(tail - 3, tail + 5))
+    assert not any(close[0]["ctl"]["status"].values())
 
 
 @pytest.mark.parametrize("errors,found", [(2, True), (3, False)])
