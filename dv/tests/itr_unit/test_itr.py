@@ -423,6 +423,33 @@ async def acquisition_other_bank_with_gaps(dut):
 
 
 @cocotb.test()
+async def acquisition_after_servo_gate(dut):
+    """The first sample word after a servo gate in the preamble restarts both blocks from itself."""
+    tau = round(1.001 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau, acq_kp=3))
+    rng = np.random.default_rng(23)
+    config = channel.ChannelConfig(ppm=1000.0, snr_db=24.0, tau=1.001)
+    words = [[int(v) for v in np.clip(word * 4, -128, 127)]
+             for word in channel.readback(config=config, rng=rng, data_len=512).adc.reshape(-1, LANES)]
+    first, second = Itr(tau, acq_kp=3), Itr(tau, acq_kp=3)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for smp in words[:10]:
+        first.push(smp)
+        await run.step(x_word(smp))
+    for smp in words[10:13]:
+        await run.step(x_word(smp, servo=1))
+    for smp in words[13:53]:
+        second.push(smp)
+        await run.step(x_word(smp))
+    second.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    assert second.loaded and second.load is not None and second.coef["ok"]
+    check_stream(run, first.z + second.z, {"abort_rg": 1, "abort_sg": 0})
+
+
+@cocotb.test()
 async def acquisition_skipped_when_weak(dut):
     """A preamble too weak for block A (M2 below 2^14) loads nothing, and the preamble loop still runs."""
     tau = round(1.001 * TAU_ONE)
