@@ -94,67 +94,72 @@ Figures from ``make synth`` on the default build:
      - Area (um2)
      - Worst slack, ideal clocks (ps)
    * - swr_fe
-     - 9,612
-     - 1,388.5
-     - -201.1
+     - 9,572
+     - 1,383.3
+     - -212.3
    * - swr_itr
-     - 50,515
-     - 7,326.0
-     - -229.4
+     - 80,072
+     - 11,557.6
+     - -258.3
    * - swr_eq
-     - 50,071
-     - 7,176.3
-     - -181.7
+     - 50,040
+     - 7,182.1
+     - -137.3
    * - swr_det
-     - 276,885
-     - 52,829.0
-     - -3,389.3
+     - 274,092
+     - 52,659.5
+     - -3,378.8
    * - swr_ddnp
-     - 451,297
-     - 62,025.5
+     - 450,826
+     - 62,021.2
      - -321.4
    * - swr_lts
-     - 34,986
-     - 4,821.4
-     - -240.5
+     - 34,745
+     - 4,784.9
+     - -314.4
    * - swr_cfg
-     - 42,701
-     - 7,393.6
-     - 209.5
+     - 41,657
+     - 7,352.5
+     - 178.9
    * - swr_out
-     - 15,052
-     - 27,720.9
-     - 3.3
+     - 15,019
+     - 27,718.5
+     - -7.1
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
    * - swr_top, own logic
-     - 7,523
-     - 365.2
-     - 25.6
+     - 7,395
+     - 359.2
+     - 158.4
    * - Total
-     - 938,645
-     - 171,047.1
-     - -3,389.3
+     - 963,421
+     - 175,019.5
+     - -3,378.8
 
-The design holds 136,271 register bits. Macros are counted as cells, and their
-area is included (25,452 um2 of the output buffer's area is macro area).
+The design holds 138,926 register bits. Macros are counted as cells, and their
+area is included (25,452 um2 of the output unit's area is macro area).
 
-By the layout estimate the clock is missed by 48 ps (2.3 %). The latest path
-is the coefficient CORDIC loop of the frequency acquisition in swr_itr
-(``u_itr/u_acq/cy_q`` back to itself), which applies two micro-rotations and a
-five-way select in one cycle. The estimate also lists the four latest paths of
-each kind in every module, and the misses among them are all in swr_det:
+By the layout estimate the clock is missed by 80 ps (3.8 %). The latest path
+runs in swr_itr from the last block-B group sums of the frequency acquisition
+(``u_itr/u_acq/grp_bf_q``) to the NCO frequency register
+(``u_itr/u_nco/freq_q``). The frequency estimate is the sum of the running
+total and both group sums, and the NCO loads, saturates and selects it in the
+same cycle. More synthesis effort is no cure. On the RTL before the latest
+change to swr_itr, the highest effort missed by 121 ps where the default effort
+missed by 48 ps, and took three times as long.
 
-* The framer's slot write masks to the slot buffers of every engine (27.8 ps
-  short at the engine border). The masks are decoded from the framer's word
-  registers and fan out to 194 positions of 12 slots.
-* The backward reliability update (``u_back/ml_q`` to ``u_back/rel_q``, 2.8 ps
-  short).
-* Register outputs of the engines and of the framer that cross module borders
-  without logic, which the estimate gives only a share of the period (up to
-  19.6 ps short). These end at logic in the neighbouring unit and are timed
+The estimate also lists the four latest paths of each kind in every module.
+The misses among them are all in swr_det:
+
+* The framer's slot write masks and data to the slot buffers of every engine
+  (27.9 ps short at the engine border). The masks are decoded from the
+  framer's word registers and fan out to 194 positions of 12 slots.
+* Register outputs of the engines that cross module borders without logic
+  (``engine_busy``, ``back_merge_nbits`` and the branch metric requests to
+  swr_ddnp), which the estimate gives only a share of the period (up to
+  19.9 ps short). These end at logic in the neighbouring unit and are timed
   whole in the figure above.
 
 The front end, equalizer, configuration unit and output unit do not limit the
@@ -178,13 +183,15 @@ estimate:
 
 In the whole design the tightest path of these units is the APB write
 response (``pstrb`` to ``pslverr`` through the commit controller's error
-decision), which meets the estimate by 1.5 ps. It is a path from port to port
-and uses both port budgets.
+decision). It met the estimate by 24.5 ps in the run above and by 1.5 ps in an
+earlier run with the same constraints, so layout should watch it. It is a path
+from port to port and uses both port budgets.
 
 Run time
 --------
 
-One run of the full design took 7 min 55 s of wall time, 515 s of CPU time and
-1.5 GB of memory on the team machine (8 cores, shared with other jobs). About
-3 minutes of that is the per-unit and per-group path reporting. The step is a
+One run of the full design took 6 min 18 s of wall time, 514 s of CPU time and
+1.6 GB of memory on the team machine (8 cores, shared with other jobs). Up to
+3 minutes of that is the per-unit and per-group path reporting. The highest
+synthesis effort took 18 min 44 s and 2.7 GB. The step is a
 release step and does not run in CI, but it would fit CI's half-hour budget.
