@@ -130,11 +130,7 @@ def on_bank(banks, bank, bits=None, seed=0, snr=None, phase=0.05, **options):
     return sector_plan(config, bits, seed, head=head, zone=zone, **options)
 
 
-def beat_limit(bits):
-    return bits // 4 + 2000
-
-
-# 1. NOISELESS SECTOR
+# NOISELESS SECTOR
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
@@ -176,7 +172,7 @@ async def test_noiseless_sector_live_loops(dut):
     await finish(env)
 
 
-# 3. LATENCY
+# LATENCY
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -207,7 +203,7 @@ async def test_latency_full_sector(dut):
     await finish(env)
 
 
-# 5. BANK SWITCHING
+# BANK SWITCHING
 
 
 async def ready_bank(env, bank, limit=3000):
@@ -487,7 +483,7 @@ async def test_bank_miss(dut):
     await finish(env)
 
 
-# 6. ERRORS AND MODES
+# ERRORS AND MODES
 
 
 async def error_then_normal(dut, seed, broken, cover=None):

@@ -18,7 +18,7 @@ ACCURACY_BITS = 200000
 SECTOR_BITS = 40960
 
 
-# 2. ACCURACY
+# ACCURACY
 
 
 def accuracy_bank(head):
@@ -105,7 +105,7 @@ async def test_accuracy_first_sector_after_switch(dut):
     await test_top.finish(env)
 
 
-# 6. STALL LONGER THAN THE BUFFER
+# STALL LONGER THAN THE BUFFER
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
