@@ -76,7 +76,9 @@ First review
      - A feedback loop with eight or more cycles of delay cannot pull a 1,000 ppm
        offset to 0.05 T by preamble bit 160.
      - high
-     - Feed-forward frequency acquisition from two phase measurements.
+     - Feed-forward frequency acquisition from two phase measurements on the
+       sample words ahead of the interpolators, 104 samples apart, loaded with
+       an extrapolated phase before preamble bit 160.
      - not yet built
    * - R9
      - The LTS error never contains the loop's own correction, so the integrator
@@ -160,8 +162,9 @@ Second review
      - Two phase measurements 32 bits apart estimate a 1,000 ppm offset with
        about 1,240 ppm of noise at a realistic preamble SNR.
      - high
-     - The two phase measurements are about 100 bits apart, and the frequency
-       and an extrapolated phase are loaded before preamble bit 160.
+     - The two phase measurements are taken on the sample words ahead of the
+       interpolators, 104 samples apart, and the frequency and an extrapolated
+       phase are loaded before preamble bit 160.
      - not yet built
    * - S5
      - Read gate drops early in a sector and returns on another head. The new

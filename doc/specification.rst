@@ -30,6 +30,7 @@ seen at the ports and registers is in the interface document.
    spec/tad
    spec/mon
    design_review
+   synthesis
    test_plan
 
 Units
