@@ -167,6 +167,24 @@ def acquisition_check(banks, plan, record, context, log=print):
     assert rms < 0.05, f"RMS phase error {rms:.4f} T at bit 160 is not below 0.05 T"
 
 
+def weak_build():
+    """Front-end gains that put block A's |A|^2 just above the feed-forward limit and just below it."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=16, gain_init=gain) for gain in (240, 180, 1024)]
+    config = channel.ChannelConfig(snr_db=24.0, ppm=500.0)
+    plan = []
+    for index in range(2):
+        plan += make_sector(config, 400 + index, 128, chain.sector_fields(seq=index + 1, bank=index))[1]
+    return banks, plan, {}
+
+
+def weak_check(banks, plan, record, context):
+    problems, itr_model, _ = check_units(banks, plan, record)
+    assert_clean(problems)
+    limits = [(result["m2"] >= itr.MIN_M2, result.get("lead"), "fest" in result) for result in itr_model.acq]
+    assert limits == [(True, 14, True), (False, None, False)], f"block A results {limits}"
+
+
 def tau_one_build():
     fir, target = TAPS
     banks = [chain.make_bank(fir, target, data_words=128)] * 3
@@ -412,6 +430,12 @@ async def test_acquisition_minus_1000_ppm(dut):
 async def test_acquisition_other_zone_with_bubbles(dut):
     banks, plan, record, context = await run(dut, zone_build())
     acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_acquisition_at_the_amplitude_limit(dut):
+    banks, plan, record, context = await run(dut, weak_build())
+    weak_check(banks, plan, record, context)
 
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
