@@ -119,45 +119,47 @@ bits, for detector tests) A is the amplitude of one NRZ symbol.
 The accuracy figure needs the SNR at which the floating-point chain (front end,
 timing recovery, LMS equalizer and a windowed SOVA with Euclidean metrics) reads
 the default channel at a BER of 1e-3. We search it by bisection with 2 x 10^5
-bits per point, in sectors of 40,000 bits.
-
-* With the acquisition and the tracking delay of the timing-recovery chapter the
-  BER has no smooth 1e-3 point. A sector whose frequency estimate misses by more
-  than the offset slips, so with the same seeds the BER is 2.5e-2 at 18.5 and
-  19.5 dB and 4.5e-5 at 20.5 dB.
-* With a variant that corrects the phase after the first block and measures
-  40-bit blocks 96 bits apart, the BER is 1.0e-3 at 18.5 dB with the chain's
-  tracking delay of 21 words.
-
-The tests use 18.5 dB, which the channel and detector support, and measure the
-acquisition figure there with +1,000 and -1,000 ppm and a random phase per
-sector.
+bits per point, in sectors of 40,000 bits, on fixed seeds
+(``flt.snr_for_ber(low=16, high=21, steps=7)``).
 
 .. list-table::
    :header-rows: 1
 
-   * - acquisition, RMS phase error at preamble bit 160
-     - 18.5 dB
-     - 22 dB
-     - 30 dB
-   * - floating-point model, specified blocks
-     - 0.105 T
-     - 0.071 T
-     - 0.033 T
-   * - bit-exact model, specified blocks
-     - 0.097 T
-     - 0.065 T
-     - 0.034 T
-   * - bit-exact model, 64-bit blocks at bits 4 and 80, result two cycles after the block
-     - 0.048 T
-     - 0.034 T
-     - not run
-   * - floating-point model, phase-first variant
-     - 0.051 T
-     - 0.037 T
-     - 0.025 T
+   * - SNR (dB)
+     - 17.25
+     - 17.875
+     - 18.1875
+     - 18.34
+     - 18.42
+     - 18.461
+     - 18.5
+   * - floating-point BER
+     - 8.8e-3
+     - 2.4e-3
+     - 1.6e-3
+     - 1.29e-3
+     - 1.11e-3
+     - 1.08e-3
+     - 0.99e-3
 
-The floating-point rows come from 300 sectors each and the bit-exact rows from
-200 (120 for the 64-bit blocks), with the timing loop as the only loop. The
-specified frequency estimate has an RMS error of about 860 ppm at 18.5 dB, and
-one sector in four misses by more than 1,000 ppm.
+The crossing lies between 18.46 and 18.50 dB, inside the search's resolution,
+so the tests use 18.5 dB. The acquisition figure is measured there with
++1,000 and -1,000 ppm and a random phase per sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - acquisition, RMS phase error at preamble bit 160, 18.5 dB
+     - +1,000 ppm
+     - -1,000 ppm
+   * - floating-point model, 150 sectors
+     - 0.038 T
+     - 0.040 T
+   * - RTL through the front-end chain, 16 sectors (``make test SUITE=fe``)
+     - 0.033 T
+     - 0.038 T
+
+An earlier acquisition with 32-bit blocks 60 bits apart on the interpolated
+samples read 0.10 T at 18.5 dB, because its frequency estimate had an RMS error
+of about 860 ppm. Moving both blocks onto the sample words ahead of the
+interpolators, 104 samples apart, brought the figure under the 0.05 T target.
