@@ -114,6 +114,9 @@ With an empty buffer and ``tready`` high, a beat whose word arrives in cycle
 ``t`` is on the port in cycle ``t + 3``: the input register, the bypass FIFO and
 the port register. A beat waits longer only when the next beat of its sector
 has not arrived yet, which ADC bubbles and a close on a later word can cause.
+A status-only beat needs no data path, so with an empty buffer and ``tready``
+high it is on the port in cycle ``t + 2`` for a close word that arrives in cycle
+``t``, the cycle after its sector done.
 
 Timing
 ------
