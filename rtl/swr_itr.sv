@@ -75,8 +75,8 @@ module swr_itr
   // NCO
   logic                                                    acq_nco_enable;
   logic                                                    acq_nco_ready;
-  logic signed   [ SWR_ITR_POS_W-1:0]                      acq_nco_step;
-  logic signed   [ SWR_ITR_TAU_W-1:0]                      acq_nco_fest;
+  logic signed   [SWR_ITR_LOAD_W-1:0]                      acq_nco_step;
+  logic signed   [SWR_ITR_LOAD_W-1:0]                      acq_nco_fest;
   logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre;
   logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk;
   logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre;

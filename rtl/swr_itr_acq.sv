@@ -18,8 +18,8 @@ module swr_itr_acq
     input logic [SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
     output logic acq_nco_enable,
     output logic acq_nco_ready,
-    output logic signed [SWR_ITR_POS_W-1:0] acq_nco_step,
-    output logic signed [SWR_ITR_TAU_W-1:0] acq_nco_fest,
+    output logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_step,  // negated
+    output logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_fest,  // negated
     output logic acq_loop_valid,
     output logic signed [1:0][SWR_Z_W+2:0] acq_loop_group
 );
@@ -625,26 +625,21 @@ module swr_itr_acq
 
   // RESULT
   // The load can come two cycles after word 19 enters, so it takes the last groups directly.
-  acc_t fest_c;
-  acc_t step_c;
+  // Both results leave negated and unclipped, to keep the clip and the negation out of the
+  // NCO's load cycle. The NCO's own saturation gives the same value, because its range and
+  // its lower frequency bound lie inside the negated clip range.
+  typedef logic signed [SWR_ITR_LOAD_W-1:0] load_t;
 
-  assign fest_c = sum_f_q + (grp_b_q ? acc_t'(grp_bf_q[0]) + acc_t'(grp_bf_q[1]) : '0);
-  assign step_c = sum_s_q + (grp_b_q ? acc_t'(grp_bs_q[0]) + acc_t'(grp_bs_q[1]) : '0);
+  load_t fest_c;
+  load_t step_c;
 
-  function automatic acc_t clip(input acc_t value, input int unsigned width);
-    acc_t high;
-    high = (acc_t'(1) <<< (width - 1)) - acc_t'(1);
-    if (value > high) begin
-      return high;
-    end
-    if (value < -high - acc_t'(1)) begin
-      return -high - acc_t'(1);
-    end
-    return value;
-  endfunction
+  assign fest_c = -load_t'(sum_f_q) - (grp_b_q ? load_t'(grp_bf_q[0]) : '0) -
+                  (grp_b_q ? load_t'(grp_bf_q[1]) : '0);
+  assign step_c = -load_t'(sum_s_q) - (grp_b_q ? load_t'(grp_bs_q[0]) : '0) -
+                  (grp_b_q ? load_t'(grp_bs_q[1]) : '0);
 
-  assign acq_nco_fest   = SWR_ITR_TAU_W'(clip(fest_c, SWR_ITR_TAU_W));
-  assign acq_nco_step   = SWR_ITR_POS_W'(clip(step_c, SWR_ITR_POS_W));
+  assign acq_nco_fest   = fest_c;
+  assign acq_nco_step   = step_c;
   assign acq_nco_ready  = done_b_q || grp_b_last_q;
   assign acq_nco_enable = par_ff_en && amp_ok_q;
 

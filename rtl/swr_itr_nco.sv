@@ -23,8 +23,8 @@ module swr_itr_nco
     input  swr_itr_sector_t                                           seq_nco_sector,
     // feed-forward load and loop updates at the end of this cycle
     input  logic                                                      acq_nco_enable,
-    input  logic signed     [ SWR_ITR_POS_W-1:0]                      acq_nco_step,
-    input  logic signed     [ SWR_ITR_TAU_W-1:0]                      acq_nco_fest,
+    input  logic signed     [SWR_ITR_LOAD_W-1:0]                      acq_nco_step,
+    input  logic signed     [SWR_ITR_LOAD_W-1:0]                      acq_nco_fest,
     input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre,
     input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk,
     input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre,
@@ -174,8 +174,8 @@ module swr_itr_nco
     freq_sum = (SWR_ITR_UPD_W + 2)'(freq_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_freq_pre) +
                (SWR_ITR_UPD_W + 2)'(loop_nco_freq_trk);
     if (load && acq_nco_enable) begin
-      delta_next = sat_delta(-(SWR_ITR_UPD_W + 2)'(acq_nco_step));
-      freq_next  = sat_freq(-(SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
+      delta_next = sat_delta((SWR_ITR_UPD_W + 2)'(acq_nco_step));
+      freq_next  = sat_freq((SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
     end else begin
       delta_next = sat_delta(delta_sum);
       freq_next  = sat_freq(freq_sum, freq_low_q);

@@ -59,6 +59,7 @@ package swr_itr_pkg;
   localparam int unsigned SWR_ITR_FREF_W = 23;  // reference step F
   localparam int unsigned SWR_ITR_TRIG_W = 8;  // reference table values
   localparam int unsigned SWR_ITR_UPD_W = 40;  // loop updates before saturation
+  localparam int unsigned SWR_ITR_LOAD_W = 39;  // negated acquisition results
 
   typedef logic [SWR_ITR_FREF_W-1:0] swr_itr_fref_t;
   typedef logic signed [SWR_ITR_TRIG_W-1:0] swr_itr_trig_t;
