@@ -8,6 +8,7 @@ RECORDS = 16
 OVERFLOW = 1 << STATUS.offsets["overflow"]
 RECORD_LOST = 1 << STATUS.offsets["record_lost"]
 PORT_LATENCY = 3
+STATUS_ONLY_LATENCY = 2   # a status-only beat skips the bypass FIFO
 
 
 def status_bits(status):
@@ -146,12 +147,13 @@ class OutModel:
 
         Returns (beat, early): beat is None when the model has no beat to send, and
         early is set when the transfer comes before the beat's word has passed the
-        three port stages or before the sector's next beat or close has arrived.
+        port stages (two for a status-only beat) or before the sector's next beat or close has arrived.
         """
         if not self.port:
             return None, False
         beat = self.port.popleft()
-        early = beat.release is None or cycle <= beat.release or cycle < beat.arrival + PORT_LATENCY
+        latency = PORT_LATENCY if beat.stored else STATUS_ONLY_LATENCY
+        early = beat.release is None or cycle <= beat.release or cycle < beat.arrival + latency
         if beat.stored:
             self.held -= 1
         if beat.last:

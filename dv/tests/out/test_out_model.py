@@ -25,7 +25,6 @@ class Bench:
         self.transfers = 0
         self.port_sectors = []     # (seq, beats, status) of every tlast beat seen
         self.beats_in_sector = 0
-        self.early_status_only = []  # cycles from close to transfer of status-only beats under three
 
     async def start(self):
         dut = self.dut
@@ -69,10 +68,8 @@ class Bench:
             beat, early = self.model.transfer(cycle)
             data, user, last = int(dut.m_axis_tdata.value), int(dut.m_axis_tuser.value), int(dut.m_axis_tlast.value)
             faults = compare_beat(beat, data, user, last, cycle)
-            if early and beat.stored:
+            if early:
                 faults.append(f"cycle {cycle}: beat of seq {beat.seq} sent before its word or the next one arrived")
-            elif early:
-                self.early_status_only.append(cycle - beat.arrival)
             if faults and len(self.faults) < 8:
                 self.faults += faults
             self.beats_in_sector += 1
@@ -128,9 +125,6 @@ class Bench:
     # CHECK
 
     def compare(self, sectors):
-        if self.early_status_only:
-            cocotb.log.info(f"status-only beats sent {sorted(set(self.early_status_only))} cycles after "
-                            f"their close: {len(self.early_status_only)}")
         assert not self.faults, "\n".join(self.faults)
         assert self.dones == self.model.done, \
             f"sector dones differ: {len(self.dones)} seen, {len(self.model.done)} expected, " \
