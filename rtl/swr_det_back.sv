@@ -7,6 +7,10 @@ module swr_det_back
     input  logic                                             rst_n,
     // jobs from the forward passes
     input  det_job_t                                         engine_back_job,
+    // job register's next valid, slot and direction
+    input  logic                                             engine_back_next_valid,
+    input  logic                                             engine_back_next_slot,
+    input  logic                                             engine_back_next_descending,
     // decision memory read port
     output logic                                             back_mem_rd_en,
     output logic     [DET_MEM_ADDR_W-1:0]                    back_mem_rd_addr,
@@ -34,10 +38,27 @@ module swr_det_back
   logic from_queue;
   det_job_t head_job;
   logic reading_q;
+  det_job_t queue_d[2];
+  logic [1:0] queue_valid_d;
+  logic head_d;
 
   assign from_queue = queue_valid_q[head_q];
   assign head_job = from_queue ? queue_q[head_q] : engine_back_job;
   assign start = (from_queue || engine_back_job.valid) && !reading_q;
+
+  always_comb begin
+    queue_d       = queue_q;
+    queue_valid_d = queue_valid_q;
+    head_d        = head_q;
+    if (engine_back_job.valid && !(start && !from_queue)) begin
+      queue_d[head_q^from_queue]       = engine_back_job;
+      queue_valid_d[head_q^from_queue] = 1'b1;
+    end
+    if (start && from_queue) begin
+      queue_valid_d[head_q] = 1'b0;
+      head_d = !head_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,14 +67,10 @@ module swr_det_back
       queue_q[0]    <= '0;
       queue_q[1]    <= '0;
     end else begin
-      if (engine_back_job.valid && !(start && !from_queue)) begin
-        queue_q[head_q^from_queue] <= engine_back_job;
-        queue_valid_q[head_q^from_queue] <= 1'b1;
-      end
-      if (start && from_queue) begin
-        queue_valid_q[head_q] <= 1'b0;
-        head_q <= !head_q;
-      end
+      queue_valid_q <= queue_valid_d;
+      head_q        <= head_d;
+      queue_q[0]    <= queue_d[0];
+      queue_q[1]    <= queue_d[1];
     end
   end
 
@@ -62,6 +79,26 @@ module swr_det_back
   // ROW READS
   logic [DET_STEP_W-1:0] read_step_q;
   det_job_t read_job_q;
+  logic reading_d;
+  logic [DET_STEP_W-1:0] read_step_d;
+  det_job_t read_job_d;
+
+  always_comb begin
+    reading_d   = reading_q;
+    read_step_d = read_step_q;
+    read_job_d  = read_job_q;
+    if (start) begin
+      reading_d   = 1'b1;
+      read_step_d = DET_STEP_W'(LAST_STEP - 1);
+      read_job_d  = head_job;
+    end else if (reading_q) begin
+      if (read_step_q == DET_STEP_W'(DET_ROW_STEP)) begin
+        reading_d = 1'b0;
+      end else begin
+        read_step_d = read_step_q - 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,31 +106,58 @@ module swr_det_back
       read_step_q <= '0;
       read_job_q  <= '0;
     end else begin
-      if (start) begin
-        reading_q   <= 1'b1;
-        read_step_q <= DET_STEP_W'(LAST_STEP - 1);
-        read_job_q  <= head_job;
-      end else if (reading_q) begin
-        if (read_step_q == DET_STEP_W'(DET_ROW_STEP)) begin
-          reading_q <= 1'b0;
-        end else begin
-          read_step_q <= read_step_q - 1'b1;
-        end
-      end
+      reading_q   <= reading_d;
+      read_step_q <= read_step_d;
+      read_job_q  <= read_job_d;
     end
   end
 
   logic [DET_STEP_W-1:0] issue_step;
   det_job_t issue_job;
 
-  // The queue tracks validity on its own
-  logic unused_job_valid;
-  assign unused_job_valid = issue_job.valid;
+  // The queue tracks validity on its own, and the read address is issued a cycle ahead
+  logic unused_job_fields;
+  assign unused_job_fields = ^{issue_job.valid, issue_job.descending};
 
-  assign issue_step       = start ? DET_STEP_W'(LAST_STEP) : read_step_q;
-  assign issue_job        = start ? head_job : read_job_q;
-  assign back_mem_rd_en   = start || reading_q;
-  assign back_mem_rd_addr = det_row_addr(issue_job.slot, issue_job.descending, issue_step);
+  assign issue_step = start ? DET_STEP_W'(LAST_STEP) : read_step_q;
+  assign issue_job = start ? head_job : read_job_q;
+
+  // The read enable and address drive 25 macros, so they come straight from
+  // registers loaded with the next cycle's issue. The job that enters next
+  // cycle is taken from the engine's stage before its job register.
+  logic start_next;
+  logic from_queue_next;
+  logic head_slot_next;
+  logic head_descending_next;
+  logic [DET_STEP_W-1:0] issue_step_next;
+  logic issue_slot_next;
+  logic issue_descending_next;
+  logic rd_en_q;
+  logic [DET_MEM_ADDR_W-1:0] rd_addr_q;
+
+  always_comb begin
+    from_queue_next = queue_valid_d[head_d];
+    head_slot_next = from_queue_next ? queue_d[head_d].slot : engine_back_next_slot;
+    head_descending_next = from_queue_next ? queue_d[head_d].descending :
+        engine_back_next_descending;
+    start_next = (from_queue_next || engine_back_next_valid) && !reading_d;
+    issue_step_next = start_next ? DET_STEP_W'(LAST_STEP) : read_step_d;
+    issue_slot_next = start_next ? head_slot_next : read_job_d.slot;
+    issue_descending_next = start_next ? head_descending_next : read_job_d.descending;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_q   <= 1'b0;
+      rd_addr_q <= det_row_addr(1'b0, 1'b0, '0);
+    end else begin
+      rd_en_q   <= start_next || reading_d;
+      rd_addr_q <= det_row_addr(issue_slot_next, issue_descending_next, issue_step_next);
+    end
+  end
+
+  assign back_mem_rd_en   = rd_en_q;
+  assign back_mem_rd_addr = rd_addr_q;
 
   // SWEEP
   logic proc_valid_q;

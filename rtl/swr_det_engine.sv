@@ -342,19 +342,22 @@ module swr_det_engine
 
   // BACKWARD UNIT
   swr_det_back u_back (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .engine_back_job   (job_q),
-      .back_mem_rd_en    (mem_rd_en),
-      .back_mem_rd_addr  (mem_rd_addr),
-      .mem_back_rd_data  (mem_rd_data),
-      .back_merge_ready  (back_merge_ready),
-      .back_merge_nbits  (back_merge_nbits),
-      .merge_back_release(merge_back_release),
-      .merge_back_rd_half(merge_back_rd_half),
-      .merge_back_rd_word(merge_back_rd_word),
-      .back_merge_rd_data(back_merge_rd_data),
-      .back_job_overrun  (back_job_overrun)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .engine_back_job            (job_q),
+      .engine_back_next_valid     (best_valid_q),
+      .engine_back_next_slot      (best_job_q.slot),
+      .engine_back_next_descending(best_job_q.descending),
+      .back_mem_rd_en             (mem_rd_en),
+      .back_mem_rd_addr           (mem_rd_addr),
+      .mem_back_rd_data           (mem_rd_data),
+      .back_merge_ready           (back_merge_ready),
+      .back_merge_nbits           (back_merge_nbits),
+      .merge_back_release         (merge_back_release),
+      .merge_back_rd_half         (merge_back_rd_half),
+      .merge_back_rd_word         (merge_back_rd_word),
+      .back_merge_rd_data         (back_merge_rd_data),
+      .back_job_overrun           (back_job_overrun)
   );
 
 endmodule
