@@ -268,9 +268,13 @@ class FloatChain:
                 if config.tgt_en:
                     past = np.array([ahat[j - 1] if j >= 1 else -1.0, ahat[j - 2] if j >= 2 else -1.0])
                     target[1:] += config.tgt_step * error[j] * past
-                if config.gain_en:
+
+                # gain and baseline learn on the preamble only, because in the data they share
+                # the run-1 and polarity directions with the transition-shift estimates
+                preamble = j + label_offset < preamble_end
+                if config.gain_en and preamble:
                     gain -= config.gain_step * error[j] * expected * gain
-                if config.base_en:
+                if config.base_en and preamble:
                     baseline += config.base_step * error[j] / max(gain, 1e-3)
 
                 # transition-shift loop on the transition whose four errors are now known
