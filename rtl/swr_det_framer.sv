@@ -34,6 +34,7 @@ module swr_det_framer
   localparam int signed WARM_OFFSET = 34;  // slot position of data bit 0 in window 0, plus 2
   localparam int signed NEXT_OFFSET = 94;  // the next window starts 128 bits later
   localparam int signed WINDOW_END = 160;  // window complete when 160 bits past its start
+  localparam logic signed [DET_DELAY_ADDR_W+1:0] DELAY_SPAN = (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);
 
   typedef logic signed [REL_W-1:0] rel_t;
   typedef logic signed [LEFT_W-1:0] left_t;
@@ -70,6 +71,7 @@ module swr_det_framer
   // the words before the word that comes with it, so the sync cycle starts from a
   // register.
   swr_ctl_t word_ctl_q;
+  logic word_live_q;  // valid, not empty and not sos, a light load for the slot masks
   logic [SWR_LANES-1:0][SWR_Y_W-1:0] word_smp_q;
   logic sync_valid_q;
   logic [SWR_SEQ_W-1:0] sync_seq_q;
@@ -184,10 +186,9 @@ module swr_det_framer
   end
 
   // SYNC ALIGNMENT
-  // Words since the data-start word, as a small signed count, first without and
-  // then with this cycle's word. The sync must come within 24 words of the data
-  // start, so the wrap of the word counter never shows. Everything long is taken
-  // from the count without this cycle's word, whose valid bit arrives late.
+  // Words since the data-start word, as a small signed count, first without and then with this
+  // cycle's word. The sync must come within 24 words of the data start, so the wrap of the word
+  // counter never shows. Everything long is taken from the count without this cycle's word.
   logic signed [6:0] since_before_small;
   logic signed [6:0] since_start_small;
   logic [SWR_LANE_W-1:0] sync_split;
@@ -195,33 +196,30 @@ module swr_det_framer
   rel_t sync_rel;
   logic [DET_DELAY_ADDR_W-1:0] sync_delay_start;
   logic signed [DET_DELAY_ADDR_W+1:0] delay_back;
+  logic view_replay;
   logic [WIN_W-1:0] sync_windows;
 
   always_comb begin
-    since_before_small = sync_now ? sync_since_q : replay_since_q;
-    since_start_small = since_before_small + 7'(has_samples);
+    since_before_small = view_replay ? replay_since_q : sync_since_q;
+    since_start_small = sync_since_q + 7'(has_samples);
     sync_split = SWR_LANE_W'(3'd2 - sync_lane_q);
-    sync_late_lane = (sync_now ? sync_lane_q : lane_q) > 3'd2;
+    sync_late_lane = (view_replay ? lane_q : sync_lane_q) > 3'd2;
     sync_rel = (rel_t'(since_start_small) <<< 3) - rel_t'(sync_lane_q);
 
-    // The word holding data bit 0 sits since_before words behind the write pointer
-    delay_back = $signed({2'b00, delay_ptr_q}) - (DET_DELAY_ADDR_W + 2)'(since_before_small);
-    if (delay_back < 0) begin
-      delay_back = delay_back + (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);
-    end else if (delay_back >= (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS)) begin
-      delay_back = delay_back - (DET_DELAY_ADDR_W + 2)'(DET_DELAY_WORDS);
-    end
-    sync_delay_start = DET_DELAY_ADDR_W'(delay_back);
+    // The word holding data bit 0 sits sync_since words behind the write pointer
+    delay_back = $signed({2'b00, delay_ptr_q}) - (DET_DELAY_ADDR_W + 2)'(sync_since_q);
+    sync_delay_start = DET_DELAY_ADDR_W'((delay_back < 0) ? delay_back + DELAY_SPAN :
+        (delay_back >= DELAY_SPAN) ? delay_back - DELAY_SPAN : delay_back);
     sync_windows = WIN_W'((32'(data_words_q) + 15) >> 4);
   end
 
   // HISTORY VIEW
-  // The history holds the sector's last 32 words, oldest first, and this
-  // cycle's word follows as entry 32. Funnel row r pairs the words that hold
-  // window 0 positions 8r - 2 to 8r + 5, entries r + s and r + s + 1 with
-  // s = 27 - (words since the data start before this word) + (lane > 2). Rows
-  // from 16 on are window 1's rows 0 on. The shift leaves this cycle's word out
-  // of its amount, which keeps the word's valid bit off the long path.
+  // The history holds the sector's last 32 words, oldest first, and this cycle's word follows as
+  // entry 32. Funnel row r pairs the words that hold window 0 positions 8r - 2 to 8r + 5, entries
+  // r + s and r + s + 1 with s = 27 - (words since the data start before this word) + (lane > 2).
+  // Rows from 16 on are window 1's rows 0 on. The shift leaves this cycle's word out of its amount
+  // to keep the word's valid bit off the long path. It follows the replay flag, not sync_now, as
+  // the view serves only the sync cycle and the replay cycle after it, which never coincide.
   logic [HISTORY:0][WORD_W-1:0] view_oldest_first;
   logic [HISTORY:0] known_oldest_first;
   logic signed [SHIFT_W+1:0] view_shift_wide;
@@ -253,9 +251,8 @@ module swr_det_framer
     known_shifted = known_oldest_first >> view_shift;
   end
 
-  // The split of a row between its two words is the sector's lane split, taken
-  // from the sync on its own cycle and from the register after it.
-  assign view_split = sync_now ? sync_split : split_q;
+  assign view_replay = replay_q && !sos;
+  assign view_split = view_replay ? split_q : sync_split;
   assign sync_low_lanes = SWR_LANES'((9'd1 << view_split) - 1'b1);
 
   for (genvar row = 0; row < VIEW_ROWS; row++) begin : gen_view_row
@@ -294,11 +291,12 @@ module swr_det_framer
   rel_t next_row;
   logic synced_open;
   logic live;
+  logic next_live;
   logic next_opens;
   logic replay_open;
 
   assign synced_open = synced_before && cur_open_q;
-  assign live = synced_open && has_samples;
+  assign live = synced_q && cur_open_q && in_sector_q && word_live_q;
   assign live_rel = has_samples ? rel_q + rel_t'(8) : rel_q;
   assign cur_first = rel_q + rel_t'(WARM_OFFSET);
   assign cur_row = cur_first >>> 3;
@@ -306,6 +304,8 @@ module swr_det_framer
   assign next_opens = synced_open && (has_samples || replay_q) && !next_open_q &&
       (windows_left_q != '0) && (live_rel > rel_t'(NEXT_OFFSET));
   assign replay_open = next_opens && replay_q;
+  assign next_live = next_open_q || ((windows_left_q != '0) && !replay_q &&
+                                     (rel_q + rel_t'(8) > rel_t'(NEXT_OFFSET)));
 
   // Slot and phase of the next window, whether it opened before or opens now
   logic [DET_SLOT_W-1:0] next_slot_now;
@@ -327,7 +327,7 @@ module swr_det_framer
     assign low_lane = live_low_lanes[LANE];
     assign cur_mask[position] = live && (low_lane ? (cur_row + 1 == rel_t'(ROW)) :
         (cur_row == rel_t'(ROW)));
-    assign next_mask[position] = live && (next_open_q || next_opens) && !replay_open &&
+    assign next_mask[position] = live && next_live &&
         (low_lane ? (next_row + 1 == rel_t'(ROW)) : (next_row == rel_t'(ROW)));
     assign first_view_mask[position] = view_mask[ROW][LANE];
     if (ROW + 16 < VIEW_ROWS) begin : gen_second
@@ -344,10 +344,10 @@ module swr_det_framer
     localparam int unsigned ROW = position / SWR_LANES;
     localparam int unsigned LANE = position % SWR_LANES;
     if (ROW + 16 < VIEW_ROWS) begin : gen_both
-      assign framer_slot_data[position] = sync_now ? view_row[ROW][LANE] :
+      assign framer_slot_data[position] = !synced_before ? view_row[ROW][LANE] :
           second_view_mask[position] ? view_row[ROW+16][LANE] : rotated[LANE];
     end else begin : gen_first
-      assign framer_slot_data[position] = sync_now ? view_row[ROW][LANE] : rotated[LANE];
+      assign framer_slot_data[position] = !synced_before ? view_row[ROW][LANE] : rotated[LANE];
     end
   end
 
@@ -521,6 +521,14 @@ module swr_det_framer
         next_slot_q  <= alloc_slot_q;
         next_phase_q <= alloc_phase_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_live_q <= 1'b0;
+    end else begin
+      word_live_q <= eq_det_word.ctl.valid && !eq_det_word.ctl.empty && !eq_det_word.ctl.sos;
     end
   end
 
