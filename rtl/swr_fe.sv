@@ -282,8 +282,9 @@ module swr_fe
   half_sum_t [1:0] err_half_c;
   half_sum_t [1:0] corr_half_c;
 
-  assign fb_use_c = eq_loop_fb.ctl.valid && !eq_loop_fb.ctl.empty && !eq_loop_fb.ctl.servo &&
-                    (eq_loop_fb.ctl.erase == '0);
+  // Both loops learn on the preamble only, because in the data the LTS estimates share their directions.
+  assign fb_use_c = eq_loop_fb.ctl.valid && eq_loop_fb.ctl.preamble && !eq_loop_fb.ctl.empty &&
+                    !eq_loop_fb.ctl.servo && (eq_loop_fb.ctl.erase == '0);
   assign fb_snap_c = eq_loop_fb.ctl.valid && eq_loop_fb.ctl.close && eq_loop_fb.ctl.snap_en;
 
   always_comb begin

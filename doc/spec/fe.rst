@@ -4,8 +4,9 @@ Front end
 The front end takes the registered ADC word and the registered formatter gates,
 builds the sector's words, and corrects every sample in a five-stage pipeline:
 baseline subtraction, quadratic asymmetry correction and gain. Two loops run on
-the error that the equalizer returns. The baseline loop removes the DC offset and
-the gain loop owns the signal amplitude, which is why the FIR main tap is fixed.
+the error that the equalizer returns on the preamble. The baseline loop removes
+the DC offset and the gain loop owns the signal amplitude, which is why the FIR
+main tap is fixed.
 
 Ports
 -----
@@ -180,15 +181,25 @@ Loops
 The loops update from words of ``eq_loop_fb``. A returned word in cycle f is
 used when all of these hold:
 
-* ``ctl.valid`` is set and ``ctl.empty``, ``ctl.servo`` and every ``ctl.erase``
-  bit are clear,
+* ``ctl.valid`` and ``ctl.preamble`` are set and ``ctl.empty``, ``ctl.servo``
+  and every ``ctl.erase`` bit are clear,
 * its ``ctl.seq`` equals the sequence number of the last sector started, checked
   in cycle f+2, and a sector has started since reset,
 * the loop's enable (``base_en`` or ``gain_en``) is set in cycle f+2.
 
-A loop is therefore frozen during the servo gate, over erased samples, and
-outside sectors, and a late word of an older sector never moves the state of a
-newer one. With lane i's error ``e_i`` (s9) and ``s_i = +1`` where ``ahat[i]`` is
+A loop is therefore frozen in the data, during the servo gate, over erased
+samples, and outside sectors, and a late word of an older sector never moves
+the state of a newer one.
+
+The loops are held in the data because there they share directions with the
+transition-shift estimates. A common shift of the two run-1 classes changes the
+amplitude of dense patterns, which the gain loop would also correct, and a
+difference between the rising and falling classes moves the mean of the
+samples, which the baseline loop would also correct. Either pair of loops then
+drifts along the shared direction and the class estimates end up biased. The
+preamble holds only run-2 transitions, whose mean the LTS loop keeps at zero,
+so it fixes amplitude and offset with no help from the estimates. The adapted
+state carries over from sector to sector of the same bank. With lane i's error ``e_i`` (s9) and ``s_i = +1`` where ``ahat[i]`` is
 set and ``-1`` where it is clear, the sums are
 
 * ``SE = e_0 + ... + e_7`` (s12), for the baseline,

@@ -118,7 +118,7 @@ class FrontEnd:
         edge = cycle + 2
         if ctl["close"] and ctl["snap_en"]:
             self.pending.append((edge, "snap", ctl["bank"], ctl["seq"]))
-        if ctl["empty"] or ctl["servo"] or ctl["erase"]:
+        if not ctl["preamble"] or ctl["empty"] or ctl["servo"] or ctl["erase"]:
             return
         errors = [sat(e, 9) for e in word["err"]]
         signs = [1 if (word["ahat"] >> lane) & 1 else -1 for lane in range(LANES)]

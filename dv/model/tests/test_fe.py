@@ -16,7 +16,7 @@ def sector(seq=1, bank_index=0, bank_load=1, snap_en=1, bank_miss=0):
 
 def fb_word(seq, err, ahat=0xFF, **ctl):
     control = fixed.CTL.zero()
-    control.update(valid=1, seq=seq)
+    control.update(valid=1, preamble=1, seq=seq)
     control.update(ctl)
     return {"ctl": control, "ahat": ahat, "y": [0] * 8, "err": list(err)}
 
@@ -101,7 +101,8 @@ def test_loop_filters():
     model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=3))
     for cycle, word in enumerate(
         [fb_word(2, [10] * 8), fb_word(3, [10] * 8, empty=1), fb_word(3, [10] * 8, servo=1),
-         fb_word(3, [10] * 8, erase=4), fb_word(3, [10] * 8, valid=0)], start=1):
+         fb_word(3, [10] * 8, erase=4), fb_word(3, [10] * 8, valid=0),
+         fb_word(3, [10] * 8, preamble=0)], start=1):
         model.feedback(cycle, word)
     for cycle in range(1, 10):
         model.cycle(cycle, 1, [0] * 8, 1, 0)

@@ -77,7 +77,7 @@ def fe_model(cycles, params):
         fb = inp.fb
         if fb is not None and fb["ctl"]["valid"]:
             c = fb["ctl"]
-            use = (not c["empty"]) and (not c["servo"]) and c["erase"] == 0
+            use = c["preamble"] and (not c["empty"]) and (not c["servo"]) and c["erase"] == 0
             err = fb["err"]
             ahat = fb["ahat"]
             pending[t + 2] = dict(

@@ -160,7 +160,8 @@ def random_fb(rng, formatter, close_rate=0.02):
     if sector is None or rng.random() < 0.2:
         return None
     ctl = CTL.zero()
-    ctl.update(valid=1, seq=sector["seq"] if rng.random() < 0.9 else (sector["seq"] - 1) & 0xFF,
+    ctl.update(valid=1, preamble=int(rng.random() < 0.7),
+               seq=sector["seq"] if rng.random() < 0.9 else (sector["seq"] - 1) & 0xFF,
                bank=sector["bank"], snap_en=sector["snap_en"],
                empty=int(rng.random() < 0.05), servo=int(rng.random() < 0.05),
                erase=rng.randrange(256) if rng.random() < 0.05 else 0,
@@ -257,7 +258,7 @@ async def loops_follow_error(dut):
         fb = None
         if fmt.sector is not None and t > 10:
             ctl = CTL.zero()
-            ctl.update(valid=1, seq=fmt.sector["seq"], bank=fmt.sector["bank"], snap_en=1,
+            ctl.update(valid=1, preamble=1, seq=fmt.sector["seq"], bank=fmt.sector["bank"], snap_en=1,
                        close=int(t == 200))
             fb = dict(ctl=ctl, ahat=0xFF, err=[8] * LANES)
         cycles.append(fmt.cycle(int(t < 250), 0, 1, adc, fb=fb, bank=0))
@@ -282,7 +283,7 @@ async def snapshot_after_next_start(dut):
             sector = first if (first and t >= 62) else fmt.sector
             first = first or (fmt.sector if t >= 55 else None)
             ctl = CTL.zero()
-            ctl.update(valid=1, seq=sector["seq"], bank=sector["bank"], snap_en=1,
+            ctl.update(valid=1, preamble=1, seq=sector["seq"], bank=sector["bank"], snap_en=1,
                        close=int(t == 70))
             fb = dict(ctl=ctl, ahat=0x0F, err=[-12] * LANES)
             if t > 70:
@@ -340,7 +341,7 @@ async def extreme_errors(dut):
         fb = None
         if fmt.sector is not None:
             ctl = CTL.zero()
-            ctl.update(valid=1, seq=fmt.sector["seq"], bank=0)
+            ctl.update(valid=1, preamble=1, seq=fmt.sector["seq"], bank=0)
             err, ahat = ([-256] * LANES, 0x00) if t < 40 else ([255] * LANES, 0xFF)
             fb = dict(ctl=ctl, ahat=ahat, err=err)
         cycles.append(fmt.cycle(1, 0, 1, (31,) * LANES, fb=fb, bank=0))
