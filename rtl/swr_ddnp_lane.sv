@@ -45,10 +45,10 @@ module swr_ddnp_lane
       req_mults[s] = ddnp_multiples(det_ddnp_bm_req.y[s]);
     end
     for (int p = 0; p < SWR_PATTERNS; p++) begin
-      pp1_d[p]              = tap_product(taps_s0[p].w1, req_mults[1]);
-      pp2_d[p]              = tap_product(taps_s0[p].w2, req_mults[0]);
-      pp1_d[p+SWR_PATTERNS] = tap_product(taps_s0[p].w1, req_mults[2]);
-      pp2_d[p+SWR_PATTERNS] = tap_product(taps_s0[p].w2, req_mults[1]);
+      pp1_d[p]              = ddnp_tap_mul(taps_s0[p].w1, req_mults[1]);
+      pp2_d[p]              = ddnp_tap_mul(taps_s0[p].w2, req_mults[0]);
+      pp1_d[p+SWR_PATTERNS] = ddnp_tap_mul(taps_s0[p].w1, req_mults[2]);
+      pp2_d[p+SWR_PATTERNS] = ddnp_tap_mul(taps_s0[p].w2, req_mults[1]);
     end
   end
 
@@ -217,25 +217,5 @@ module swr_ddnp_lane
       ddnp_det_bm <= bm4_d;
     end
   end
-
-  // TAP PRODUCT
-  // Same value as ddnp_tap_mul. The digits' negations are taken as inversions with
-  // their carry-ins in the final add, so the request path holds one carry chain.
-  function automatic pp_t tap_product(input logic signed [DDNP_TAP_W-1:0] w, input ddnp_mults_t m);
-    logic signed [4:0] low;
-    logic signed [4:0] high;
-    logic [3:0] low_mag;
-    logic [3:0] high_mag;
-    pp_t low_sel;
-    pp_t high_sel;
-    low      = signed'({w[3], w[3:0]});
-    high     = 5'(signed'(w[7:4])) + signed'({4'b0, w[3]});
-    low_mag  = low[4] ? 4'(-low) : 4'(low);
-    high_mag = high[4] ? 4'(-high) : 4'(high);
-    low_sel  = ddnp_digit({1'b0, low_mag}, m);
-    high_sel = ddnp_digit({1'b0, high_mag}, m);
-    return ((high[4] ? ~high_sel : high_sel) <<< 4) + (low[4] ? ~low_sel : low_sel) +
-        pp_t'({high[4], 3'b000, low[4]});
-  endfunction
 
 endmodule

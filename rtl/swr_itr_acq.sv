@@ -142,13 +142,11 @@ module swr_itr_acq
   always_ff @(posedge clk) begin
     for (int b = 0; b < SWR_BANKS; b++) begin
       swr_itr_fref_t f;
-      bank_r0_q[b] <= SWR_ITR_RECIP_TAU[cfg_banks[b].itr.tau[29:23]];
-      bank_tau_q[b] <= cfg_banks[b].itr.tau[30:14];
-      bank_e_q[b] <= 20'((34'(bank_tau_q[b]) * 34'(bank_r0_q[b])) >> 14);
+      bank_r0_q[b]      <= SWR_ITR_RECIP_TAU[cfg_banks[b].itr.tau[29:23]];
+      bank_tau_q[b]     <= cfg_banks[b].itr.tau[30:14];
+      bank_e_q[b]       <= 20'((34'(bank_tau_q[b]) * 34'(bank_r0_q[b])) >> 14);
       bank_r0_late_q[b] <= bank_r0_q[b];
-      // R0 (2^19 - E) as R0 2^19 - R0 E, so the subtraction joins the product's adder tree
-      bank_r1_q[b]      <= 18'(((37'(bank_r0_late_q[b]) << 19) -
-                                37'(bank_r0_late_q[b]) * 37'(bank_e_q[b])) >> 17);
+      bank_r1_q[b]      <= 18'((37'(bank_r0_late_q[b]) * (37'(1 << 19) - 37'(bank_e_q[b]))) >> 17);
       f = swr_itr_fref_t'(bank_r1_q[b]) << 5;
       bank_ref_q[b] <= '{
           f: f,
@@ -640,9 +638,9 @@ module swr_itr_acq
   assign step_c = -load_t'(sum_s_q) - (grp_b_q ? load_t'(grp_bs_q[0]) : '0) -
                   (grp_b_q ? load_t'(grp_bs_q[1]) : '0);
 
-  assign acq_nco_fest = fest_c;
-  assign acq_nco_step = step_c;
-  assign acq_nco_ready = done_b_q || grp_b_last_q;
+  assign acq_nco_fest   = fest_c;
+  assign acq_nco_step   = step_c;
+  assign acq_nco_ready  = done_b_q || grp_b_last_q;
   assign acq_nco_enable = par_ff_en && amp_ok_q;
 
   // PREAMBLE TIMING ERROR
