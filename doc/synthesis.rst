@@ -94,78 +94,139 @@ Figures from ``make synth`` on the default build:
      - Area (um2)
      - Worst slack, ideal clocks (ps)
    * - swr_fe
-     - 9,572
-     - 1,383.3
-     - -212.3
+     - 9,527
+     - 1,382.7
+     - -196.5
    * - swr_itr
-     - 80,072
-     - 11,557.6
-     - -258.3
+     - 79,363
+     - 11,476.6
+     - -260.6
    * - swr_eq
-     - 50,040
-     - 7,182.1
-     - -137.3
+     - 50,001
+     - 7,183.2
+     - -109.0
    * - swr_det
-     - 274,092
-     - 52,659.5
-     - -3,378.8
+     - 269,800
+     - 52,221.4
+     - -83.0
    * - swr_ddnp
-     - 450,826
-     - 62,021.2
-     - -321.4
+     - 451,671
+     - 62,027.1
+     - -320.3
    * - swr_lts
-     - 34,745
-     - 4,784.9
-     - -314.4
+     - 34,278
+     - 4,733.5
+     - -235.8
    * - swr_cfg
-     - 41,657
-     - 7,352.5
-     - 178.9
+     - 40,504
+     - 7,188.4
+     - 169.0
    * - swr_out
-     - 15,019
-     - 27,718.5
-     - -7.1
+     - 14,941
+     - 27,720.0
+     - 13.8
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
    * - swr_top, own logic
-     - 7,395
-     - 359.2
-     - 158.4
+     - 7,310
+     - 354.6
+     - 72.8
    * - Total
-     - 963,421
-     - 175,019.5
-     - -3,378.8
+     - 957,398
+     - 174,288.4
+     - -320.3
 
-The design holds 138,926 register bits. Macros are counted as cells, and their
+The design holds 138,981 register bits. Macros are counted as cells, and their
 area is included (25,452 um2 of the output unit's area is macro area).
 
-By the layout estimate the clock is missed by 80 ps (3.8 %). The latest path
-runs in swr_itr from the last block-B group sums of the frequency acquisition
-(``u_itr/u_acq/grp_bf_q``) to the NCO frequency register
-(``u_itr/u_nco/freq_q``). The frequency estimate is the sum of the running
-total and both group sums, and the NCO loads, saturates and selects it in the
-same cycle. More synthesis effort is no cure. On the RTL before the latest
-change to swr_itr, the highest effort missed by 121 ps where the default effort
-missed by 48 ps, and took three times as long.
+By the layout estimate the clock is missed by 131 ps (6.3 %). The latest path
+is a block-B product of the frequency acquisition in swr_itr
+(``u_itr/u_acq/gain_s_q`` to ``u_itr/u_acq/prod_bs_q``), a 6 by 23 bit
+multiply that is registered on its own. Synthesis builds its final adder as a
+ripple chain of about 1.4 ns. The other acquisition products (``prod_bf_q``,
+``prod_wf_q``, ``prod_ws_q``) and the reference step (``bank_r1_q``) are within
+61 ps of it with ideal clocks.
 
-The estimate also lists the four latest paths of each kind in every module.
-The misses among them are all in swr_det:
+The estimate moves with changes far from its latest path. With the same
+timing-recovery RTL, but an earlier detector and front end, it missed by only
+22 ps, and its
+latest path was the reference step (``bank_r0_late_q`` to ``bank_r1_q``). A
+change in one unit can therefore shift the figure by about 100 ps, and a
+single run does not rank two close paths reliably.
 
-* The framer's slot write masks and data to the slot buffers of every engine
-  (27.9 ps short at the engine border). The masks are decoded from the
-  framer's word registers and fan out to 194 positions of 12 slots.
+Timing fixes
+------------
+
+The paths below limited the clock before these changes. Every change keeps the
+cycle behaviour of every port, and the detector and timing-recovery testbenches
+pass unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Change
+     - Ideal clocks before (ps)
+     - Ideal clocks after (ps)
+   * - Acquisition group sums to the NCO frequency (``grp_bf_q`` to
+       ``freq_q``)
+     - The acquisition hands the NCO its two results negated and unclipped. The
+       NCO's saturation gives the same value, because its range and its lower
+       frequency bound lie inside the clip range, so the load cycle keeps one
+       three-operand add and one saturation.
+     - -209.6
+     - better than -143
+   * - Framer word register to the slot-buffer write enables
+       (``word_ctl_q`` to ``sample_q``)
+     - A register copy of the word's valid, not-empty and not-sos terms gives
+       the live flag. The next window's mask is decided from registers. The
+       history view and the slot data bus are selected without the sync
+       decision.
+     - -196.4
+     - better than -143
+   * - Backward unit to the decision-memory read address (``reading_q`` to
+       ``raddr_in``)
+     - The read enable and address are registers, loaded from the next cycle's
+       issue. The job of the next cycle is taken from the engine's stage before
+       its job register.
+     - -3,378.8
+     - better than -83
+   * - Framer delay pointer to the window queue (``delay_ptr_q`` to
+       ``queue_q``)
+     - The sync delay address uses the sync's own word count instead of the
+       count selected by the sync decision.
+     - -221.7
+     - better than -143
+
+The figures before come from the run of the first note, except for the
+slot-buffer writes, which are from a run with only the first change in.
+"Better than" gives the least slack of the twenty worst endpoint groups, below
+which the path no longer appears. At the border to the detector engines, the
+slot-buffer paths now miss the estimate's share of the period by 1.8 ps, down
+from 27.9 ps.
+
+Paths that still miss
+---------------------
+
+* The branch-metric request from the detector to the first-stage products of
+  swr_ddnp (``det_ddnp_bm_req`` to ``pp1_s1`` and ``pp2_s1``), -320.3 ps with
+  ideal clocks. The estimate meets it by 0.8 ps inside the lane. We tried
+  folding the tap digits' negations into the final add. Synthesis then built
+  the lane larger and the path 190 ps slower, so the lane was kept as it was.
+* The block-B and weight products of the acquisition, -260.6 ps with ideal
+  clocks and the latest path of the estimate (above).
 * Register outputs of the engines that cross module borders without logic
-  (``engine_busy``, ``back_merge_nbits`` and the branch metric requests to
+  (``engine_busy``, ``back_merge_nbits`` and the branch-metric requests to
   swr_ddnp), which the estimate gives only a share of the period (up to
-  19.9 ps short). These end at logic in the neighbouring unit and are timed
-  whole in the figure above.
+  17.8 ps short). These end at logic in the neighbouring unit and are timed
+  whole in the table above.
 
 The front end, equalizer, configuration unit and output unit do not limit the
-clock. Synthesized alone with the top-level port delays on every port, which
-overstates the delay of their internal inputs, each meets 2,083 ps by the
-estimate:
+clock. In an earlier run, each of them met 2,083 ps by the estimate when
+synthesized alone with the top-level port delays on every port, which
+overstates the delay of their internal inputs:
 
 .. list-table::
    :header-rows: 1
@@ -182,16 +243,17 @@ estimate:
      - 42
 
 In the whole design the tightest path of these units is the APB write
-response (``pstrb`` to ``pslverr`` through the commit controller's error
-decision). It met the estimate by 24.5 ps in the run above and by 1.5 ps in an
-earlier run with the same constraints, so layout should watch it. It is a path
-from port to port and uses both port budgets.
+response (``pwdata`` and ``pstrb`` to ``pslverr`` through the commit
+controller's error decision). It met the estimate by 35.9 ps in the run above,
+and by 1.5 ps in an earlier run with the same constraints, so layout should
+watch it. It is a path from port to port and uses both port budgets.
 
 Run time
 --------
 
-One run of the full design took 6 min 18 s of wall time, 514 s of CPU time and
-1.6 GB of memory on the team machine (8 cores, shared with other jobs). Up to
-3 minutes of that is the per-unit and per-group path reporting. The highest
-synthesis effort took 18 min 44 s and 2.7 GB. The step is a
-release step and does not run in CI, but it would fit CI's half-hour budget.
+One run of the full design took 4 min 55 s of wall time, 248 s of CPU time and
+1.5 GB of memory on the team machine (8 cores, shared with other jobs). Up to
+3 minutes of that is the per-unit and per-group path reporting. On earlier RTL,
+the highest synthesis effort took 18 min 44 s and 2.7 GB, and missed the clock
+by more than the default effort. The step is a release step and does not run
+in CI, but it would fit CI's half-hour budget.
