@@ -8,7 +8,7 @@ FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
-	@echo "make model-test                          pytest on dv/model/tests"
+	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lint                                lint of every shipped build"
 	@echo "make elab                                synthesis read with latch, loop and driver checks"
 	@echo "make formal                              every formal/*.sby job"
@@ -26,11 +26,8 @@ sim-test:
 	$(SIMRUN) $(SIMRUN_ARGS) $(SUITE)
 
 model-test:
-	@if [ -d dv/model/tests ]; then \
-	  cd dv/model && $(PYTEST) -q tests; \
-	else \
-	  echo "model-test: dv/model/tests not present, nothing to run"; \
-	fi
+	cd dv/model && $(PYTEST) -q tests
+	$(PYTEST) -q dv/tests/regmap
 
 # STATIC CHECKS
 lint:
@@ -62,7 +59,7 @@ synth:
 pnr:
 	@echo "error: make $@ is not set up yet" >&2; exit 1
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 clean:
 	rm -rf $(BUILD)
