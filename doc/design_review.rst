@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second review of the plan followed with the same
 brief. Each row below is a fault that held for the plan, the case that shows it,
 its severity, the fix now in the design, and the test or run that covers it.
-"Not yet built" means the covering test does not exist on main yet.
+The suites named are under ``dv/tests`` and run in ``make test``.
 
 First review
 ------------
@@ -28,35 +28,35 @@ First review
      - Every sector ends with exactly one close. Open windows run on with
        zero-information metrics after the close, empty windows are not launched,
        and the close passes the merge in order.
-     - not yet built
+     - ``top``: ``test_read_gate_drop_mid_window``, ``test_read_gate_drop_in_postamble``, ``test_read_gate_drop_after_tail``, ``test_servo_gate_in_data``, each followed by a sector that must decode. ``det``: ``aborted_sectors``. Passes.
    * - R2
      - A sector without sync has no data, so it never produces a closing beat or
        a sector done.
      - high
      - The close writes a sector record, and the output sends a status-only beat
        for a sector with no stored data. Sector done follows the record.
-     - not yet built
+     - ``top``: ``test_no_sync``. ``out``: status-only beats against the model. Passes.
    * - R3
      - The sink stalls for three sectors, the third finds the buffer full and
        loses even its closing beat.
      - high
      - Sector records live in their own FIFO. The last stored beat, or a
        status-only beat, carries status and sequence number.
-     - not yet built
+     - ``top_accuracy``: ``test_stall_longer_than_buffer``. ``out`` and ``out_unit``: stall past the buffer. Passes.
    * - R4
      - After reset every held bank tag is 0. Bank 0 committed first carries tag 0,
        no unit sees a change and the sector runs on reset values.
      - high
      - A bank-load flag on the first sector after reset and on every sector whose
        bank differs from the previous one.
-     - not yet built
+     - ``top``: ``test_first_commit_after_reset_each_bank`` (banks 0, 1 and 2 each committed first) and ``test_bank_miss``. Passes.
    * - R5
      - Two banks are complete for heads that are no longer read. Every write is
        refused and head switches fail until reset.
      - high
      - A cancel command returns a complete bank to idle. A cancel meeting the
        sector start that activates its bank loses with PSLVERR.
-     - not yet built
+     - ``cfg``: ``cancel_against_sector_start`` and ``commit_sequence``. ``make formal``: the commit-controller proof. Passes.
    * - R6
      - A short sector's end overtakes the save of the previous sector in the late
        units, and firmware reads a mix of two heads.
@@ -64,14 +64,14 @@ First review
      - Two save buffers by sector parity, each with bank, sector number and a
        sequence count that is odd while being written. The snapshot-enable flag
        keeps a buffer from mixing sectors.
-     - not yet built
+     - ``top``: ``test_back_to_back_short_sectors_save_buffers``. ``cfg``: ``save_buffer_sequence``. Passes.
    * - R7
      - At a true tau of 1.000 a backward phase step puts nine bit instants into
        one ADC word.
      - high
      - The interpolators compute the oldest eight pending instants, one may carry
        over with one more word of history, and the packer holds 16 bits.
-     - not yet built
+     - ``fe``: ``test_tau_one_with_steps_both_ways``. ``itr_unit``: ``tau_one_phase_steps``. Passes.
    * - R8
      - A feedback loop with eight or more cycles of delay cannot pull a 1,000 ppm
        offset to 0.05 T by preamble bit 160.
@@ -79,46 +79,46 @@ First review
      - Feed-forward frequency acquisition from two phase measurements on the
        sample words ahead of the interpolators, 104 samples apart, loaded with
        an extrapolated phase before preamble bit 160.
-     - not yet built
+     - ``fe``: ``test_acquisition_plus_1000_ppm`` and ``test_acquisition_minus_1000_ppm`` (0.033 T and 0.038 T at 18.5 dB). Passes.
    * - R9
      - The LTS error never contains the loop's own correction, so the integrator
        runs past the injected shift.
      - high
      - The LTS error subtracts the current correction.
-     - not yet built
+     - ``lts``: bit-exact against the model. ``lts_unit``: ``tracks_shifts_over_three_sectors``. Passes. The figure at the top (``top_lts``) misses, see the README's known issues.
    * - R10
      - Timing and LMS absorb half of a run-1 shift as phase or delay, and a shift
        common to every class reads as zero.
      - high
      - Timing and LMS errors use the LTS-corrected expected sample. Estimates are
        relative to the preamble's run-2 transitions, whose mean is held at zero.
-     - not yet built
+     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean. Fails (worst class 0.031 T to 0.045 T against 0.02 T), listed as a known issue.
    * - R11
      - A head switch deferred after a short sector leaves the next sector on the
        wrong bank.
      - high
      - One DDNP working copy per bank, so a switch never waits.
-     - not yet built
+     - ``top``: ``test_switch_abort_switch``. ``ddnp_unit``: ``load_aborts_build``. Passes.
    * - R12
      - Gain loop and FIR both own amplitude, timing loop and FIR both own delay,
        and the split wanders until something saturates.
      - medium
      - The FIR main tap and one neighbouring tap are fixed.
-     - not yet built
+     - ``fe``: ``test_loops_stay_in_range_over_sectors``. ``top_accuracy``: ``test_accuracy_plain_viterbi`` over five sectors on one bank. Passes. The gain and baseline loops adapt on the preamble only, because in the data they shared directions with the LTS estimates.
    * - R13
      - A 5-bit pattern cannot tell the class of its older transition, so one mean
        entry cannot hold both corrections.
      - medium
      - The LTS part of an entry averages the classes the pattern cannot tell
        apart, with weights fixed in the specification.
-     - not yet built
+     - ``ddnp_unit``: ``random_tables`` against the model's table construction. Passes.
    * - R14
      - The latency budget missed the sync-alignment delay and the stages after
        the last backward row.
      - medium
      - The first window starts from the sync mark's known state, and the budget
        lists every stage (306 cycles).
-     - not yet built
+     - ``top``: ``test_latency_full_sector`` (304 cycles at most over a 40,960-bit sector). Passes.
 
 Second review
 -------------
@@ -141,7 +141,7 @@ Second review
      - Each decision row keeps, per state, the best loser that differs in the
        older dropped bit and the best that differs in the newer one, and the
        backward sweep injects both.
-     - not yet built
+     - Model self-tests: the SOVA against brute-force max-log LLRs. ``det``: bit-exact LLRs at several SNRs. ``top``: bit-exact LLRs in noisy sectors. Passes.
    * - S2
      - The record FIFO is full when a sector with stored beats closes. Its
        record is dropped but its beats stay, and every later sector is shifted
@@ -150,14 +150,14 @@ Second review
      - A record entry is reserved before a sector's first beat is stored. With
        none free, every beat of the sector is discarded and its sector done
        reports overflow and a lost record.
-     - not yet built
+     - ``out_unit``: ``record_reservation``. ``out``: record reservation against the model. ``top``: ``test_record_fifo_full``. Passes.
    * - S3
      - The AFE lowers ``adc_valid`` as read gate falls. The abort marker has no
        word to ride on, so the sector never closes and the formatter hangs.
      - high
      - The front end writes a control-only word for every gate edge, and the
        abort word flushes the interpolator's look-ahead and packer.
-     - not yet built
+     - ``fe_eq_unit``: ``words_and_gate_edges``. ``top``: read-gate drops with ``adc_valid`` low from the same cycle. Passes.
    * - S4
      - Two phase measurements 32 bits apart estimate a 1,000 ppm offset with
        about 1,240 ppm of noise at a realistic preamble SNR.
@@ -165,7 +165,7 @@ Second review
      - The two phase measurements are taken on the sample words ahead of the
        interpolators, 104 samples apart, and the frequency and an extrapolated
        phase are loaded before preamble bit 160.
-     - not yet built
+     - ``fe``: the two acquisition tests, as for R8. Passes.
    * - S5
      - Read gate drops early in a sector and returns on another head. The new
        bank becomes active before the first sector's load flag reaches the late
@@ -173,7 +173,7 @@ Second review
      - high
      - Each unit loads from the bank named by the word's tag. Active and draining
        banks are write-protected until their sectors close.
-     - not yet built
+     - ``top``: ``test_switch_abort_switch`` and ``test_short_read_gate_gap``. Passes.
    * - S6
      - The data-end marker closes the sector before its 32 tail bits. A read-gate
        fall in the tail then gives a second close, and zero-information padding
@@ -182,4 +182,4 @@ Second review
      - Data end is a position marker only. The single close sits on the word
        with the last tail bit or on an earlier abort, and padding starts after
        it.
-     - not yet built
+     - ``top``: ``test_read_gate_drop_in_postamble`` (one close for a fall in the tail) and ``test_read_gate_drop_after_tail``. ``det`` and ``itr_unit``: close placement. Passes.
