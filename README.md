@@ -95,6 +95,35 @@ default synthetic channel (18.5 dB, see the test plan).
   clocks -320 ps). Two attempts were made, and the best whole-design figure was
   -48 ps. The paths left are the detector's branch-metric request into the DDNP
   lanes and the acquisition's block-B products. `doc/synthesis.rst` lists them.
+- Four of the 30 deliberate test bugs in `mutants/table.tsv` survive: m008
+  (equalizer), m022 (timing recovery), m031 (DDNP) and m032 (detector). Each
+  looks unobservable at its unit's ports under the stream rules, but no
+  equivalence proof has finished for them, and the table allows two waived
+  rows (m027 holds one). Until they are settled, the mutant rows of those four
+  units run only by hand, and `make mutants` in CI runs the rows of the LTS
+  loop, registers and output (the front end drew no row).
+- `make coverage` is not part of CI. Its run over every suite takes about 20
+  minutes, and on a loaded machine the top-level suite's coverage build did not
+  finish inside the runner's 15-minute build limit. The other suites gave 97.2 %
+  line and 98.1 % branch coverage of the RTL. `swr_top.sv` was not reached, and
+  `swr_itr.sv`, which only connects its parts, has no coverage points and needs
+  an exclusion with its reason.
+- When the next sector starts within about 20 cycles of a close (a short
+  read-gate gap), the front end's and timing recovery's save-buffer entries for
+  the closing sector can hold the next sector's loop state, because both take
+  their snapshot when the close comes back or leaves after that sector's
+  start.
+- Reloading a bank while a sector on it is still in the detector overwrites
+  that sector's DDNP adaptation. The tests keep 330 cycles between a close and
+  a reload of its bank.
+- The LTS loop diverges with a step shift of 6 or less (estimates run to the
+  limit). The LTS chapter does not yet state the stable range.
+- Acquisition assumes a constant preamble amplitude between its two phase
+  blocks. A gain loop still moving in the preamble scales the frequency
+  estimate by the same factor.
+- Two detector corner cases are untested: a sync position in the same cycle as
+  the close word, and the cycle of a close after a window that has history
+  samples but no data bits.
 - Layout, equivalence of a routed netlist and the gate-level test
   (`make pnr`) are not set up.
 - The thermal-asperity and media-defect detector (`swr_tad`) and the SNR and
