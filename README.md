@@ -124,6 +124,12 @@ default synthetic channel (18.5 dB, see the test plan).
 - Two detector corner cases are untested: a sync position in the same cycle as
   the close word, and the cycle of a close after a window that has history
   samples but no data bits.
+- `make elab` passes but lists 13 warnings for review: six reads that can pass
+  the end of an array (the detector's framer, merge and scheduler, and timing
+  recovery's sequencer, each indexed by a tag or slot number that stays in range
+  in operation) and seven places where an unknown value could pass into
+  two-state logic (front end and timing recovery). Simulation and a netlist can
+  differ there, so they must be closed before an equivalence check.
 - Layout, equivalence of a routed netlist and the gate-level test
   (`make pnr`) are not set up.
 - The thermal-asperity and media-defect detector (`swr_tad`) and the SNR and
