@@ -69,13 +69,17 @@ default synthetic channel (18.5 dB, see the test plan).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER, five sectors on one bank, plain Viterbi configuration, 2 x 10^5 bits | at most 1.3 x the floating-point BER | within the target (`test_accuracy_plain_viterbi`) | `make test SUITE=top_accuracy` |
-| BER, every sector the first after a bank switch, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 1.10 x (1.099e-3) | `make test SUITE=top_accuracy` |
+| BER, five sectors on one bank, plain Viterbi configuration, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 1.13 x (BER 1.13e-3, floating-point 0.99e-3 on the same sectors) | `make test SUITE=top_accuracy` |
+| BER, every sector the first after a bank switch, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 0.95 x (BER 0.95e-3) | `make test SUITE=top_accuracy` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector | at most 320 cycles | 304 cycles | `make test SUITE=top` |
 | acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm | below 0.05 T | 0.033 T / 0.038 T | `make test SUITE=fe` |
 | LTS tracking after three 40,000-bit sectors, worst class | within 0.02 T | 0.031 T to 0.045 T (missed) | `make test SUITE=top_lts` |
 | full-size synthesis at 2,083 ps, slow corner | no negative slack | -131 ps by the layout estimate (missed) | `make synth` |
 | cells and area of the default build | | 963,421 cells, 175,020 um2 | `make synth` |
+
+On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
+landed mutants) took about 5 minutes and ended with 355 passed, 0 failed, with
+the four LTS figure tests reported as known failures.
 
 ## Known issues
 
@@ -130,6 +134,14 @@ default synthetic channel (18.5 dB, see the test plan).
   in operation) and seven places where an unknown value could pass into
   two-state logic (front end and timing recovery). Simulation and a netlist can
   differ there, so they must be closed before an equivalence check.
+- The accuracy figure is measured with the plain Viterbi configuration (DDNP
+  predictors zero, unit variance, ideal means). Accuracy with the DDNP
+  adaptation running is checked bit-exact in the detector testbench but not
+  measured against the BER target at the top level.
+- Bound checker assertions that every word is processed with one bank's
+  parameters exist in the front end and the equalizer, and the DDNP checker
+  asserts that a request reads only a loaded copy of its own tag. Timing
+  recovery, the detector framer and the LTS loop have no such assertion yet.
 - Layout, equivalence of a routed netlist and the gate-level test
   (`make pnr`) are not set up.
 - The thermal-asperity and media-defect detector (`swr_tad`) and the SNR and
