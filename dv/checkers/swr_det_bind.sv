@@ -9,7 +9,12 @@ bind swr_det swr_det_chk u_det_chk (
     .merge_back_release(merge_back_release),
     .back_job_overrun  (back_job_overrun),
     .sync_now          (u_framer.sync_now),
-    .since_start_small (u_framer.since_start_small)
+    .since_start_small (u_framer.since_start_small),
+    .cfg_banks         (cfg_banks),
+    .word_ctl          (u_framer.word_ctl_q),
+    .data_words        (u_framer.data_words_q),
+    .llr_shift         (u_framer.llr_shift_q),
+    .start_state       (u_framer.start_state_q)
 );
 
 bind swr_det_engine swr_det_engine_chk u_det_engine_chk (

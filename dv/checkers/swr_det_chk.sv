@@ -15,7 +15,12 @@ module swr_det_chk
     input logic        [  DET_SLOTS-1:0] merge_back_release,
     input logic        [SWR_ENGINES-1:0] back_job_overrun,
     input logic                          sync_now,
-    input logic signed [            6:0] since_start_small
+    input logic signed [            6:0] since_start_small,
+    input swr_banks_t                    cfg_banks,
+    input swr_ctl_t                      word_ctl,
+    input logic [SWR_DATA_WORDS_W-1:0]   data_words,
+    input logic        [            3:0] llr_shift,
+    input logic        [            3:0] start_state
 );
 
   // WINDOW ORDER
@@ -106,5 +111,17 @@ module swr_det_chk
   sync_within_history_a :
   assert property (@(posedge clk) disable iff (!rst_n) sync_now |-> (since_start_small <= 7'sd24))
   else $error("sync position %0d words after the data start, history holds 24", since_start_small);
+
+  // BANK IN USE
+  // Active and draining banks are write-protected, so the framer's loaded fields
+  // must still be the bank's of every later word. A bank-miss sector may run on a
+  // writable bank 0 and is left out.
+  one_bank_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word_ctl.valid && !word_ctl.bank_load && !word_ctl.status.bank_miss
+        && (word_ctl.bank < SWR_BANK_W'(SWR_BANKS))
+    |-> data_words == cfg_banks[word_ctl.bank].det.data_words
+        && llr_shift == cfg_banks[word_ctl.bank].det.llr_shift
+        && start_state == cfg_banks[word_ctl.bank].itr.sync_pattern[3:0]);
 
 endmodule

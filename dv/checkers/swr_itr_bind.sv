@@ -20,5 +20,6 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .pack_push         (u_pack.push_c),
     .pack_marks_new    (u_pack.marks && !u_pack.marks_q),
     .pack_words        (u_pack.words_q),
-    .pack_dend_word    (u_pack.dend_word)
+    .pack_dend_word    (u_pack.dend_word),
+    .par_in_use        (u_seq.par_q)
 );

@@ -24,7 +24,8 @@ module swr_itr_chk
     input logic          [ 1:0] pack_push,
     input logic                 pack_marks_new,
     input logic          [16:0] pack_words,
-    input logic          [16:0] pack_dend_word
+    input logic          [16:0] pack_dend_word,
+    input swr_itr_par_t         par_in_use
 );
 
   swr_ctl_t in_ctl;
@@ -137,5 +138,15 @@ module swr_itr_chk
 
   phase_preset_apart_from_block_b :
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_preset && acq_b_group));
+
+  // BANK IN USE
+  // Active and draining banks are write-protected, so the parameters loaded on a
+  // sector's load word must still be its bank's for every later sample word. A
+  // bank-miss sector may run on a writable bank 0 and is left out.
+  one_bank_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_ctl.valid && !in_ctl.empty && !in_ctl.sos && seq_open && !in_ctl.status.bank_miss
+        && (in_ctl.bank < SWR_BANK_W'(SWR_BANKS))
+    |-> par_in_use == cfg_banks[in_ctl.bank].itr);
 
 endmodule

@@ -5,5 +5,6 @@ bind swr_lts swr_lts_chk u_lts_chk (
     .lts_ddnp_est    (lts_ddnp_est),
     .lts_cfg_est     (lts_cfg_est),
     .lts_cfg_snap_hdr(lts_cfg_snap_hdr),
-    .lts_cfg_snap    (lts_cfg_snap)
+    .lts_cfg_snap    (lts_cfg_snap),
+    .use_bank        (use_bank)
 );

@@ -11,7 +11,8 @@ module swr_lts_chk
     input swr_lts_upd_t  lts_ddnp_est,
     input swr_lts_upd_t  lts_cfg_est,
     input swr_snap_hdr_t lts_cfg_snap_hdr,
-    input swr_lts_snap_t lts_cfg_snap
+    input swr_lts_snap_t lts_cfg_snap,
+    input logic          [SWR_BANK_W-1:0] use_bank
 );
 
   logic signed [SWR_LTS_W:0] run2_sum;
@@ -66,5 +67,12 @@ module swr_lts_chk
   ) && !$isunknown(
       lts_cfg_snap_hdr
   ));
+
+  // BANK IN USE
+  // The estimates and target in use belong to the bank of every decision word
+  // after its sector's load word.
+  one_bank_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_dec_word.ctl.valid && !det_dec_word.ctl.bank_load |-> use_bank == det_dec_word.ctl.bank);
 
 endmodule
