@@ -138,10 +138,6 @@ the four LTS figure tests reported as known failures.
   predictors zero, unit variance, ideal means). Accuracy with the DDNP
   adaptation running is checked bit-exact in the detector testbench but not
   measured against the BER target at the top level.
-- Bound checker assertions that every word is processed with one bank's
-  parameters exist in the front end and the equalizer, and the DDNP checker
-  asserts that a request reads only a loaded copy of its own tag. Timing
-  recovery, the detector framer and the LTS loop have no such assertion yet.
 - Layout, equivalence of a routed netlist and the gate-level test
   (`make pnr`) are not set up.
 - The thermal-asperity and media-defect detector (`swr_tad`) and the SNR and
