@@ -77,29 +77,33 @@ module swr_ddnp_adapt
   endfunction
 
   // A0: WORD COUNT, HISTORY AND GATES
-  logic                                dec_valid;
-  logic                                dec_close;
-  logic [ SWR_BANK_W-1:0]              dec_bank;
-  logic                                data_word;
-  logic [            2:0]              lane;
-  logic                                history_valid;
-  logic [  SWR_LANES-1:0]              hard_last;
-  logic [  SWR_LANES-1:0][SWR_Y_W-1:0] y_last;
-  logic [  SWR_LANES-1:0]              live_last;
-  logic [           31:0]              lfsr;
+  logic                                             dec_valid;
+  logic                                             dec_close;
+  logic              [ SWR_BANK_W-1:0]              dec_bank;
+  logic                                             data_word;
+  logic              [            2:0]              lane;
+  logic                                             history_valid;
+  logic              [  SWR_LANES-1:0]              hard_last;
+  logic              [  SWR_LANES-1:0][SWR_Y_W-1:0] y_last;
+  logic              [  SWR_LANES-1:0]              live_last;
+  logic              [           31:0]              lfsr;
 
-  logic [2*SWR_LANES-1:0]              bits_d;
-  logic [2*SWR_LANES-1:0][SWR_Y_W-1:0] y_d;
-  logic [2*SWR_LANES-1:0]              live_d;
-  logic                                take_d;
-  logic [            4:0]              pattern_d;
-  logic [            3:0]              mean_shift_d;
-  logic [            3:0]              var_shift_d;
-  logic                                mean_en_d;
-  logic                                pred_en_d;
-  logic                                var_en_d;
-  logic                                gate_mean_d;
-  logic                                gate_var_d;
+  logic              [2*SWR_LANES-1:0]              bits_d;
+  logic              [2*SWR_LANES-1:0][SWR_Y_W-1:0] y_d;
+  logic              [2*SWR_LANES-1:0]              live_d;
+  logic                                             take_d;
+  logic              [            4:0]              pattern_d;
+  // Only the shifts and enables of the bank's control word are used.
+  // verilator lint_off UNUSEDSIGNAL
+  swr_ddnp_ctl_par_t                                ctl_d;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              [            3:0]              mean_shift_d;
+  logic              [            3:0]              var_shift_d;
+  logic                                             mean_en_d;
+  logic                                             pred_en_d;
+  logic                                             var_en_d;
+  logic                                             gate_mean_d;
+  logic                                             gate_var_d;
 
   assign dec_valid = det_dec_word.ctl.valid;
   assign dec_close = det_dec_word.ctl.close;
@@ -120,32 +124,17 @@ module swr_ddnp_adapt
     take_d = data_word && history_valid && live_d[SWR_LANES+32'(lane)]
            && live_d[SWR_LANES+32'(lane)-1] && live_d[SWR_LANES+32'(lane)-2];
     case (dec_bank)
-      2'd1: mean_shift_d = copies[1].ctl.mean_shift;
-      2'd2: mean_shift_d = copies[2].ctl.mean_shift;
-      default: mean_shift_d = copies[0].ctl.mean_shift;
+      2'd1: ctl_d = copies[1].ctl;
+      2'd2: ctl_d = copies[2].ctl;
+      default: ctl_d = copies[0].ctl;
     endcase
-    case (dec_bank)
-      2'd1: var_shift_d = copies[1].ctl.var_shift;
-      2'd2: var_shift_d = copies[2].ctl.var_shift;
-      default: var_shift_d = copies[0].ctl.var_shift;
-    endcase
-    case (dec_bank)
-      2'd1: mean_en_d = copies[1].ctl.mean_en;
-      2'd2: mean_en_d = copies[2].ctl.mean_en;
-      default: mean_en_d = copies[0].ctl.mean_en;
-    endcase
-    case (dec_bank)
-      2'd1: pred_en_d = copies[1].ctl.pred_en;
-      2'd2: pred_en_d = copies[2].ctl.pred_en;
-      default: pred_en_d = copies[0].ctl.pred_en;
-    endcase
-    case (dec_bank)
-      2'd1: var_en_d = copies[1].ctl.var_en;
-      2'd2: var_en_d = copies[2].ctl.var_en;
-      default: var_en_d = copies[0].ctl.var_en;
-    endcase
-    gate_mean_d = (lfsr[15:0] & ((16'd1 << mean_shift_d) - 16'd1)) == '0;
-    gate_var_d  = (lfsr[31:16] & ((16'd1 << var_shift_d) - 16'd1)) == '0;
+    mean_shift_d = ctl_d.mean_shift;
+    var_shift_d  = ctl_d.var_shift;
+    mean_en_d    = ctl_d.mean_en;
+    pred_en_d    = ctl_d.pred_en;
+    var_en_d     = ctl_d.var_en;
+    gate_mean_d  = (lfsr[15:0] & ((16'd1 << mean_shift_d) - 16'd1)) == '0;
+    gate_var_d   = (lfsr[31:16] & ((16'd1 << var_shift_d) - 16'd1)) == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,34 +200,31 @@ module swr_ddnp_adapt
   logic signed [7:0] w2_a1;
   logic [7:0] ivar_a1;
 
+  // The adaptation reads the predictor taps and inverse variance of the entry.
+  // verilator lint_off UNUSEDSIGNAL
+  swr_ddnp_entry_t entry_a1;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_comb begin
     case (bank_a1)
-      2'd1: means_a1 = works[1].mean[pattern_a1];
-      2'd2: means_a1 = works[2].mean[pattern_a1];
-      default: means_a1 = works[0].mean[pattern_a1];
+      2'd1: begin
+        means_a1 = works[1].mean[pattern_a1];
+        entry_a1 = copies[1].entry[pattern_a1];
+      end
+      2'd2: begin
+        means_a1 = works[2].mean[pattern_a1];
+        entry_a1 = copies[2].entry[pattern_a1];
+      end
+      default: begin
+        means_a1 = works[0].mean[pattern_a1];
+        entry_a1 = copies[0].entry[pattern_a1];
+      end
     endcase
   end
-  always_comb begin
-    case (bank_a1)
-      2'd1: w1_a1 = copies[1].entry[pattern_a1].w1;
-      2'd2: w1_a1 = copies[2].entry[pattern_a1].w1;
-      default: w1_a1 = copies[0].entry[pattern_a1].w1;
-    endcase
-  end
-  always_comb begin
-    case (bank_a1)
-      2'd1: w2_a1 = copies[1].entry[pattern_a1].w2;
-      2'd2: w2_a1 = copies[2].entry[pattern_a1].w2;
-      default: w2_a1 = copies[0].entry[pattern_a1].w2;
-    endcase
-  end
-  always_comb begin
-    case (bank_a1)
-      2'd1: ivar_a1 = copies[1].entry[pattern_a1].ivar;
-      2'd2: ivar_a1 = copies[2].entry[pattern_a1].ivar;
-      default: ivar_a1 = copies[0].entry[pattern_a1].ivar;
-    endcase
-  end
+
+  assign w1_a1   = entry_a1.w1;
+  assign w2_a1   = entry_a1.w2;
+  assign ivar_a1 = entry_a1.ivar;
 
   logic                         valid_a2;
   logic        [SWR_BANK_W-1:0] bank_a2;
