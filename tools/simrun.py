@@ -16,6 +16,9 @@ import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from filelist import FileList, FileListError  # noqa: E402
+
 DEFAULT_SEED = 20261220
 # Compiler processes per Verilator build. Suites built side by side share the
 # cores, because eight large builds at four jobs each stopped with no message.
@@ -39,8 +42,9 @@ def read_suite(root, name):
     if "suite" not in parser:
         raise SuiteError(f"{path}: no [suite] section")
     section = parser["suite"]
-    known = {"toplevel", "sources", "modules", "defines", "parameters", "timeout_s",
-             "seed", "includes", "plusargs", "verilator_args", "poppy_args", "split_tests"}
+    known = {"toplevel", "filelist", "sources", "modules", "defines", "parameters",
+             "timeout_s", "seed", "includes", "plusargs", "verilator_args", "poppy_args",
+             "split_tests"}
     unknown = set(section.keys()) - known
     if unknown:
         raise SuiteError(f"{path}: unknown keys {sorted(unknown)}")
@@ -48,15 +52,29 @@ def read_suite(root, name):
         if not section.get(key, "").strip():
             raise SuiteError(f"{path}: '{key}' is empty")
 
+    # The design comes from a shipped file list, so tests build what lint,
+    # elaboration and synthesis read. Its parameters go to the testbench top,
+    # which passes them on.
+    design, design_defines, design_parameters, design_includes = [], [], [], []
+    if section.get("filelist", "").strip():
+        try:
+            flist = FileList(root / section["filelist"].strip(), root)
+        except FileListError as error:
+            raise SuiteError(f"{path}: {error}") from error
+        design = flist.files
+        design_defines = flist.defines
+        design_parameters = [p[2:] for p in flist.parameters]
+        design_includes = [root / d for d in flist.includes]
+
     suite = {
         "name": name,
         "dir": path.parent,
         "toplevel": section["toplevel"].strip(),
-        "sources": [root / s for s in section["sources"].split()],
+        "sources": design + [root / s for s in section["sources"].split()],
         "modules": ",".join(section["modules"].replace(",", " ").split()),
-        "defines": section.get("defines", "").split(),
-        "parameters": section.get("parameters", "").split(),
-        "includes": [root / s for s in section.get("includes", "").split()],
+        "defines": design_defines + section.get("defines", "").split(),
+        "parameters": design_parameters + section.get("parameters", "").split(),
+        "includes": design_includes + [root / s for s in section.get("includes", "").split()],
         "plusargs": section.get("plusargs", "").split(),
         "verilator_args": shlex.split(section.get("verilator_args", "")),
         "poppy_args": shlex.split(section.get("poppy_args", "")),
