@@ -61,6 +61,10 @@ Ports
      - out
      - ``swr_close_t``
      - one cycle with ``valid`` when a sector's close word leaves the merge
+   * - ``det_mon_rel``
+     - out
+     - ``swr_det_rel_t``
+     - reliabilities of the bits on ``det_dec_word``, for the monitor
 
 A request on ``det_ddnp_bm_req[e]`` in cycle ``t`` has its metric set on
 ``ddnp_det_bm[e]`` in cycle ``t + 5``. The detector has no other flow control. It
@@ -323,6 +327,12 @@ control-only. A sector with no data word gives one control-only close word.
 the detector, and is 0 on a close word. When the close word leaves the merge,
 ``det_cfg_close`` carries ``valid``, the close word's bank and its sequence
 number in the same cycle.
+
+``det_mon_rel`` is registered with ``det_dec_word`` and describes the same word.
+For every lane that holds a data bit, the lane's flag in ``bits`` is set and its
+entry of ``rel`` is the bit's reliability ``r`` (0 to 31), also for an erased
+bit. Both are 0 in the other
+lanes and on a close word. Only the signal-quality monitor reads it.
 
 Sample delay
 ------------

@@ -1,11 +1,14 @@
 Signal-quality monitor
 ======================
 
-The monitor measures each sector's equalizer mean-square error and a histogram
-of the detector's reliabilities, for margin tests and head screening. It listens
-to the loop feedback bus and to the decision stream and drives nothing on the
-main path. The unit is present when the top's ``SWR_MON_EN`` is 1. In the reduced
-build its result registers read as zero.
+The monitor measures every sector for margin tests and head screening. It sums
+the equalizer's squared errors over the sector's data, estimates the SNR from
+that sum, and counts the detector's reliabilities into a histogram and against a
+programmed margin threshold. At the sector's close it captures the figures with
+the sector's sequence number into a result set that firmware reads over APB. It
+listens to the loop feedback bus and to the decision stream and drives nothing
+on the main path, so the chain is bit-exact with and without it and its latency
+is unchanged. The unit is present when the top's ``SWR_MON_EN`` is 1.
 
 Ports
 -----
@@ -21,66 +24,227 @@ Ports
      - in
      - ``logic``
      - clock and asynchronous reset, active low
-   * - ``eq_loop_fb``
-     - in
-     - ``swr_fb_word_t``
-     - errors of the equalizer
-   * - ``det_dec_word``
-     - in
-     - ``swr_dec_word_t``
-     - decisions and LLRs
    * - ``cfg_banks``
      - in
      - ``swr_banks_t``
      - the three parameter banks
-   * - ``mon_cfg_mse``
+   * - ``eq_loop_fb``
+     - in
+     - ``swr_fb_word_t``
+     - errors of the equalizer with the stream control
+   * - ``det_dec_word``
+     - in
+     - ``swr_dec_word_t``
+     - the detector's decision stream
+   * - ``det_mon_rel``
+     - in
+     - ``swr_det_rel_t``
+     - reliabilities of the bits on ``det_dec_word``, same cycle
+   * - ``cfg_mon_freeze``
+     - in
+     - ``logic``
+     - a read of ``MON_SEQ`` is in its first access cycle
+   * - ``mon_cfg_live``
      - out
-     - ``logic [31:0]``
-     - MSE of the latest monitored sector, shown in ``MON_MSE``
-   * - ``mon_cfg_hist``
+     - ``swr_mon_head_t``
+     - header of the latest result set
+   * - ``mon_cfg_result``
      - out
-     - ``logic [3:0][7:0]``
-     - histogram of the latest monitored sector, shown in ``MON_HIST``, bin 0 in
-       the low field
+     - ``swr_mon_result_t``
+     - the result set frozen by the last ``MON_SEQ`` read
 
-The outputs change only when a sector's result is latched and hold it until the
-next one.
+Parameters
+----------
 
-Equalizer MSE
+The monitor loads ``margin_thresh`` and ``signal_db`` from
+``cfg_banks[ctl.bank].mon`` when a word of ``det_dec_word`` with
+``ctl.bank_load`` reaches it, and that word already uses them. After reset both
+are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``margin_thresh``
+     - u5
+     - a bit is a low-margin bit when its reliability is below this value, so 0
+       counts none
+   * - ``signal_db``
+     - u12
+     - signal power per sample in the error's units, as ``160 log10`` of it
+       (1/16 dB)
+
+For a target ``(1, g1, g2)`` and random data the ideal samples have a power of
+``1 + g1^2 + g2^2`` target units squared per sample. The error has 4 fraction
+bits, so firmware programs ``signal_db = round(160 log10(256 (1 + g1^2 + g2^2)))``,
+which is 385 for a target of ``(1, 0, 0)``.
+
+Equalizer error energy
+----------------------
+
+A lane of an ``eq_loop_fb`` word is a data lane when all of these hold:
+
+* ``ctl.valid`` is set and ``ctl.empty``, ``ctl.servo`` and ``ctl.preamble`` are
+  clear,
+* no earlier word of the sector carried ``ctl.dend``,
+* ``ctl.erase`` of the lane is clear,
+* on the word with ``ctl.dend``, the lane is at or below ``ctl.lane``.
+
+The first word after the preamble holds data bit 0, and the lanes below it hold
+the last sync-mark bits, which count as well. A sector's data lanes are therefore
+its data bits that are not erased, plus at most seven sync-mark bits.
+
+Over a sector the monitor keeps two sums, cleared by the word with ``ctl.sos``
+before its own lanes count:
+
+* ``SSE``, the sum of ``e^2`` over the data lanes (u32), with ``e`` the lane's
+  ``err`` (s9, 1/16 target unit),
+* ``ERRORS``, the number of data lanes (u16).
+
+Neither can overflow. A sector has at most 40,967 data lanes, and
+40,967 x 256^2 is below 2^32. The mean-square error is ``SSE / (256 ERRORS)``
+target units squared.
+
+The word with ``ctl.close`` adds its own lanes and then hands both sums, with
+``ctl.seq``, to the result capture. That happens about 290 cycles before the same
+sector's close leaves the detector. The monitor holds the sums of up to eight
+sectors in order of their closes. If a ninth close arrives while eight are held,
+its sums are dropped. At the detector's close of a sector, the oldest held sums
+are taken when their sequence number is the sector's own. Otherwise the sector's
+``SSE`` and ``ERRORS`` are zero and ``mse_lost`` is set. The store fills only when
+sectors of under about 36 cycles each follow one another, which only aborted and
+no-sync sectors can be.
+
+SNR estimate
+------------
+
+The SNR needs a ratio, which is formed as a difference of logarithms. For an
+unsigned ``x`` of at most 32 bits, ``L(x)`` approximates ``160 log10(x)``:
+
+* ``L(0) = 0``,
+* otherwise ``p`` is the position of the leading one (0 to 31), ``f`` is the five
+  bits after it, ``floor(x 2^(5-p)) - 32``, and ``L(x) = P[p] + T[f]`` with
+  ``P[p] = round(160 p log10 2)`` and ``T[f] = round(160 log10(1 + (2f + 1)/64))``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries 0 to 31
+   * - ``P``
+     - 0, 48, 96, 144, 193, 241, 289, 337, 385, 433, 482, 530, 578, 626, 674,
+       722, 771, 819, 867, 915, 963, 1011, 1060, 1108, 1156, 1204, 1252, 1300,
+       1349, 1397, 1445, 1493
+   * - ``T``
+     - 1, 3, 5, 7, 9, 11, 13, 15, 16, 18, 20, 21, 23, 24, 26, 27, 29, 30, 32, 33,
+       34, 36, 37, 38, 40, 41, 42, 43, 44, 45, 47, 48
+
+The estimate in 1/16 dB is
+
+``SNR = signal_db + L(ERRORS) - L(SSE)``
+
+when ``ERRORS`` is not zero, and 0 otherwise. It is a signed 16-bit value. For
+every ``x`` from 1 to 2^32 - 1, ``L(x)`` is within 1.7 units (0.11 dB) of
+``160 log10(x)``, so the estimate is within 0.22 dB of
+``10 log10(S ERRORS / SSE)`` for the signal power ``S`` that ``signal_db`` encodes.
+An ``SSE`` of zero gives the largest estimate rather than an infinite one.
+
+Reliability histogram and margin
+--------------------------------
+
+The detector gives every bit of ``det_dec_word`` its reliability ``r`` (0 to 31)
+on ``det_mon_rel``, before the sign and the erasure are applied. ``r`` is the
+smallest metric difference of a competing path, truncated by ``llr_shift`` and
+saturated at 31 where the detector stores it, so one step of ``r`` is
+``2^llr_shift`` path-metric units. With ``llr_shift`` at 0 the histogram shows the
+differences at full resolution up to 30.
+
+A bit counts when ``ctl.valid`` and the lane's flag in ``det_mon_rel.bits`` are
+set and the lane's ``ctl.erase`` is clear. Each counted bit adds one to
+``BITS``, to one bin, and to ``LOW`` when ``r`` is below ``margin_thresh``. The
+word with ``ctl.sos`` clears the counts before its own bits count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bin
+     - ``r``
+   * - 0
+     - 0
+   * - 1
+     - 1
+   * - 2
+     - 2 to 3
+   * - 3
+     - 4 to 7
+   * - 4
+     - 8 to 11
+   * - 5
+     - 12 to 15
+   * - 6
+     - 16 to 30
+   * - 7
+     - 31
+
+Every count is u16, and a sector has at most 40,960 data bits, so none can
+overflow. The margin figure is the fraction ``LOW / BITS``, which firmware forms
+from the two counts. An erased bit is in neither count, because its LLR is zero
+whatever its reliability.
+
+Result capture
+--------------
+
+When a word with ``ctl.close`` is on ``det_dec_word``, the monitor captures the
+sector's result set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - source
+   * - ``seq``, ``bank``
+     - ``ctl.seq`` and ``ctl.bank`` of the close word
+   * - ``valid``
+     - 1
+   * - ``mse_lost``
+     - the sector's sums were dropped
+   * - ``sse``, ``errors``
+     - the sector's sums, or zero with ``mse_lost``
+   * - ``snr``
+     - the estimate from them with the ``signal_db`` in use
+   * - ``bits``, ``low``, ``bins``
+     - the sector's counts after the close word
+   * - ``thresh``
+     - the ``margin_thresh`` in use
+
+A sector with no data, such as a no-sync sector, gives a set with zero counts.
+The set becomes the live set four cycles after the close word is on
+``det_dec_word``, which is three cycles after the sector's ``fmt_sector_done``.
+The live set then holds until the next sector's set replaces it. After reset
+every field of the live set is zero.
+
+Register reads
+--------------
+
+Firmware sees the result set through the registers ``MON_SEQ`` to ``MON_HIST3``
+that the interface document lists. ``MON_SEQ`` reads the live set's header. Its
+read also copies the whole live set into a read set, in the first access cycle,
+and every other ``MON_`` register reads the read set. The copy and the value
+returned by ``MON_SEQ`` are taken in the same cycle, so they always describe the
+same sector, and a sector closing during the reads changes only the live set.
+
+The rule for firmware is to read ``MON_SEQ`` first and then any of the others.
+They belong to the sector in ``MON_SEQ.SEQ`` until the next ``MON_SEQ`` read. A
+set is ready once the sector's ``fmt_sector_done`` lies three cycles back. Firmware
+that reads on the ``SECTOR_DONE`` interrupt sooner than that sees the previous
+sector, and ``MON_SEQ.SEQ`` tells it so. After reset the read set is zero.
+
+Reduced build
 -------------
 
-A word of ``eq_loop_fb`` counts when ``ctl.valid`` is set and ``ctl.empty``,
-``ctl.servo``, ``ctl.preamble`` and every ``ctl.erase`` bit are clear. Its energy
-is ``q = e_0^2 + ... + e_7^2`` (u20). The monitor keeps a running mean ``M``
-(u32) of ``q * 4096``, so no divide is needed:
-
-* the first counted word of a sector sets ``M = q << 12``,
-* every later counted word sets ``M = M + (((q << 12) - M) >>> mse_shift)``.
-
-``mse_shift`` is taken from ``cfg_banks[ctl.bank].mon`` on the sector's word
-with ``sos``. On the word with ``close``, ``M`` is latched into ``mon_cfg_mse``.
-With ``mse_shift`` well below the log2 of the sector's word count, ``M`` is the
-sector's mean-square error, in target units squared per sample equal to
-``M / 2^23`` (4,096 for the fraction, 8 samples and 256 for the 1/16 scale of
-``e``).
-
-Reliability histogram
----------------------
-
-For every bit of a non-empty ``det_dec_word`` word, the bin is
-``min(|llr| >> hist_shift, 3)`` with ``|llr|`` from 0 to 32, and that bin's 8-bit
-counter rises by one, saturating at 255. An erased bit has an LLR of zero and
-falls into bin 0. The first word of a sector (``sos``) clears the counters before
-its own bits count and takes ``hist_shift`` from ``cfg_banks[ctl.bank].mon``, and
-the word with ``close`` latches them into ``mon_cfg_hist`` after its own bits
-count. The LLR is the sign of the decision on the saturated, scaled metric
-difference, so the histogram is the metric-difference histogram at the LLR's
-scale. Bins 0 to 2 count the weak bits, which is what a margin test looks at, and
-bin 3 usually saturates.
-
-Timing
-------
-
-Both results update their outputs two cycles after the close word is on the
-monitor's input. Nothing the monitor does changes another unit, so the chain is
-bit-exact with and without it.
+With ``SWR_MON_EN`` at 0 the unit is not built. Every ``MON_`` register reads
+zero, a ``MON_SEQ`` read has no other effect, and the registers are still in the
+register map, so reads are not refused. ``VERSION.MON`` reads 0. The bank's mon
+block is still stored and can be written and read back.
