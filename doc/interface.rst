@@ -366,15 +366,50 @@ build. Bits that a field table does not list read zero and ignore writes.
      - 0x00000000
      - bank of the LTS estimates
    * - 0x0060
-     - MON_MSE
+     - MON_SEQ
      - RO
      - 0x00000000
-     - equalizer MSE of the latest monitored sector
+     - sector of the monitor's live result set, a read freezes the set
    * - 0x0064
-     - MON_HIST
+     - MON_SSE
      - RO
      - 0x00000000
-     - metric-difference histogram of the latest monitored sector
+     - sum of squared equalizer errors
+   * - 0x0068
+     - MON_COUNT
+     - RO
+     - 0x00000000
+     - error samples and detector bits counted
+   * - 0x006C
+     - MON_SNR
+     - RO
+     - 0x00000000
+     - SNR estimate
+   * - 0x0070
+     - MON_MARGIN
+     - RO
+     - 0x00000000
+     - bits below the margin threshold
+   * - 0x0074
+     - MON_HIST0
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 0 and 1
+   * - 0x0078
+     - MON_HIST1
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 2 and 3
+   * - 0x007C
+     - MON_HIST2
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 4 and 5
+   * - 0x0080
+     - MON_HIST3
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 6 and 7
 
 The save buffers and banks are regions of whole words.
 
@@ -413,7 +448,7 @@ The save buffers and banks are regions of whole words.
      - parameter bank 2
 
 Every other address is undefined. In the reduced build ``VERSION`` resets to
-0x00000100 and ``MON_MSE`` and ``MON_HIST`` read zero.
+0x00000100 and every ``MON_`` register reads zero.
 
 Register fields
 ---------------
@@ -589,14 +624,62 @@ Register fields
      - VALID
      - 8
      - the LTS loop has reported since reset
-   * - MON_MSE
-     - MSE
+   * - MON_SEQ
+     - SEQ
+     - 7:0
+     - sequence number of the sector in the live result set
+   * - MON_SEQ
+     - BANK
+     - 9:8
+     - its bank tag
+   * - MON_SEQ
+     - VALID
+     - 16
+     - a result set has been captured since reset
+   * - MON_SEQ
+     - MSE_LOST
+     - 17
+     - the sector's error sums were dropped, ``MON_SSE`` and ``ERRORS`` are zero
+   * - MON_SSE
+     - SSE
      - 31:0
-     - the monitor's MSE word, unsigned
-   * - MON_HIST
-     - BIN0 to BIN3
-     - 7:0, 15:8, 23:16, 31:24
-     - the monitor's histogram bins, saturating
+     - sum of the squared errors, 1/256 target unit squared per LSB
+   * - MON_COUNT
+     - ERRORS
+     - 15:0
+     - error samples in ``SSE``
+   * - MON_COUNT
+     - BITS
+     - 31:16
+     - detector bits in the histogram
+   * - MON_SNR
+     - SNR
+     - 15:0
+     - SNR estimate, two's complement, 1/16 dB per LSB
+   * - MON_MARGIN
+     - LOW
+     - 15:0
+     - bits whose reliability is below ``THRESH``
+   * - MON_MARGIN
+     - THRESH
+     - 20:16
+     - the margin threshold in use
+   * - MON_HIST0
+     - BIN0 to BIN1
+     - 15:0, 31:16
+     - bits in histogram bins 0 and 1
+   * - MON_HIST1
+     - BIN2 to BIN3
+     - 15:0, 31:16
+     - bits in histogram bins 2 and 3
+   * - MON_HIST2
+     - BIN4 to BIN5
+     - 15:0, 31:16
+     - bits in histogram bins 4 and 5
+   * - MON_HIST3
+     - BIN6 to BIN7
+     - 15:0, 31:16
+     - bits in histogram bins 6 and 7
 
 Bank states are coded 0 idle, 1 complete, 2 active and 3 draining. The LTS
 classes are numbered as in the LTS chapter of the specification.
@@ -830,14 +913,14 @@ writes. Every bank resets to zero.
      - 23:16
    * - mon
      - 82
-     - MSE_SHIFT
+     - MARGIN_THRESH
      - 82
-     - 3:0
+     - 4:0
    * - mon
      - 82
-     - HIST_SHIFT
+     - SIGNAL_DB
      - 82
-     - 7:4
+     - 27:16
 
 A DDNP table entry (``swr_ddnp_entry_t``) holds ``w1`` in bits 7:0, ``w2`` in
 15:8, ``m0`` in 23:16 and ``m1`` in 31:24 of its first word, and ``m2`` in 7:0,
@@ -1002,6 +1085,18 @@ The LTS estimates in ``LTS_EST_LO`` and ``LTS_EST_HI`` follow the LTS loop at al
 times, independently of the save buffers. They are the estimates of the last
 update that the loop reported, for the bank in ``LTS_BANK``.
 
+Monitor results
+---------------
+
+The monitor captures one result set per sector, as the monitor chapter of the
+specification states, and the set is live three cycles after the sector's
+``fmt_sector_done``. A read of ``MON_SEQ`` returns the live set's header and, in
+its first access cycle, copies the whole live set into a read set. Every other
+``MON_`` register reads the read set. Firmware reads ``MON_SEQ`` first and then
+the others, which all belong to the sector in ``MON_SEQ.SEQ`` until the next
+``MON_SEQ`` read, however many sectors close meanwhile. After reset both sets
+are zero. In the reduced build every ``MON_`` register reads zero.
+
 Output buffer and sector records
 --------------------------------
 
@@ -1068,6 +1163,9 @@ outcome is fixed as follows.
      - the bit stays set
    * - ``CMD.CNT_CLEAR`` and a counted event
      - the counter reads one
+   * - a ``MON_SEQ`` read and a monitor capture
+     - the read returns and freezes the set held during its first access cycle,
+       and the captured set is live from the next cycle
    * - read gate falls in the cycle in which timing recovery places the normal
        close
      - the close stands and the abort word is dropped, as the stream chapter of

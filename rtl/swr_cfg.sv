@@ -154,7 +154,8 @@ module swr_cfg
     end
     mask.lts.rsvd = '0;
     mask.tad.rsvd = '0;
-    mask.mon.rsvd = '0;
+    mask.mon.rsvd0 = '0;
+    mask.mon.rsvd1 = '0;
     return mask;
   endfunction
   /* verilator coverage_on */

@@ -242,9 +242,10 @@ package swr_pkg;
   } swr_tad_par_t;                                 // 1 word
 
   typedef struct packed {
-    logic [23:0]               rsvd;
-    logic [3:0]                hist_shift;         // metric difference per histogram bin
-    logic [3:0]                mse_shift;
+    logic [3:0]                rsvd1;
+    logic [11:0]               signal_db;          // 160 log10 of the signal power in e units
+    logic [10:0]               rsvd0;
+    logic [4:0]                margin_thresh;      // reliability below which a bit is low margin
   } swr_mon_par_t;                                 // 1 word
 
   typedef struct packed {
@@ -304,5 +305,36 @@ package swr_pkg;
     logic [SWR_BANK_W-1:0] bank;
     logic [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est;
   } swr_lts_upd_t;
+
+  // SIGNAL-QUALITY MONITOR
+  localparam int unsigned SWR_REL_W      = 5;      // detector reliability, 0 to 31
+  localparam int unsigned SWR_MON_BINS   = 8;
+  localparam int unsigned SWR_MON_CNT_W  = 16;     // per-sector bit and lane counts
+  localparam int unsigned SWR_MON_SSE_W  = 32;
+  localparam int unsigned SWR_MON_SNR_W  = 16;     // 1/16 dB
+
+  // Reliabilities beside the decision stream
+  typedef struct packed {
+    logic [SWR_LANES-1:0]                bits;     // lane holds a data bit
+    logic [SWR_LANES-1:0][SWR_REL_W-1:0] rel;
+  } swr_det_rel_t;
+
+  typedef struct packed {
+    logic                  mse_lost;
+    logic                  valid;
+    logic [SWR_BANK_W-1:0] bank;
+    logic [SWR_SEQ_W-1:0]  seq;
+  } swr_mon_head_t;
+
+  typedef struct packed {
+    swr_mon_head_t                                 head;
+    logic [SWR_MON_SSE_W-1:0]                      sse;
+    logic [SWR_MON_CNT_W-1:0]                      errors;
+    logic [SWR_MON_CNT_W-1:0]                      bits;
+    logic signed [SWR_MON_SNR_W-1:0]               snr;
+    logic [SWR_REL_W-1:0]                          thresh;
+    logic [SWR_MON_CNT_W-1:0]                      low;
+    logic [SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0]    bins;     // bin 7 upper
+  } swr_mon_result_t;
 
 endpackage

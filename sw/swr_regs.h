@@ -23,8 +23,15 @@
 #define SWR_LTS_EST_LO             0x0050u
 #define SWR_LTS_EST_HI             0x0054u
 #define SWR_LTS_BANK               0x0058u
-#define SWR_MON_MSE                0x0060u
-#define SWR_MON_HIST               0x0064u
+#define SWR_MON_SEQ                0x0060u
+#define SWR_MON_SSE                0x0064u
+#define SWR_MON_COUNT              0x0068u
+#define SWR_MON_SNR                0x006Cu
+#define SWR_MON_MARGIN             0x0070u
+#define SWR_MON_HIST0              0x0074u
+#define SWR_MON_HIST1              0x0078u
+#define SWR_MON_HIST2              0x007Cu
+#define SWR_MON_HIST3              0x0080u
 
 /* RESET VALUES */
 #define SWR_ID_RESET               0x53575243u
@@ -48,8 +55,15 @@
 #define SWR_LTS_EST_LO_RESET       0x00000000u
 #define SWR_LTS_EST_HI_RESET       0x00000000u
 #define SWR_LTS_BANK_RESET         0x00000000u
-#define SWR_MON_MSE_RESET          0x00000000u
-#define SWR_MON_HIST_RESET         0x00000000u
+#define SWR_MON_SEQ_RESET          0x00000000u
+#define SWR_MON_SSE_RESET          0x00000000u
+#define SWR_MON_COUNT_RESET        0x00000000u
+#define SWR_MON_SNR_RESET          0x00000000u
+#define SWR_MON_MARGIN_RESET       0x00000000u
+#define SWR_MON_HIST0_RESET        0x00000000u
+#define SWR_MON_HIST1_RESET        0x00000000u
+#define SWR_MON_HIST2_RESET        0x00000000u
+#define SWR_MON_HIST3_RESET        0x00000000u
 #define SWR_VERSION_RESET_REDUCED  0x00000100u
 
 /* REGISTER FIELDS */
@@ -159,16 +173,42 @@
 #define SWR_LTS_BANK_BANK_MASK           0x00000003u
 #define SWR_LTS_BANK_VALID_SHIFT         8u
 #define SWR_LTS_BANK_VALID_MASK          0x00000100u
-#define SWR_MON_MSE_MSE_SHIFT            0u
-#define SWR_MON_MSE_MSE_MASK             0xFFFFFFFFu
-#define SWR_MON_HIST_BIN0_SHIFT          0u
-#define SWR_MON_HIST_BIN0_MASK           0x000000FFu
-#define SWR_MON_HIST_BIN1_SHIFT          8u
-#define SWR_MON_HIST_BIN1_MASK           0x0000FF00u
-#define SWR_MON_HIST_BIN2_SHIFT          16u
-#define SWR_MON_HIST_BIN2_MASK           0x00FF0000u
-#define SWR_MON_HIST_BIN3_SHIFT          24u
-#define SWR_MON_HIST_BIN3_MASK           0xFF000000u
+#define SWR_MON_SEQ_SEQ_SHIFT            0u
+#define SWR_MON_SEQ_SEQ_MASK             0x000000FFu
+#define SWR_MON_SEQ_BANK_SHIFT           8u
+#define SWR_MON_SEQ_BANK_MASK            0x00000300u
+#define SWR_MON_SEQ_VALID_SHIFT          16u
+#define SWR_MON_SEQ_VALID_MASK           0x00010000u
+#define SWR_MON_SEQ_MSE_LOST_SHIFT       17u
+#define SWR_MON_SEQ_MSE_LOST_MASK        0x00020000u
+#define SWR_MON_SSE_SSE_SHIFT            0u
+#define SWR_MON_SSE_SSE_MASK             0xFFFFFFFFu
+#define SWR_MON_COUNT_ERRORS_SHIFT       0u
+#define SWR_MON_COUNT_ERRORS_MASK        0x0000FFFFu
+#define SWR_MON_COUNT_BITS_SHIFT         16u
+#define SWR_MON_COUNT_BITS_MASK          0xFFFF0000u
+#define SWR_MON_SNR_SNR_SHIFT            0u
+#define SWR_MON_SNR_SNR_MASK             0x0000FFFFu
+#define SWR_MON_MARGIN_LOW_SHIFT         0u
+#define SWR_MON_MARGIN_LOW_MASK          0x0000FFFFu
+#define SWR_MON_MARGIN_THRESH_SHIFT      16u
+#define SWR_MON_MARGIN_THRESH_MASK       0x001F0000u
+#define SWR_MON_HIST0_BIN0_SHIFT         0u
+#define SWR_MON_HIST0_BIN0_MASK          0x0000FFFFu
+#define SWR_MON_HIST0_BIN1_SHIFT         16u
+#define SWR_MON_HIST0_BIN1_MASK          0xFFFF0000u
+#define SWR_MON_HIST1_BIN2_SHIFT         0u
+#define SWR_MON_HIST1_BIN2_MASK          0x0000FFFFu
+#define SWR_MON_HIST1_BIN3_SHIFT         16u
+#define SWR_MON_HIST1_BIN3_MASK          0xFFFF0000u
+#define SWR_MON_HIST2_BIN4_SHIFT         0u
+#define SWR_MON_HIST2_BIN4_MASK          0x0000FFFFu
+#define SWR_MON_HIST2_BIN5_SHIFT         16u
+#define SWR_MON_HIST2_BIN5_MASK          0xFFFF0000u
+#define SWR_MON_HIST3_BIN6_SHIFT         0u
+#define SWR_MON_HIST3_BIN6_MASK          0x0000FFFFu
+#define SWR_MON_HIST3_BIN7_SHIFT         16u
+#define SWR_MON_HIST3_BIN7_MASK          0xFFFF0000u
 
 /* BANK STATES */
 #define SWR_BANK_STATE_IDLE       0u
@@ -319,12 +359,12 @@
 #define SWR_BANK_TAD_HOLD_SAMPLES_WORD       81u
 #define SWR_BANK_TAD_HOLD_SAMPLES_SHIFT      16u
 #define SWR_BANK_TAD_HOLD_SAMPLES_MASK       0x00FF0000u
-#define SWR_BANK_MON_MSE_SHIFT_WORD          82u
-#define SWR_BANK_MON_MSE_SHIFT_SHIFT         0u
-#define SWR_BANK_MON_MSE_SHIFT_MASK          0x0000000Fu
-#define SWR_BANK_MON_HIST_SHIFT_WORD         82u
-#define SWR_BANK_MON_HIST_SHIFT_SHIFT        4u
-#define SWR_BANK_MON_HIST_SHIFT_MASK         0x000000F0u
+#define SWR_BANK_MON_MARGIN_THRESH_WORD      82u
+#define SWR_BANK_MON_MARGIN_THRESH_SHIFT     0u
+#define SWR_BANK_MON_MARGIN_THRESH_MASK      0x0000001Fu
+#define SWR_BANK_MON_SIGNAL_DB_WORD          82u
+#define SWR_BANK_MON_SIGNAL_DB_SHIFT         16u
+#define SWR_BANK_MON_SIGNAL_DB_MASK          0x0FFF0000u
 #define SWR_BANK_EQ_FIR_TAP_BITS             10u
 #define SWR_BANK_DDNP_ENTRY_WORD(p)          (14u + 2u * (p))
 #define SWR_BANK_LTS_EST_CLASS_BITS          8u
