@@ -3,6 +3,7 @@ rtl/swr_pkg.sv
 rtl/swr_det_pkg.sv
 rtl/swr_ddnp_pkg.sv
 rtl/swr_itr_pkg.sv
+rtl/swr_mon_pkg.sv
 rtl/macros/swr_fakeram_core.sv
 rtl/macros/swr_fakeregfile_core.sv
 rtl/macros/fakeram7_64x21.sv
@@ -47,6 +48,9 @@ rtl/swr_ddnp_lane.sv
 rtl/swr_ddnp_adapt.sv
 rtl/swr_ddnp.sv
 rtl/swr_lts.sv
+rtl/swr_mon_err.sv
+rtl/swr_mon_hist.sv
+rtl/swr_mon.sv
 rtl/swr_cfg_commit.sv
 rtl/swr_cfg_save.sv
 rtl/swr_cfg.sv

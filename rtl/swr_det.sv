@@ -11,6 +11,7 @@ module swr_det
     output swr_bm_req_t   [SWR_ENGINES-1:0] det_ddnp_bm_req,
     input  swr_bm_set_t   [SWR_ENGINES-1:0] ddnp_det_bm,
     output swr_dec_word_t                   det_dec_word,
+    output swr_det_rel_t                    det_mon_rel,
     output swr_close_t                      det_cfg_close
 );
 
@@ -173,6 +174,7 @@ module swr_det
       .delay_merge_first    (delay_merge_first),
       .delay_merge_second   (delay_merge_second),
       .det_dec_word         (det_dec_word),
+      .det_mon_rel          (det_mon_rel),
       .det_cfg_close        (det_cfg_close)
   );
 

@@ -27,6 +27,7 @@ module swr_det_merge
     input logic [DET_DELAY_W-1:0] delay_merge_second,
     // outputs
     output swr_dec_word_t det_dec_word,
+    output swr_det_rel_t det_mon_rel,
     output swr_close_t det_cfg_close
 );
 
@@ -192,6 +193,7 @@ module swr_det_merge
   assign merge_back_rd_word = out_word_q;
 
   swr_dec_word_t word_d;
+  swr_det_rel_t  rel_d;
 
   always_comb begin
     logic [2*SWR_LANES-1:0][SWR_Y_W:0] source;
@@ -199,6 +201,7 @@ module swr_det_merge
     source = {delay_merge_second, delay_merge_first};
     decided = back_merge_rd_data[det_engine_of(out_slot_q)];
     word_d = '0;
+    rel_d = '0;
     word_d.ctl = out_valid_q ? out_ctl_q : '0;
     for (int lane = 0; lane < SWR_LANES; lane++) begin
       logic [SWR_Y_W:0] sample;
@@ -211,6 +214,8 @@ module swr_det_merge
         word_d.hard[lane]      = hard;
         word_d.y[lane]         = sample[SWR_Y_W-1:0];
         word_d.ctl.erase[lane] = sample[SWR_Y_W];
+        rel_d.bits[lane]       = 1'b1;
+        rel_d.rel[lane]        = SWR_REL_W'(rel);
         if (!sample[SWR_Y_W]) begin
           word_d.llr[lane] = hard ? SWR_LLR_W'(rel) : -SWR_LLR_W'(rel);
         end
@@ -221,9 +226,11 @@ module swr_det_merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_dec_word  <= '0;
+      det_mon_rel   <= '0;
       det_cfg_close <= '0;
     end else begin
       det_dec_word        <= word_d;
+      det_mon_rel         <= rel_d;
       det_cfg_close.valid <= out_valid_q && out_ctl_q.close;
       det_cfg_close.bank  <= out_ctl_q.bank;
       det_cfg_close.seq   <= out_ctl_q.seq;

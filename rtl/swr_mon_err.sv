@@ -1,0 +1,278 @@
+// Per-sector sums of the equalizer's squared errors, held in close order for the monitor.
+module swr_mon_err
+  import swr_pkg::*;
+  import swr_mon_pkg::*;
+#(
+    parameter int unsigned DEPTH   = 16,
+    parameter int unsigned DEPTH_W = 4
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // Samples and y are not needed, only the errors and the markers.
+    // verilator lint_off UNUSEDSIGNAL
+    input  swr_fb_word_t                    eq_loop_fb,
+    // verilator lint_on UNUSEDSIGNAL
+    // lookup by the capture at the detector's close
+    input  logic                            hist_err_take,
+    input  logic         [   SWR_SEQ_W-1:0] hist_err_seq,
+    output logic                            err_hist_found,
+    output logic                            err_hist_lost,
+    output logic         [SWR_MON_SSE_W-1:0] err_hist_sse,
+    output logic         [SWR_MON_CNT_W-1:0] err_hist_errors,
+    output logic signed  [   LOG_W-1:0]     err_hist_log_ratio
+);
+
+  localparam int unsigned SQ_W = 2 * SWR_E_W - 1;  // e^2 of an s9, at most 2^16
+  localparam int unsigned PART_W = SQ_W + 2;  // four squares
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 sos;
+    logic                 close;
+    logic [SWR_SEQ_W-1:0] seq;
+  } mark_t;
+
+  typedef struct packed {
+    logic [SWR_SEQ_W-1:0]     seq;
+    logic [SWR_MON_SSE_W-1:0] sse;
+    logic [SWR_MON_CNT_W-1:0] errors;
+    logic signed [LOG_W-1:0]  log_ratio;
+  } entry_t;
+
+  // DATA LANES
+  // verilator lint_off UNUSEDSIGNAL
+  swr_ctl_t              fb_ctl;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  fb_data;
+  logic                  past_dend;
+  logic                  past_dend_q;
+  logic [SWR_LANES-1:0]  fb_lane_en;
+
+  assign fb_ctl    = eq_loop_fb.ctl;
+  assign past_dend = !fb_ctl.sos && past_dend_q;
+  assign fb_data   = fb_ctl.valid && !fb_ctl.empty && !fb_ctl.servo && !fb_ctl.preamble
+                   && !past_dend;
+
+  always_comb begin
+    for (int lane = 0; lane < SWR_LANES; lane++) begin
+      fb_lane_en[lane] = fb_data && !fb_ctl.erase[lane]
+                       && (!fb_ctl.dend || (SWR_LANE_W'(lane) <= fb_ctl.lane));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_dend_q <= 1'b0;
+    end else if (fb_ctl.valid) begin
+      past_dend_q <= past_dend || fb_ctl.dend;
+    end
+  end
+
+  // STAGE 1, INPUT REGISTER
+  mark_t                                     mark_e1;
+  logic  [SWR_LANES-1:0]                     lane_en_e1;
+  logic  [SWR_LANES-1:0][SWR_E_W-1:0]        err_e1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_e1 <= '0;
+    end else begin
+      mark_e1.valid <= fb_ctl.valid;
+      if (fb_ctl.valid) begin
+        mark_e1.sos   <= fb_ctl.sos;
+        mark_e1.close <= fb_ctl.close;
+        mark_e1.seq   <= fb_ctl.seq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fb_ctl.valid) begin
+      lane_en_e1 <= fb_lane_en;
+      err_e1     <= eq_loop_fb.err;
+    end
+  end
+
+  // STAGE 2, SQUARES
+  mark_t                          mark_e2;
+  logic  [SWR_LANES-1:0][SQ_W-1:0] square_e2;
+  logic  [           3:0]          count_e2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_e2 <= '0;
+    end else begin
+      mark_e2.valid <= mark_e1.valid;
+      if (mark_e1.valid) begin
+        mark_e2.sos   <= mark_e1.sos;
+        mark_e2.close <= mark_e1.close;
+        mark_e2.seq   <= mark_e1.seq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_e1.valid) begin
+      for (int lane = 0; lane < SWR_LANES; lane++) begin
+        square_e2[lane] <= lane_en_e1[lane]
+                         ? SQ_W'($signed(err_e1[lane]) * $signed(err_e1[lane])) : '0;
+      end
+      count_e2 <= 4'($countones(lane_en_e1));
+    end
+  end
+
+  // STAGE 3, TWO PARTIAL SUMS
+  mark_t                    mark_e3;
+  logic  [1:0][PART_W-1:0]  part_e3;
+  logic  [           3:0]   count_e3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_e3 <= '0;
+    end else begin
+      mark_e3.valid <= mark_e2.valid;
+      if (mark_e2.valid) begin
+        mark_e3.sos   <= mark_e2.sos;
+        mark_e3.close <= mark_e2.close;
+        mark_e3.seq   <= mark_e2.seq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_e2.valid) begin
+      for (int half = 0; half < 2; half++) begin
+        part_e3[half] <= PART_W'(square_e2[4*half]) + PART_W'(square_e2[4*half+1])
+                       + PART_W'(square_e2[4*half+2]) + PART_W'(square_e2[4*half+3]);
+      end
+      count_e3 <= count_e2;
+    end
+  end
+
+  // STAGE 4, SECTOR SUMS
+  // A sector holds at most 40,967 data lanes of at most 2^16 each, so neither sum
+  // can wrap.
+  logic [SWR_MON_SSE_W-1:0] sse_q;
+  logic [SWR_MON_CNT_W-1:0] errors_q;
+  logic [SWR_MON_SSE_W-1:0] sse_next;
+  logic [SWR_MON_CNT_W-1:0] errors_next;
+  logic                     close_e5;
+  logic [    SWR_SEQ_W-1:0] seq_e5;
+  logic [SWR_MON_SSE_W-1:0] sse_e5;
+  logic [SWR_MON_CNT_W-1:0] errors_e5;
+
+  assign sse_next = (mark_e3.sos ? '0 : sse_q) + SWR_MON_SSE_W'(part_e3[0])
+                  + SWR_MON_SSE_W'(part_e3[1]);
+  assign errors_next = (mark_e3.sos ? '0 : errors_q) + SWR_MON_CNT_W'(count_e3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sse_q    <= '0;
+      errors_q <= '0;
+      close_e5 <= 1'b0;
+    end else begin
+      if (mark_e3.valid) begin
+        sse_q    <= sse_next;
+        errors_q <= errors_next;
+      end
+      close_e5 <= mark_e3.valid && mark_e3.close && (errors_next != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_e3.valid && mark_e3.close) begin
+      seq_e5    <= mark_e3.seq;
+      sse_e5    <= sse_next;
+      errors_e5 <= errors_next;
+    end
+  end
+
+  // STAGE 5, LEADING ONES
+  logic                     close_e6;
+  logic [    SWR_SEQ_W-1:0] seq_e6;
+  logic [SWR_MON_SSE_W-1:0] sse_e6;
+  logic [SWR_MON_CNT_W-1:0] errors_e6;
+  log_point_t               sse_point_e6;
+  log_point_t               errors_point_e6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_e6 <= 1'b0;
+    end else begin
+      close_e6 <= close_e5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_e5) begin
+      seq_e6          <= seq_e5;
+      sse_e6          <= sse_e5;
+      errors_e6       <= errors_e5;
+      sse_point_e6    <= log_point(sse_e5);
+      errors_point_e6 <= log_point(SWR_MON_SSE_W'(errors_e5));
+    end
+  end
+
+  // STAGE 6, LOG RATIO AND STORE
+  entry_t                       store_q  [DEPTH];
+  logic   [      DEPTH_W-1:0]   write_ptr_q;
+  logic   [      DEPTH_W-1:0]   read_ptr_q;
+  logic   [        DEPTH_W:0]   count_q;
+  logic                         full;
+  logic                         push;
+  logic                         pop;
+  logic                         drop;
+  logic                         lost_q;
+  logic   [    SWR_SEQ_W-1:0]   lost_seq_q;
+  entry_t                       head;
+
+  assign full = count_q == (DEPTH_W + 1)'(DEPTH);
+  assign push = close_e6 && !full;
+  assign drop = close_e6 && full;
+  assign head = store_q[read_ptr_q];
+  assign err_hist_found = (count_q != '0) && (head.seq == hist_err_seq);
+  assign pop = hist_err_take && err_hist_found;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      store_q[write_ptr_q] <= '{
+          seq: seq_e6,
+          sse: sse_e6,
+          errors: errors_e6,
+          log_ratio: log_value(errors_point_e6) - log_value(sse_point_e6)
+      };
+    end
+  end
+
+  // A dropped sector and every sector before it that finds no sums report them
+  // lost, because a sector with no data lanes holds no entry either.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+      lost_q      <= 1'b0;
+      lost_seq_q  <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      count_q <= count_q + (DEPTH_W + 1)'(push) - (DEPTH_W + 1)'(pop);
+      if (drop) begin
+        lost_q     <= 1'b1;
+        lost_seq_q <= seq_e6;
+      end else if (hist_err_take && (hist_err_seq == lost_seq_q)) begin
+        lost_q <= 1'b0;
+      end
+    end
+  end
+
+  assign err_hist_lost      = !err_hist_found && lost_q;
+  assign err_hist_sse       = err_hist_found ? head.sse : '0;
+  assign err_hist_errors    = err_hist_found ? head.errors : '0;
+  assign err_hist_log_ratio = err_hist_found ? head.log_ratio : '0;
+
+endmodule
