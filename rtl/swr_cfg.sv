@@ -48,9 +48,13 @@ module swr_cfg
     input swr_lts_snap_t  lts_cfg_snap,
 
     // Live estimates and monitor
-    input swr_lts_upd_t        lts_cfg_est,
-    input logic         [31:0] mon_cfg_mse,
-    input logic         [31:0] mon_cfg_hist,
+    input  swr_lts_upd_t    lts_cfg_est,
+    input  swr_mon_head_t   mon_cfg_live,
+    // MON_SEQ reads the live header, so the read set's own header is not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  swr_mon_result_t mon_cfg_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            cfg_mon_freeze,
 
     // Sector done and discards from the output
     input logic                        out_cfg_done,
@@ -82,8 +86,13 @@ module swr_cfg
   localparam logic [5:0] REG_LTS_EST_LO = 6'h14;
   localparam logic [5:0] REG_LTS_EST_HI = 6'h15;
   localparam logic [5:0] REG_LTS_BANK = 6'h16;
-  localparam logic [5:0] REG_MON_MSE = 6'h18;
-  localparam logic [5:0] REG_MON_HIST = 6'h19;
+  localparam logic [5:0] REG_MON_SEQ = 6'h18;
+  localparam logic [5:0] REG_MON_SSE = 6'h19;
+  localparam logic [5:0] REG_MON_COUNT = 6'h1A;
+  localparam logic [5:0] REG_MON_SNR = 6'h1B;
+  localparam logic [5:0] REG_MON_MARGIN = 6'h1C;
+  localparam logic [5:0] REG_MON_HIST0 = 6'h1D;  // to REG_MON_HIST3 at 6'h20
+  localparam logic [5:0] REG_MON_HIST3 = 6'h20;
 
   localparam logic [31:0] ID_VALUE = 32'h5357_5243;
   localparam logic [31:0] VERSION_VALUE = {14'd0, MON_EN, TAD_EN, 8'h01, 8'h00};
@@ -115,11 +124,13 @@ module swr_cfg
           result.writable = 1'b1;
         end
         REG_ID, REG_VERSION, REG_BANK_STATE, REG_BANK_OPEN, REG_SECTOR_CUR, REG_SECTOR_LAST,
-        REG_LTS_EST_LO, REG_LTS_EST_HI, REG_LTS_BANK, REG_MON_MSE, REG_MON_HIST: begin
+        REG_LTS_EST_LO, REG_LTS_EST_HI, REG_LTS_BANK,
+        REG_MON_SEQ, REG_MON_SSE, REG_MON_COUNT, REG_MON_SNR, REG_MON_MARGIN: begin
           result.known = 1'b1;
         end
         default: begin
-          result.known = (addr[7:2] >= REG_CNT_FIRST) && (addr[7:2] <= REG_CNT_LAST);
+          result.known = ((addr[7:2] >= REG_CNT_FIRST) && (addr[7:2] <= REG_CNT_LAST))
+                       || ((addr[7:2] >= REG_MON_HIST0) && (addr[7:2] <= REG_MON_HIST3));
         end
       endcase
     end else if ((addr[15:12] == 4'h0) && ((addr[11:9] == 3'b001) || (addr[11:9] == 3'b010))) begin
@@ -430,6 +441,19 @@ module swr_cfg
   logic [ 1:0][127:0][31:0] save_view;
   logic [ 3:0][127:0][31:0] bank_view;
   logic [31:0]              read_value;
+  logic [31:0]              mon_seq_word;
+  logic                     mon_register;
+
+  // MONITOR RESULTS
+  // A read of MON_SEQ freezes the monitor's read set in its first access cycle,
+  // so the other monitor registers describe the sector that MON_SEQ returned.
+  assign mon_seq_word = {
+    14'd0, mon_cfg_live.mse_lost, mon_cfg_live.valid, 6'd0, mon_cfg_live.bank, mon_cfg_live.seq
+  };
+  assign mon_register = read_decode.is_reg && (read_decode.reg_index >= REG_MON_SEQ)
+                      && (read_decode.reg_index <= REG_MON_HIST3);
+  assign cfg_mon_freeze = MON_EN && read_capture && read_decode.is_reg
+                        && (read_decode.reg_index == REG_MON_SEQ);
 
   for (genvar w = 0; w < 128; w++) begin : g_view
     for (genvar s = 0; s < 2; s++) begin : g_save
@@ -472,12 +496,20 @@ module swr_cfg
         REG_LTS_EST_LO:  read_value = lts_est_q[3:0];
         REG_LTS_EST_HI:  read_value = lts_est_q[7:4];
         REG_LTS_BANK:    read_value = {23'd0, lts_valid_q, 6'd0, lts_bank_q};
-        REG_MON_MSE:     read_value = MON_EN ? mon_cfg_mse : '0;
-        REG_MON_HIST:    read_value = MON_EN ? mon_cfg_hist : '0;
+        REG_MON_SEQ:     read_value = mon_seq_word;
+        REG_MON_SSE:     read_value = mon_cfg_result.sse;
+        REG_MON_COUNT:   read_value = {mon_cfg_result.bits, mon_cfg_result.errors};
+        REG_MON_SNR:     read_value = {16'd0, mon_cfg_result.snr};
+        REG_MON_MARGIN:  read_value = {11'd0, mon_cfg_result.thresh, mon_cfg_result.low};
         default: begin
           for (int c = 0; c < COUNTERS; c++) begin
             if (read_decode.reg_index == REG_CNT_FIRST + 6'(c) + 6'(c >= 1)) begin
               read_value = {16'd0, cnt_q[c]};
+            end
+          end
+          for (int h = 0; h < SWR_MON_BINS / 2; h++) begin
+            if (read_decode.reg_index == REG_MON_HIST0 + 6'(h)) begin
+              read_value = {mon_cfg_result.hist[2*h+1], mon_cfg_result.hist[2*h]};
             end
           end
         end
@@ -487,7 +519,7 @@ module swr_cfg
     end else if (read_decode.is_bank) begin
       read_value = bank_view[read_decode.bank][read_decode.word[6:0]];
     end
-    if (!read_decode.known) begin
+    if (!read_decode.known || (!MON_EN && mon_register)) begin
       read_value = '0;
     end
   end

@@ -334,7 +334,7 @@ package swr_pkg;
     logic signed [SWR_MON_SNR_W-1:0]               snr;
     logic [SWR_REL_W-1:0]                          thresh;
     logic [SWR_MON_CNT_W-1:0]                      low;
-    logic [SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0]    bins;     // bin 7 upper
+    logic [SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0]    hist;     // bin 7 upper
   } swr_mon_result_t;
 
 endpackage

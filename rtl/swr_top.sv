@@ -93,8 +93,10 @@ module swr_top
   swr_lts_upd_t                     lts_ddnp_est;
   swr_lts_upd_t                     lts_cfg_est;
   logic           [  SWR_LANES-1:0] tad_fe_erase;
-  logic           [           31:0] mon_cfg_mse;
-  logic           [           31:0] mon_cfg_hist;
+  swr_det_rel_t                     det_mon_rel;
+  logic                             cfg_mon_freeze;
+  swr_mon_head_t                    mon_cfg_live;
+  swr_mon_result_t                  mon_cfg_result;
 
   swr_snap_hdr_t                    fe_cfg_snap_hdr;
   swr_fe_snap_t                     fe_cfg_snap;
@@ -113,11 +115,29 @@ module swr_top
   logic                             out_cfg_discard;
 
   // OPTIONAL UNITS
-  // The defect detector and the monitor are not built yet, so both builds drive
-  // no erasures and read the monitor registers as zero.
+  // The defect detector is not built yet, so both builds drive no erasures.
   assign tad_fe_erase = '0;
-  assign mon_cfg_mse  = '0;
-  assign mon_cfg_hist = '0;
+
+  // SIGNAL-QUALITY MONITOR
+  if (SWR_MON_EN) begin : g_mon
+    swr_mon u_mon (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .cfg_banks     (cfg_banks),
+        .eq_loop_fb    (eq_loop_fb),
+        .det_dec_word  (det_dec_word),
+        .det_mon_rel   (det_mon_rel),
+        .cfg_mon_freeze(cfg_mon_freeze),
+        .mon_cfg_live  (mon_cfg_live),
+        .mon_cfg_result(mon_cfg_result)
+    );
+  end else begin : g_no_mon
+    logic unused_mon_inputs;
+
+    assign unused_mon_inputs = ^{det_mon_rel, cfg_mon_freeze};
+    assign mon_cfg_live      = '0;
+    assign mon_cfg_result    = '0;
+  end
 
   // REGISTERS AND COMMIT
   swr_cfg #(
@@ -154,8 +174,9 @@ module swr_top
       .lts_cfg_snap_hdr (lts_cfg_snap_hdr),
       .lts_cfg_snap     (lts_cfg_snap),
       .lts_cfg_est      (lts_cfg_est),
-      .mon_cfg_mse      (mon_cfg_mse),
-      .mon_cfg_hist     (mon_cfg_hist),
+      .mon_cfg_live     (mon_cfg_live),
+      .mon_cfg_result   (mon_cfg_result),
+      .cfg_mon_freeze   (cfg_mon_freeze),
       .out_cfg_done     (out_fmt_sector_done),
       .out_cfg_status   (out_fmt_sector_status),
       .out_cfg_seq      (out_fmt_sector_seq),
@@ -218,6 +239,7 @@ module swr_top
       .det_ddnp_bm_req(det_ddnp_bm_req),
       .ddnp_det_bm    (ddnp_det_bm),
       .det_dec_word   (det_dec_word),
+      .det_mon_rel    (det_mon_rel),
       .det_cfg_close  (det_cfg_close)
   );
 

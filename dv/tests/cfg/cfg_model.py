@@ -98,8 +98,8 @@ class Inputs:
         self.lts_est = None
         self.done = None
         self.discard = 0
-        self.mon_mse = 0
-        self.mon_hist = 0
+        self.mon_live = 0
+        self.mon_result = 0
         for key, value in values.items():
             setattr(self, key, value)
 
@@ -160,6 +160,34 @@ class CfgModel:
         self.read_error = False
         self.read_data = 0
         self.mon_values = (0, 0)
+
+    def mon_field(self, name):
+        lsb, width, _ = LAYOUT.fields["swr_mon_result_t"][name]
+        return self.mon_values[1] >> lsb & ((1 << width) - 1)
+
+    def mon_register(self, name):
+        if name == "MON_SEQ":
+            head = {field: self.mon_values[0] >> lsb & ((1 << width) - 1)
+                    for field, (lsb, width, _) in LAYOUT.fields["swr_mon_head_t"].items()}
+            return (head["seq"] | head["bank"] << 8 | head["valid"] << 16
+                    | head["mse_lost"] << 17)
+        if name == "MON_SSE":
+            return self.mon_field("sse")
+        if name == "MON_COUNT":
+            return self.mon_field("errors") | self.mon_field("bits") << 16
+        if name == "MON_SNR":
+            return self.mon_field("snr")
+        if name == "MON_MARGIN":
+            return self.mon_field("low") | self.mon_field("thresh") << 16
+        pair = int(name[len("MON_HIST"):])
+        return self.mon_field("hist") >> (32 * pair) & 0xFFFFFFFF
+
+    def mon_freeze(self, inputs):
+        """The freeze strobe of this cycle: a MON_SEQ read in its first access cycle."""
+        read_capture = (self.alive and inputs.psel and inputs.penable and not inputs.pwrite
+                        and not self.read_done)
+        return int(bool(self.mon and read_capture
+                        and self.decode(self.addr_q) == ("reg", "MON_SEQ")))
 
     # DECISIONS OF ONE CYCLE
     def bank_id(self, bank):
@@ -281,10 +309,8 @@ class CfgModel:
             return self.lts["est"] >> 32
         if name == "LTS_BANK":
             return self.lts["bank"] | self.lts["valid"] << 8
-        if name == "MON_MSE":
-            return self.mon_values[0] if self.mon else 0
-        if name == "MON_HIST":
-            return self.mon_values[1] if self.mon else 0
+        if name.startswith("MON_"):
+            return self.mon_register(name) if self.mon else 0
         raise KeyError(name)
 
     def outputs(self, inputs):
@@ -299,11 +325,11 @@ class CfgModel:
         else:
             pslverr = int(self.read_error)
         return dict(sector=sector, pready=pready, pslverr=pslverr, prdata=self.read_data,
-                    irq=self.irq)
+                    irq=self.irq, mon_freeze=self.mon_freeze(inputs))
 
     # CLOCK EDGE
     def clock(self, inputs):
-        self.mon_values = (inputs.mon_mse, inputs.mon_hist)
+        self.mon_values = (inputs.mon_live, inputs.mon_result)
         sector = self.sector()
         start = sector is not None
         read_capture = (self.alive and inputs.psel and inputs.penable and not inputs.pwrite

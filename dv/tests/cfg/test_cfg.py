@@ -11,7 +11,7 @@ from cfg_model import (ADDRESS, BANK_MASKS, BANK_WORDS, COMPLETE, DRAINING, FIEL
 
 PERIOD_NS = 4
 BANK_BITS = BANK_WORDS * 32
-UNDEFINED = [0x0028, 0x002C, 0x005C, 0x0068, 0x00FC, 0x0100, 0x01FC, 0x0200 + 4 * SAVE_WORDS,
+UNDEFINED = [0x0028, 0x002C, 0x005C, 0x0084, 0x00FC, 0x0100, 0x01FC, 0x0200 + 4 * SAVE_WORDS,
              0x0400 + 4 * SAVE_WORDS, 0x0600, 0x0FFC, 0x1000 + 4 * BANK_WORDS, 0x13FC, 0x1C00,
              0x1FFC, 0x2000, 0x8000, 0xFFFC]
 SNAP_BITS = {"fe": 24, "itr": 32, "eq": 120, "ddnp": 2048, "lts": 64}
@@ -42,7 +42,7 @@ class Env:
                      "fmt_read_gate", "fmt_servo_gate", "fmt_head", "fmt_zone", "close_valid",
                      "close_bank", "close_seq", "snap_valid", "snap_seq", "snap_bank", "fe_snap",
                      "itr_snap", "eq_snap", "ddnp_snap", "lts_snap", "lts_est_valid",
-                     "lts_est_bank", "lts_est", "mon_mse", "mon_hist", "done", "done_status",
+                     "lts_est_bank", "lts_est", "mon_live", "mon_result", "done", "done_status",
                      "done_seq", "discard"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
@@ -74,8 +74,8 @@ class Env:
                         read_gate=value("fmt_read_gate"), servo_gate=value("fmt_servo_gate"),
                         head=value("fmt_head"), zone=value("fmt_zone"),
                         close_valid=value("close_valid"), close_bank=value("close_bank"),
-                        discard=value("discard"), mon_mse=value("mon_mse"),
-                        mon_hist=value("mon_hist"))
+                        discard=value("discard"), mon_live=value("mon_live"),
+                        mon_result=value("mon_result"))
         valid = value("snap_valid")
         if valid:
             seqs = value("snap_seq")
@@ -110,6 +110,8 @@ class Env:
                 expected = model.outputs(inputs)
                 pready = int(getattr(dut, f"{prefix}pready").value)
                 self.check(f"{prefix}pready", pready, expected["pready"])
+                self.check(f"{prefix}mon_freeze", int(getattr(dut, f"{prefix}mon_freeze").value),
+                           expected["mon_freeze"])
                 if pready:
                     self.check(f"{prefix}pslverr", int(getattr(dut, f"{prefix}pslverr").value),
                                expected["pslverr"])
@@ -612,12 +614,14 @@ async def interrupts_and_counters(dut):
     dut.lts_est.value = 0x8877665544332211
     await env.edge()
     dut.lts_est_valid.value = 0
-    dut.mon_mse.value = 0x12345678
-    dut.mon_hist.value = 0x9ABCDEF0
+    dut.mon_live.value = env.rng.getrandbits(len(dut.mon_live))
+    dut.mon_result.value = env.rng.getrandbits(len(dut.mon_result))
     assert await env.read(ADDRESS["LTS_EST_LO"]) == 0x44332211
     assert await env.read(ADDRESS["LTS_EST_HI"]) == 0x88776655
     assert await env.read(ADDRESS["LTS_BANK"]) == 0x102
-    assert await env.read(ADDRESS["MON_MSE"]) == 0x12345678
+    for name in ("MON_SEQ", "MON_SSE", "MON_COUNT", "MON_SNR", "MON_MARGIN", "MON_HIST0",
+                 "MON_HIST1", "MON_HIST2", "MON_HIST3"):
+        assert await env.read(ADDRESS[name]) == env.model.register(name), name
     env.finish()
 
 
