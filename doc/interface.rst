@@ -1089,7 +1089,7 @@ Monitor results
 ---------------
 
 The monitor captures one result set per sector, as the monitor chapter of the
-specification states, and the set is live three cycles after the sector's
+specification states, and the set is live from the cycle after the sector's
 ``fmt_sector_done``. A read of ``MON_SEQ`` returns the live set's header and, in
 its first access cycle, copies the whole live set into a read set. Every other
 ``MON_`` register reads the read set. Firmware reads ``MON_SEQ`` first and then

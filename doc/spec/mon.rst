@@ -107,26 +107,30 @@ Neither can overflow. A sector has at most 40,967 data lanes, and
 40,967 x 256^2 is below 2^32. The mean-square error is ``SSE / (256 ERRORS)``
 target units squared.
 
-The word with ``ctl.close`` adds its own lanes and then hands both sums, with
-``ctl.seq``, to the result capture. That happens about 290 cycles before the same
-sector's close leaves the detector. The monitor holds the sums of up to eight
-sectors in order of their closes. If a ninth close arrives while eight are held,
-its sums are dropped. At the detector's close of a sector, the oldest held sums
-are taken when their sequence number is the sector's own. Otherwise the sector's
-``SSE`` and ``ERRORS`` are zero and ``mse_lost`` is set. The store fills only when
-sectors of under about 36 cycles each follow one another, which only aborted and
-no-sync sectors can be.
+The word with ``ctl.close`` adds its own lanes. If the sector then has data
+lanes, its sums, their log ratio ``L(ERRORS) - L(SSE)`` (see below) and
+``ctl.seq`` go into a store that
+keeps up to 16 sectors in order of their closes. A sector without data lanes
+stores nothing. At the detector's close of a sector, the oldest stored sums are
+taken when their sequence number is the sector's own, and the sector's ``SSE``,
+``ERRORS`` and SNR are zero otherwise.
+
+A sector with data lanes has a window in the detector, so its close leaves the
+detector about 200 to 300 cycles after it passed the equalizer, long after its
+sums were stored. Every such sector spans at least the 24 cycles of its
+preamble, so the store never holds more than about 12 sectors. Should a close still find it full, its sums
+are dropped. From then on, until the detector's close of that sector, every
+sector whose sums are not found reports ``mse_lost``, including sectors that had
+no data lanes.
 
 SNR estimate
 ------------
 
 The SNR needs a ratio, which is formed as a difference of logarithms. For an
-unsigned ``x`` of at most 32 bits, ``L(x)`` approximates ``160 log10(x)``:
-
-* ``L(0) = 0``,
-* otherwise ``p`` is the position of the leading one (0 to 31), ``f`` is the five
-  bits after it, ``floor(x 2^(5-p)) - 32``, and ``L(x) = P[p] + T[f]`` with
-  ``P[p] = round(160 p log10 2)`` and ``T[f] = round(160 log10(1 + (2f + 1)/64))``.
+unsigned ``x`` from 1 to 2^32 - 1, ``L(x)`` approximates ``160 log10(x)``. With
+``p`` the position of the leading one (0 to 31) and ``f`` the five bits after
+it, ``floor(x 2^(5-p)) - 32``, it is ``L(x) = P[p] + T[f]``, where
+``P[p] = round(160 p log10 2)`` and ``T[f] = round(160 log10(1 + (2f + 1)/64))``.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +153,8 @@ when ``ERRORS`` is not zero, and 0 otherwise. It is a signed 16-bit value. For
 every ``x`` from 1 to 2^32 - 1, ``L(x)`` is within 1.7 units (0.11 dB) of
 ``160 log10(x)``, so the estimate is within 0.22 dB of
 ``10 log10(S ERRORS / SSE)`` for the signal power ``S`` that ``signal_db`` encodes.
-An ``SSE`` of zero gives the largest estimate rather than an infinite one.
+An ``SSE`` of zero is taken as one, which gives the largest estimate rather than
+an infinite one.
 
 Reliability histogram and margin
 --------------------------------
@@ -220,8 +225,8 @@ sector's result set:
      - the ``margin_thresh`` in use
 
 A sector with no data, such as a no-sync sector, gives a set with zero counts.
-The set becomes the live set four cycles after the close word is on
-``det_dec_word``, which is three cycles after the sector's ``fmt_sector_done``.
+The set becomes the live set two cycles after the close word is on
+``det_dec_word``, which is the cycle after the sector's ``fmt_sector_done``.
 The live set then holds until the next sector's set replaces it. After reset
 every field of the live set is zero.
 
@@ -237,9 +242,9 @@ same sector, and a sector closing during the reads changes only the live set.
 
 The rule for firmware is to read ``MON_SEQ`` first and then any of the others.
 They belong to the sector in ``MON_SEQ.SEQ`` until the next ``MON_SEQ`` read. A
-set is ready once the sector's ``fmt_sector_done`` lies three cycles back. Firmware
-that reads on the ``SECTOR_DONE`` interrupt sooner than that sees the previous
-sector, and ``MON_SEQ.SEQ`` tells it so. After reset the read set is zero.
+read whose first access cycle comes after the sector's ``fmt_sector_done`` sees
+that sector's set or a later one, so a read started on the ``SECTOR_DONE``
+interrupt always finds it. After reset the read set is zero.
 
 Reduced build
 -------------
