@@ -150,7 +150,7 @@ module swr_mon_err
   end
 
   // STAGE 4, SECTOR SUMS
-  // A sector holds at most 40,967 data lanes of at most 2^16 each, so neither sum
+  // A sector holds at most 40,960 data lanes of at most 2^16 each, so neither sum
   // can wrap.
   logic [SWR_MON_SSE_W-1:0] sse_q;
   logic [SWR_MON_CNT_W-1:0] errors_q;

@@ -92,9 +92,11 @@ A lane of an ``eq_loop_fb`` word is a data lane when all of these hold:
 * ``ctl.erase`` of the lane is clear,
 * on the word with ``ctl.dend``, the lane is at or below ``ctl.lane``.
 
-The first word after the preamble holds data bit 0, and the lanes below it hold
-the last sync-mark bits, which count as well. A sector's data lanes are therefore
-its data bits that are not erased, plus at most seven sync-mark bits.
+Timing recovery clears ``ctl.preamble`` from the first word after its sync
+decision, which trails data bit 0 by about 13 words, as the timing recovery
+chapter states. The sums therefore start about 100 bits into the data, and a
+sector's data lanes are its data bits from there to the last one, less the
+erased ones.
 
 Over a sector the monitor keeps two sums, cleared by the word with ``ctl.sos``
 before its own lanes count:
@@ -103,8 +105,8 @@ before its own lanes count:
   ``err`` (s9, 1/16 target unit),
 * ``ERRORS``, the number of data lanes (u16).
 
-Neither can overflow. A sector has at most 40,967 data lanes, and
-40,967 x 256^2 is below 2^32. The mean-square error is ``SSE / (256 ERRORS)``
+Neither can overflow. A sector has at most 40,960 data lanes, and
+40,960 x 256^2 is below 2^32. The mean-square error is ``SSE / (256 ERRORS)``
 target units squared.
 
 The word with ``ctl.close`` adds its own lanes. If the sector then has data
