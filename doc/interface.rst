@@ -639,7 +639,7 @@ Register fields
    * - MON_SEQ
      - MSE_LOST
      - 17
-     - the sector's error sums were dropped, ``MON_SSE`` and ``ERRORS`` are zero
+     - error sums were dropped, so this sector's may be missing
    * - MON_SSE
      - SSE
      - 31:0

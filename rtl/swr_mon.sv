@@ -28,7 +28,7 @@ module swr_mon
   logic        [   SWR_SEQ_W-1:0]          word_seq_h1;
   logic        [  SWR_BANK_W-1:0]          word_bank_h1;
   logic        [SWR_MON_BINS-1:0][3:0]     word_bins_h1;
-  logic        [             3:0]          word_low_h1;
+  logic        [   SWR_LANES-1:0]          word_low_h1;
   logic        [             3:0]          word_bits_h1;
   logic        [   SWR_REL_W-1:0]          thresh_h1;
   logic        [            11:0]          signal_db_h1;
@@ -80,7 +80,7 @@ module swr_mon
     for (int b = 0; b < SWR_MON_BINS; b++) begin
       bins_next[b] = (word_sos_h1 ? '0 : bins_q[b]) + SWR_MON_CNT_W'(word_bins_h1[b]);
     end
-    low_next  = (word_sos_h1 ? '0 : low_q) + SWR_MON_CNT_W'(word_low_h1);
+    low_next  = (word_sos_h1 ? '0 : low_q) + SWR_MON_CNT_W'($countones(word_low_h1));
     bits_next = (word_sos_h1 ? '0 : bits_q) + SWR_MON_CNT_W'(word_bits_h1);
   end
 

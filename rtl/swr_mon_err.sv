@@ -24,6 +24,8 @@ module swr_mon_err
 
   localparam int unsigned SQ_W = 2 * SWR_E_W - 1;  // e^2 of an s9, at most 2^16
   localparam int unsigned PART_W = SQ_W + 2;  // four squares
+  localparam int unsigned LOW_W = PART_W + 1;  // one word's sum
+  localparam int unsigned HIGH_W = SWR_MON_SSE_W - LOW_W;
 
   typedef struct packed {
     logic                 valid;
@@ -149,71 +151,124 @@ module swr_mon_err
     end
   end
 
-  // STAGE 4, SECTOR SUMS
-  // A sector holds at most 40,960 data lanes of at most 2^16 each, so neither sum
-  // can wrap.
-  logic [SWR_MON_SSE_W-1:0] sse_q;
-  logic [SWR_MON_CNT_W-1:0] errors_q;
-  logic [SWR_MON_SSE_W-1:0] sse_next;
-  logic [SWR_MON_CNT_W-1:0] errors_next;
-  logic                     close_e5;
-  logic [    SWR_SEQ_W-1:0] seq_e5;
-  logic [SWR_MON_SSE_W-1:0] sse_e5;
-  logic [SWR_MON_CNT_W-1:0] errors_e5;
-
-  assign sse_next = (mark_e3.sos ? '0 : sse_q) + SWR_MON_SSE_W'(part_e3[0])
-                  + SWR_MON_SSE_W'(part_e3[1]);
-  assign errors_next = (mark_e3.sos ? '0 : errors_q) + SWR_MON_CNT_W'(count_e3);
+  // STAGE 4, WORD SUM
+  mark_t                  mark_e4;
+  logic  [PART_W:0]       word_e4;
+  logic  [         3:0]   count_e4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sse_q    <= '0;
-      errors_q <= '0;
-      close_e5 <= 1'b0;
+      mark_e4 <= '0;
     end else begin
+      mark_e4.valid <= mark_e3.valid;
       if (mark_e3.valid) begin
-        sse_q    <= sse_next;
-        errors_q <= errors_next;
+        mark_e4.sos   <= mark_e3.sos;
+        mark_e4.close <= mark_e3.close;
+        mark_e4.seq   <= mark_e3.seq;
       end
-      close_e5 <= mark_e3.valid && mark_e3.close && (errors_next != '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mark_e3.valid && mark_e3.close) begin
-      seq_e5    <= mark_e3.seq;
-      sse_e5    <= sse_next;
-      errors_e5 <= errors_next;
+    if (mark_e3.valid) begin
+      word_e4  <= (PART_W + 1)'(part_e3[0]) + (PART_W + 1)'(part_e3[1]);
+      count_e4 <= count_e3;
     end
   end
 
-  // STAGE 5, LEADING ONES
-  logic                     close_e6;
-  logic [    SWR_SEQ_W-1:0] seq_e6;
-  logic [SWR_MON_SSE_W-1:0] sse_e6;
+  // STAGE 5, SECTOR SUMS
+  // The squares are summed in a low part whose carry reaches the high part one
+  // word later, which keeps the add short enough for the clock. A sector holds at
+  // most 40,960 data lanes of at most 2^16 each, so neither sum can wrap.
+  logic [      LOW_W-1:0] sse_low_q;
+  logic                   sse_carry_q;
+  logic [     HIGH_W-1:0] sse_high_q;
+  logic [        LOW_W:0] sse_low_next;
+  logic [SWR_MON_CNT_W-1:0] errors_q;
+  logic [SWR_MON_CNT_W-1:0] errors_next;
+  logic                   close_e6;
+  logic [  SWR_SEQ_W-1:0] seq_e6;
   logic [SWR_MON_CNT_W-1:0] errors_e6;
-  log_point_t               sse_point_e6;
-  log_point_t               errors_point_e6;
+
+  assign sse_low_next = (LOW_W + 1)'(mark_e4.sos ? '0 : sse_low_q) + (LOW_W + 1)'(word_e4);
+  assign errors_next  = (mark_e4.sos ? '0 : errors_q) + SWR_MON_CNT_W'(count_e4);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_e6 <= 1'b0;
+      sse_low_q   <= '0;
+      sse_carry_q <= 1'b0;
+      sse_high_q  <= '0;
+      errors_q    <= '0;
+      close_e6    <= 1'b0;
     end else begin
-      close_e6 <= close_e5;
+      if (mark_e4.valid) begin
+        sse_low_q   <= sse_low_next[LOW_W-1:0];
+        sse_carry_q <= sse_low_next[LOW_W];
+        sse_high_q  <= mark_e4.sos ? '0 : sse_high_q + HIGH_W'(sse_carry_q);
+        errors_q    <= errors_next;
+      end
+      close_e6 <= mark_e4.valid && mark_e4.close && (errors_next != '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (close_e5) begin
-      seq_e6          <= seq_e5;
-      sse_e6          <= sse_e5;
-      errors_e6       <= errors_e5;
-      sse_point_e6    <= log_point(sse_e5);
-      errors_point_e6 <= log_point(SWR_MON_SSE_W'(errors_e5));
+    if (mark_e4.valid && mark_e4.close) begin
+      seq_e6    <= mark_e4.seq;
+      errors_e6 <= errors_next;
     end
   end
 
-  // STAGE 6, LOG RATIO AND STORE
+  // STAGE 6, LAST CARRY
+  // The sums stay in place for this cycle, because the next sector's first word
+  // reaches stage 5 one cycle after the close at the earliest.
+  logic                     close_e7;
+  logic [    SWR_SEQ_W-1:0] seq_e7;
+  logic [SWR_MON_SSE_W-1:0] sse_e7;
+  logic [SWR_MON_CNT_W-1:0] errors_e7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_e7 <= 1'b0;
+    end else begin
+      close_e7 <= close_e6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_e6) begin
+      seq_e7    <= seq_e6;
+      sse_e7    <= {sse_high_q + HIGH_W'(sse_carry_q), sse_low_q};
+      errors_e7 <= errors_e6;
+    end
+  end
+
+  // STAGE 7, LEADING ONES
+  logic                     close_e8;
+  logic [    SWR_SEQ_W-1:0] seq_e8;
+  logic [SWR_MON_SSE_W-1:0] sse_e8;
+  logic [SWR_MON_CNT_W-1:0] errors_e8;
+  log_point_t               sse_point_e8;
+  log_point_t               errors_point_e8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_e8 <= 1'b0;
+    end else begin
+      close_e8 <= close_e7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_e7) begin
+      seq_e8          <= seq_e7;
+      sse_e8          <= sse_e7;
+      errors_e8       <= errors_e7;
+      sse_point_e8    <= log_point(sse_e7);
+      errors_point_e8 <= log_point(SWR_MON_SSE_W'(errors_e7));
+    end
+  end
+
+  // STAGE 8, LOG RATIO AND STORE
   entry_t                       store_q  [DEPTH];
   logic   [      DEPTH_W-1:0]   write_ptr_q;
   logic   [      DEPTH_W-1:0]   read_ptr_q;
@@ -227,8 +282,8 @@ module swr_mon_err
   entry_t                       head;
 
   assign full = count_q == (DEPTH_W + 1)'(DEPTH);
-  assign push = close_e6 && !full;
-  assign drop = close_e6 && full;
+  assign push = close_e8 && !full;
+  assign drop = close_e8 && full;
   assign head = store_q[read_ptr_q];
   assign err_hist_found = (count_q != '0) && (head.seq == hist_err_seq);
   assign pop = hist_err_take && err_hist_found;
@@ -236,10 +291,10 @@ module swr_mon_err
   always_ff @(posedge clk) begin
     if (push) begin
       store_q[write_ptr_q] <= '{
-          seq: seq_e6,
-          sse: sse_e6,
-          errors: errors_e6,
-          log_ratio: log_value(errors_point_e6) - log_value(sse_point_e6)
+          seq: seq_e8,
+          sse: sse_e8,
+          errors: errors_e8,
+          log_ratio: log_value(errors_point_e8) - log_value(sse_point_e8)
       };
     end
   end
@@ -263,7 +318,7 @@ module swr_mon_err
       count_q <= count_q + (DEPTH_W + 1)'(push) - (DEPTH_W + 1)'(pop);
       if (drop) begin
         lost_q     <= 1'b1;
-        lost_seq_q <= seq_e6;
+        lost_seq_q <= seq_e8;
       end else if (hist_err_take && (hist_err_seq == lost_seq_q)) begin
         lost_q <= 1'b0;
       end

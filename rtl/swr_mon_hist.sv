@@ -18,7 +18,7 @@ module swr_mon_hist
     output logic         [           SWR_SEQ_W-1:0]     hist_word_seq_h1,
     output logic         [          SWR_BANK_W-1:0]     hist_word_bank_h1,
     output logic         [        SWR_MON_BINS-1:0][3:0] hist_word_bins_h1,
-    output logic         [                     3:0]     hist_word_low_h1,
+    output logic         [           SWR_LANES-1:0]     hist_word_low_h1,
     output logic         [                     3:0]     hist_word_bits_h1,
     output logic         [           SWR_REL_W-1:0]     hist_thresh_h1,
     output logic         [                    11:0]     hist_signal_db_h1
@@ -125,7 +125,7 @@ module swr_mon_hist
         for (int b = 0; b < SWR_MON_BINS; b++) begin
           hist_word_bins_h1[b] <= 4'($countones(lane_bin[b]));
         end
-        hist_word_low_h1  <= 4'($countones(lane_low));
+        hist_word_low_h1  <= lane_low;
         hist_word_bits_h1 <= 4'($countones(lane_counted));
         hist_thresh_h1    <= thresh;
         hist_signal_db_h1 <= signal_db;

@@ -111,19 +111,18 @@ target units squared.
 
 The word with ``ctl.close`` adds its own lanes. If the sector then has data
 lanes, its sums, their log ratio ``L(ERRORS) - L(SSE)`` (see below) and
-``ctl.seq`` go into a store that
-keeps up to 16 sectors in order of their closes. A sector without data lanes
-stores nothing. At the detector's close of a sector, the oldest stored sums are
+``ctl.seq`` go into a store that keeps up to 16 sectors in order of their
+closes. A sector without data lanes stores nothing. At the detector's close of a sector, the oldest stored sums are
 taken when their sequence number is the sector's own, and the sector's ``SSE``,
 ``ERRORS`` and SNR are zero otherwise.
 
 A sector with data lanes has a window in the detector, so its close leaves the
 detector about 200 to 300 cycles after it passed the equalizer, long after its
 sums were stored. Every such sector spans at least the 24 cycles of its
-preamble, so the store never holds more than about 12 sectors. Should a close still find it full, its sums
-are dropped. From then on, until the detector's close of that sector, every
-sector whose sums are not found reports ``mse_lost``, including sectors that had
-no data lanes.
+preamble, so the store never holds more than about 12 sectors. Should a close
+still find it full, its sums are dropped. From then on, until the detector's
+close of that sector, every sector whose sums are not found reports
+``mse_lost``, including sectors that had no data lanes.
 
 SNR estimate
 ------------
@@ -216,12 +215,12 @@ sector's result set:
    * - ``valid``
      - 1
    * - ``mse_lost``
-     - the sector's sums were dropped
+     - sums were dropped, as stated under equalizer error energy
    * - ``sse``, ``errors``
-     - the sector's sums, or zero with ``mse_lost``
+     - the sector's stored sums, or zero
    * - ``snr``
      - the estimate from them with the ``signal_db`` in use
-   * - ``bits``, ``low``, ``bins``
+   * - ``bits``, ``low``, ``hist``
      - the sector's counts after the close word
    * - ``thresh``
      - the ``margin_thresh`` in use
