@@ -70,7 +70,8 @@ Units
      - thermal-asperity and media-defect detector, optional
      - beside ``swr_fe``
    * - ``swr_mon``
-     - per-sector equalizer MSE and metric-difference histogram, optional
+     - per-sector equalizer error sums, SNR estimate, reliability histogram and
+       margin count, optional
      - off the main path
 
 The input and output port registers add one cycle each. The budget from the ADC
