@@ -160,13 +160,13 @@ module swr_cfg
     mask.eq.rsvd1      = '0;
     mask.det.rsvd      = '0;
     mask.ddnp.ctl.rsvd = '0;
+    mask.mon.rsvd0     = '0;
+    mask.mon.rsvd1     = '0;
     for (int p = 0; p < SWR_PATTERNS; p++) begin
       mask.ddnp.table_bits[p][63:56] = '0;
     end
     mask.lts.rsvd = '0;
     mask.tad.rsvd = '0;
-    mask.mon.rsvd0 = '0;
-    mask.mon.rsvd1 = '0;
     return mask;
   endfunction
   /* verilator coverage_on */

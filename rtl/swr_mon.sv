@@ -15,23 +15,23 @@ module swr_mon
 );
 
   // ERROR SUMS
-  logic                            take;
-  logic                            err_found;
-  logic                            err_lost;
-  logic        [SWR_MON_SSE_W-1:0] err_sse;
-  logic        [SWR_MON_CNT_W-1:0] err_errors;
-  logic signed [        LOG_W-1:0] err_log_ratio;
+  logic                                 take;
+  logic                                 err_found;
+  logic                                 err_lost;
+  logic        [SWR_MON_SSE_W-1:0]      err_sse;
+  logic        [SWR_MON_CNT_W-1:0]      err_errors;
+  logic signed [        LOG_W-1:0]      err_log_ratio;
 
-  logic                                    word_valid_h1;
-  logic                                    word_sos_h1;
-  logic                                    word_close_h1;
-  logic        [   SWR_SEQ_W-1:0]          word_seq_h1;
-  logic        [  SWR_BANK_W-1:0]          word_bank_h1;
-  logic        [SWR_MON_BINS-1:0][3:0]     word_bins_h1;
-  logic        [   SWR_LANES-1:0]          word_low_h1;
-  logic        [             3:0]          word_bits_h1;
-  logic        [   SWR_REL_W-1:0]          thresh_h1;
-  logic        [            11:0]          signal_db_h1;
+  logic                                 word_valid_h1;
+  logic                                 word_sos_h1;
+  logic                                 word_close_h1;
+  logic        [    SWR_SEQ_W-1:0]      word_seq_h1;
+  logic        [   SWR_BANK_W-1:0]      word_bank_h1;
+  logic        [ SWR_MON_BINS-1:0][3:0] word_bins_h1;
+  logic        [    SWR_LANES-1:0]      word_low_h1;
+  logic        [              3:0]      word_bits_h1;
+  logic        [    SWR_REL_W-1:0]      thresh_h1;
+  logic        [             11:0]      signal_db_h1;
 
   assign take = word_valid_h1 && word_close_h1;
 
@@ -69,12 +69,12 @@ module swr_mon
 
   // SECTOR COUNTS
   // A sector has at most 40,960 data bits, so no count can wrap.
-  logic [SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0] bins_q;
-  logic [SWR_MON_CNT_W-1:0]                   low_q;
-  logic [SWR_MON_CNT_W-1:0]                   bits_q;
-  logic [SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0] bins_next;
-  logic [SWR_MON_CNT_W-1:0]                   low_next;
-  logic [SWR_MON_CNT_W-1:0]                   bits_next;
+  logic [ SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0] bins_q;
+  logic [SWR_MON_CNT_W-1:0]                    low_q;
+  logic [SWR_MON_CNT_W-1:0]                    bits_q;
+  logic [ SWR_MON_BINS-1:0][SWR_MON_CNT_W-1:0] bins_next;
+  logic [SWR_MON_CNT_W-1:0]                    low_next;
+  logic [SWR_MON_CNT_W-1:0]                    bits_next;
 
   always_comb begin
     for (int b = 0; b < SWR_MON_BINS; b++) begin
@@ -97,13 +97,13 @@ module swr_mon
   end
 
   // CAPTURE AT THE CLOSE
-  logic signed [SWR_MON_SNR_W-1:0] snr;
-  swr_mon_result_t                 live_q;
-  swr_mon_result_t                 frozen_q;
+  logic signed     [SWR_MON_SNR_W-1:0] snr;
+  swr_mon_result_t                     live_q;
+  swr_mon_result_t                     frozen_q;
 
-  assign snr = err_found
-             ? SWR_MON_SNR_W'($signed({1'b0, signal_db_h1})) + SWR_MON_SNR_W'(err_log_ratio)
-             : '0;
+  assign snr = err_found ? SWR_MON_SNR_W'($signed(
+      {1'b0, signal_db_h1}
+  )) + SWR_MON_SNR_W'(err_log_ratio) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,20 +6,20 @@ module swr_mon_err
     parameter int unsigned DEPTH   = 16,
     parameter int unsigned DEPTH_W = 4
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // Samples and y are not needed, only the errors and the markers.
     // verilator lint_off UNUSEDSIGNAL
-    input  swr_fb_word_t                    eq_loop_fb,
+    input  swr_fb_word_t                     eq_loop_fb,
     // verilator lint_on UNUSEDSIGNAL
     // lookup by the capture at the detector's close
-    input  logic                            hist_err_take,
-    input  logic         [   SWR_SEQ_W-1:0] hist_err_seq,
-    output logic                            err_hist_found,
-    output logic                            err_hist_lost,
+    input  logic                             hist_err_take,
+    input  logic         [    SWR_SEQ_W-1:0] hist_err_seq,
+    output logic                             err_hist_found,
+    output logic                             err_hist_lost,
     output logic         [SWR_MON_SSE_W-1:0] err_hist_sse,
     output logic         [SWR_MON_CNT_W-1:0] err_hist_errors,
-    output logic signed  [   LOG_W-1:0]     err_hist_log_ratio
+    output logic signed  [        LOG_W-1:0] err_hist_log_ratio
 );
 
   localparam int unsigned SQ_W = 2 * SWR_E_W - 1;  // e^2 of an s9, at most 2^16
@@ -43,17 +43,16 @@ module swr_mon_err
 
   // DATA LANES
   // verilator lint_off UNUSEDSIGNAL
-  swr_ctl_t              fb_ctl;
+  swr_ctl_t                 fb_ctl;
   // verilator lint_on UNUSEDSIGNAL
-  logic                  fb_data;
-  logic                  past_dend;
-  logic                  past_dend_q;
-  logic [SWR_LANES-1:0]  fb_lane_en;
+  logic                     fb_data;
+  logic                     past_dend;
+  logic                     past_dend_q;
+  logic     [SWR_LANES-1:0] fb_lane_en;
 
-  assign fb_ctl    = eq_loop_fb.ctl;
+  assign fb_ctl = eq_loop_fb.ctl;
   assign past_dend = !fb_ctl.sos && past_dend_q;
-  assign fb_data   = fb_ctl.valid && !fb_ctl.empty && !fb_ctl.servo && !fb_ctl.preamble
-                   && !past_dend;
+  assign fb_data = fb_ctl.valid && !fb_ctl.empty && !fb_ctl.servo && !fb_ctl.preamble && !past_dend;
 
   always_comb begin
     for (int lane = 0; lane < SWR_LANES; lane++) begin
@@ -71,9 +70,9 @@ module swr_mon_err
   end
 
   // STAGE 1, INPUT REGISTER
-  mark_t                                     mark_e1;
-  logic  [SWR_LANES-1:0]                     lane_en_e1;
-  logic  [SWR_LANES-1:0][SWR_E_W-1:0]        err_e1;
+  mark_t                              mark_e1;
+  logic  [SWR_LANES-1:0]              lane_en_e1;
+  logic  [SWR_LANES-1:0][SWR_E_W-1:0] err_e1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,9 +95,9 @@ module swr_mon_err
   end
 
   // STAGE 2, SQUARES
-  mark_t                          mark_e2;
+  mark_t                           mark_e2;
   logic  [SWR_LANES-1:0][SQ_W-1:0] square_e2;
-  logic  [           3:0]          count_e2;
+  logic  [          3:0]           count_e2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,17 +115,17 @@ module swr_mon_err
   always_ff @(posedge clk) begin
     if (mark_e1.valid) begin
       for (int lane = 0; lane < SWR_LANES; lane++) begin
-        square_e2[lane] <= lane_en_e1[lane]
-                         ? SQ_W'($signed(err_e1[lane]) * $signed(err_e1[lane])) : '0;
+        square_e2[lane] <= lane_en_e1[lane] ? SQ_W'($signed(err_e1[lane]) * $signed(err_e1[lane])) :
+            '0;
       end
       count_e2 <= 4'($countones(lane_en_e1));
     end
   end
 
   // STAGE 3, TWO PARTIAL SUMS
-  mark_t                    mark_e3;
-  logic  [1:0][PART_W-1:0]  part_e3;
-  logic  [           3:0]   count_e3;
+  mark_t                   mark_e3;
+  logic  [1:0][PART_W-1:0] part_e3;
+  logic  [3:0]             count_e3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,9 +151,9 @@ module swr_mon_err
   end
 
   // STAGE 4, WORD SUM
-  mark_t                  mark_e4;
-  logic  [PART_W:0]       word_e4;
-  logic  [         3:0]   count_e4;
+  mark_t            mark_e4;
+  logic  [PART_W:0] word_e4;
+  logic  [     3:0] count_e4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,14 +179,14 @@ module swr_mon_err
   // The squares are summed in a low part whose carry reaches the high part one
   // word later, which keeps the add short enough for the clock. A sector holds at
   // most 40,960 data lanes of at most 2^16 each, so neither sum can wrap.
-  logic [      LOW_W-1:0] sse_low_q;
-  logic                   sse_carry_q;
-  logic [     HIGH_W-1:0] sse_high_q;
-  logic [        LOW_W:0] sse_low_next;
+  logic [        LOW_W-1:0] sse_low_q;
+  logic                     sse_carry_q;
+  logic [       HIGH_W-1:0] sse_high_q;
+  logic [          LOW_W:0] sse_low_next;
   logic [SWR_MON_CNT_W-1:0] errors_q;
   logic [SWR_MON_CNT_W-1:0] errors_next;
-  logic                   close_e6;
-  logic [  SWR_SEQ_W-1:0] seq_e6;
+  logic                     close_e6;
+  logic [    SWR_SEQ_W-1:0] seq_e6;
   logic [SWR_MON_CNT_W-1:0] errors_e6;
 
   assign sse_low_next = (LOW_W + 1)'(mark_e4.sos ? '0 : sse_low_q) + (LOW_W + 1)'(word_e4);
@@ -243,12 +242,12 @@ module swr_mon_err
   end
 
   // STAGE 7, LEADING ONES
-  logic                     close_e8;
-  logic [    SWR_SEQ_W-1:0] seq_e8;
-  logic [SWR_MON_SSE_W-1:0] sse_e8;
-  logic [SWR_MON_CNT_W-1:0] errors_e8;
-  log_point_t               sse_point_e8;
-  log_point_t               errors_point_e8;
+  logic                           close_e8;
+  logic       [    SWR_SEQ_W-1:0] seq_e8;
+  logic       [SWR_MON_SSE_W-1:0] sse_e8;
+  logic       [SWR_MON_CNT_W-1:0] errors_e8;
+  log_point_t                     sse_point_e8;
+  log_point_t                     errors_point_e8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,17 +268,17 @@ module swr_mon_err
   end
 
   // STAGE 8, LOG RATIO AND STORE
-  entry_t                       store_q  [DEPTH];
-  logic   [      DEPTH_W-1:0]   write_ptr_q;
-  logic   [      DEPTH_W-1:0]   read_ptr_q;
-  logic   [        DEPTH_W:0]   count_q;
-  logic                         full;
-  logic                         push;
-  logic                         pop;
-  logic                         drop;
-  logic                         lost_q;
-  logic   [    SWR_SEQ_W-1:0]   lost_seq_q;
-  entry_t                       head;
+  entry_t                 store_q     [DEPTH];
+  logic   [  DEPTH_W-1:0] write_ptr_q;
+  logic   [  DEPTH_W-1:0] read_ptr_q;
+  logic   [    DEPTH_W:0] count_q;
+  logic                   full;
+  logic                   push;
+  logic                   pop;
+  logic                   drop;
+  logic                   lost_q;
+  logic   [SWR_SEQ_W-1:0] lost_seq_q;
+  entry_t                 head;
 
   assign full = count_q == (DEPTH_W + 1)'(DEPTH);
   assign push = close_e8 && !full;

@@ -2,26 +2,26 @@
 module swr_mon_hist
   import swr_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // Only the monitor block of each bank is read.
     // verilator lint_off UNUSEDSIGNAL
-    input  swr_banks_t                                  cfg_banks,
+    input  swr_banks_t                            cfg_banks,
     // Decisions, LLRs and samples are not needed.
-    input  swr_dec_word_t                               det_dec_word,
+    input  swr_dec_word_t                         det_dec_word,
     // verilator lint_on UNUSEDSIGNAL
-    input  swr_det_rel_t                                det_mon_rel,
+    input  swr_det_rel_t                          det_mon_rel,
     // counts of one word, one cycle later
-    output logic                                        hist_word_valid_h1,
-    output logic                                        hist_word_sos_h1,
-    output logic                                        hist_word_close_h1,
-    output logic         [           SWR_SEQ_W-1:0]     hist_word_seq_h1,
-    output logic         [          SWR_BANK_W-1:0]     hist_word_bank_h1,
-    output logic         [        SWR_MON_BINS-1:0][3:0] hist_word_bins_h1,
-    output logic         [           SWR_LANES-1:0]     hist_word_low_h1,
-    output logic         [                     3:0]     hist_word_bits_h1,
-    output logic         [           SWR_REL_W-1:0]     hist_thresh_h1,
-    output logic         [                    11:0]     hist_signal_db_h1
+    output logic                                  hist_word_valid_h1,
+    output logic                                  hist_word_sos_h1,
+    output logic                                  hist_word_close_h1,
+    output logic          [   SWR_SEQ_W-1:0]      hist_word_seq_h1,
+    output logic          [  SWR_BANK_W-1:0]      hist_word_bank_h1,
+    output logic          [SWR_MON_BINS-1:0][3:0] hist_word_bins_h1,
+    output logic          [   SWR_LANES-1:0]      hist_word_low_h1,
+    output logic          [             3:0]      hist_word_bits_h1,
+    output logic          [   SWR_REL_W-1:0]      hist_thresh_h1,
+    output logic          [            11:0]      hist_signal_db_h1
 );
 
   // BIN OF A RELIABILITY
@@ -51,17 +51,17 @@ module swr_mon_hist
   // PARAMETERS
   // The load word itself already uses the new values.
   // verilator lint_off UNUSEDSIGNAL
-  swr_ctl_t             dec_ctl;
-  swr_mon_par_t         load_par;
+  swr_ctl_t                     dec_ctl;
+  swr_mon_par_t                 load_par;
   // verilator lint_on UNUSEDSIGNAL
-  logic                 dec_load;
-  logic [SWR_REL_W-1:0] thresh_q;
-  logic [         11:0] signal_db_q;
-  logic [SWR_REL_W-1:0] thresh;
-  logic [         11:0] signal_db;
+  logic                         dec_load;
+  logic         [SWR_REL_W-1:0] thresh_q;
+  logic         [         11:0] signal_db_q;
+  logic         [SWR_REL_W-1:0] thresh;
+  logic         [         11:0] signal_db;
 
-  assign dec_ctl   = det_dec_word.ctl;
-  assign dec_load  = dec_ctl.valid && dec_ctl.bank_load && (dec_ctl.bank < SWR_BANK_W'(SWR_BANKS));
+  assign dec_ctl  = det_dec_word.ctl;
+  assign dec_load = dec_ctl.valid && dec_ctl.bank_load && (dec_ctl.bank < SWR_BANK_W'(SWR_BANKS));
 
   always_comb begin
     load_par = cfg_banks[0].mon;
@@ -86,9 +86,9 @@ module swr_mon_hist
   end
 
   // LANE COUNTS
-  logic [   SWR_LANES-1:0]                    lane_counted;
-  logic [   SWR_LANES-1:0]                    lane_low;
-  logic [SWR_MON_BINS-1:0][SWR_LANES-1:0]     lane_bin;
+  logic [   SWR_LANES-1:0]                lane_counted;
+  logic [   SWR_LANES-1:0]                lane_low;
+  logic [SWR_MON_BINS-1:0][SWR_LANES-1:0] lane_bin;
 
   always_comb begin
     for (int lane = 0; lane < SWR_LANES; lane++) begin

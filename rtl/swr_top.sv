@@ -93,10 +93,6 @@ module swr_top
   swr_lts_upd_t                     lts_ddnp_est;
   swr_lts_upd_t                     lts_cfg_est;
   logic           [  SWR_LANES-1:0] tad_fe_erase;
-  swr_det_rel_t                     det_mon_rel;
-  logic                             cfg_mon_freeze;
-  swr_mon_head_t                    mon_cfg_live;
-  swr_mon_result_t                  mon_cfg_result;
 
   swr_snap_hdr_t                    fe_cfg_snap_hdr;
   swr_fe_snap_t                     fe_cfg_snap;
@@ -119,6 +115,11 @@ module swr_top
   assign tad_fe_erase = '0;
 
   // SIGNAL-QUALITY MONITOR
+  swr_det_rel_t    det_mon_rel;
+  logic            cfg_mon_freeze;
+  swr_mon_head_t   mon_cfg_live;
+  swr_mon_result_t mon_cfg_result;
+
   if (SWR_MON_EN) begin : g_mon
     swr_mon u_mon (
         .clk           (clk),
