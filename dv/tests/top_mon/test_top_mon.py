@@ -137,3 +137,57 @@ async def test_monitor_two_snrs_and_bank_switch(dut):
     snr_db = [np.int16(reads[index][MON_SNR]) / 16 for index in range(3)]
     assert snr_db[0] > snr_db[1], f"SNR estimates {snr_db} do not fall with the channel SNR"
     await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_monitor_abort_and_no_sync(dut):
+    """An aborted sector, then a no-sync sector and a normal one back to back, each set read while the next runs."""
+    env = await test_top.started(dut, 43)
+    banks = test_top.three_banks()
+    banks[0]["mon"].update(margin_thresh=4, signal_db=signal_db(test_top.TARGET))
+    await env.commit(0, banks[0])
+
+    aborted = test_top.on_bank(banks, 0, seed=80, snr=24.0, lead=2, gap=400)
+    aborted.drop_at = test_top.data_word_row(aborted, 600) - aborted.lead
+    no_sync = test_top.sector_plan(test_top.noiseless(0.05, tau=1.001, sync_pattern=0x1C3B), 1024, 81,
+                                   head=test_top.BANK_IDS[0][0], zone=test_top.BANK_IDS[0][1], lead=2, gap=4)
+    normal = test_top.on_bank(banks, 0, seed=82, snr=22.0, lead=2, gap=8)
+    plans = [aborted, no_sync, normal]
+
+    reads = {}
+
+    async def reader():
+        for count in range(1, len(plans) + 1):
+            await env.wait_dones(count)
+            seen = await read_set(env)
+            reads[seen[MON_SEQ] & 0xFF] = seen
+
+    task = cocotb.start_soon(reader())
+    await env.send(test_top.rows_of(plans))
+    await env.wait_beats_for(len(plans), limit=4000)
+    await task
+
+    decisions = test_top.decisions_for((0, 0, 0))
+    _, port = test_top.assert_chain(env, banks, decisions)
+    sums = error_sums(banks, model_rows(env.driven, decisions))
+    statuses = [beats[-1].status for beats in port]
+    assert statuses == [topenv.STATUS["abort_rg"], topenv.STATUS["no_sync"], 0], f"statuses {statuses}"
+    assert reads, "no monitor set was read"
+    for seq, seen in sorted(reads.items()):
+        dut._log.info(f"seq {seq}: " + ", ".join(f"{a:#06x}={v:#x}" for a, v in seen.items()))
+        want = expected_set(seq, 0, sums, port[seq], banks[0]["mon"])
+        if seq == 0:
+            # Lanes past the aborted window's last data bit are not data bits, so the
+            # histogram is checked for its total only.
+            for address in (MON_MARGIN, *MON_HIST):
+                want.pop(address)
+            bits = seen[MON_COUNT] >> 16
+            hist = [seen[a] >> s & 0xFFFF for a in MON_HIST for s in (0, 16)]
+            assert sum(hist) == bits and 8 * (len(port[0]) - 1) < bits <= 8 * len(port[0]), \
+                f"aborted sector: BITS {bits}, bins {hist}, {len(port[0])} beats"
+            want[MON_COUNT] = (want[MON_COUNT] & 0xFFFF) | bits << 16
+        if seq == 1:
+            want = {address: 0 for address in want} | {MON_SEQ: 1 | 1 << 16, MON_MARGIN: 4 << 16}
+        compare(seen, want, f"seq {seq}")
+    assert sorted(reads) == [0, 1, 2], f"sets read for sectors {sorted(reads)}"
+    await test_top.finish(env)
