@@ -741,3 +741,42 @@ async def random_mix(dut):
         plans.append(ds.build_sector(plan, rng))
         previous = bank
     await check_run(dut, banks, plans, rng, bubble_rate=0.1, empty_rate=0.02, gap=(0, 30))
+
+
+@cocotb.test()
+async def sync_position_with_the_close_word(dut):
+    rng = np.random.default_rng(1910)
+    banks = plain_banks((16, 17, 32), shifts=(0, 1, 0))
+
+    # normal closes: the sync position goes out with the close word itself, within word W + 23
+    plans = [ds.build_sector(ds.SectorPlan(words, bank=bank, seq=seq, bank_load=1, target=TARGET,
+                                           sigma=sigma_for(20.0), sync_delay=40, preamble_bits=192 + lane), rng)
+             for seq, (words, bank, lane) in enumerate(((16, 0, 0), (17, 1, 3), (16, 0, 7), (17, 1, 5)))]
+    for plan in plans:
+        assert plan.sync[2] == len(plan.words) - 1 and plan.words[-1][0].get("close")
+
+    # aborts: the sync position goes out with the empty close word that follows the last data word
+    for seq, delivered in enumerate((1, 40, 95, 130), start=len(plans)):
+        plan = ds.build_sector(ds.SectorPlan(32, bank=2, seq=seq, bank_load=int(seq == len(plans)), target=TARGET,
+                                             sigma=sigma_for(20.0), abort_after=delivered,
+                                             preamble_bits=193 + seq), rng)
+        plan.sync = (plan.sync[0], plan.sync[1], len(plan.words) - 1)
+        plans.append(plan)
+    await check_run(dut, banks, plans, rng, gap=(0, 3))
+
+
+@cocotb.test()
+async def close_after_a_history_only_window(dut):
+    rng = np.random.default_rng(1911)
+    banks = plain_banks(64, rng=rng)
+    plans = []
+    for seq, (window, extra) in enumerate(((1, 0), (2, 1), (3, 0), (1, 1), (2, 0), (3, 1))):
+        # bit 128 w - 34 or - 33 is the last delivered, so window w opens on its history samples
+        # and the abort's close word follows in the next cycle
+        delivered = 128 * window - 33 + extra
+        plans.append(ds.build_sector(ds.SectorPlan(64, seq=seq, bank_load=int(seq == 0), target=TARGET,
+                                                   sigma=sigma_for(18.0), abort_after=delivered,
+                                                   preamble_bits=192 + (3 * seq) % 8), rng))
+        plans.append(ds.build_sector(ds.SectorPlan(64, seq=seq + 100, target=TARGET, sigma=sigma_for(18.0),
+                                                   preamble_bits=194 + seq), rng))
+    await check_run(dut, banks, plans, rng, gap=(0, 1))
