@@ -329,7 +329,7 @@ MAGNITUDE_BINS = ((0, 0), (1, 3), (4, 7), (8, 15), (16, 30), (31, 31))
 def error_rate_per_bin(bits, llr, bins=MAGNITUDE_BINS):
     """(low, high, bits in the bin, hard errors in the bin) for each magnitude bin of integer LLRs.
 
-    A zero LLR counts as an error when its hard bit is wrong, so hard decides.
+    A zero LLR has no sign, so bin 0 counts no errors.
     """
     bits = np.asarray(bits)
     llr = np.asarray(llr)
