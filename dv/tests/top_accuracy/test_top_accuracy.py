@@ -11,7 +11,7 @@ import test_top  # noqa: E402
 import topenv  # noqa: E402
 from topenv import STATUS, SectorPlan, frozen_bank, make_bank, port_sectors, sector_bits  # noqa: E402
 from swr_model import chain, channel, ddnp, ddnp_float, ddnp_point, flt  # noqa: E402
-from swr_model.fixed import PKG  # noqa: E402
+from swr_model.fixed import PKG, wrap  # noqa: E402
 
 BER_AT_OPERATING_POINT = 1.0e-3
 BER_LIMIT = 1.3 * BER_AT_OPERATING_POINT
@@ -263,6 +263,16 @@ async def test_accuracy_ddnp_first_sector_after_switch(dut):
         await env.wait_beats_for(index + 1, limit=12000)
         await env.wait_dones(index + 1)
         snapshots[head] = await read_snapshot(env, index)
+
+    # the snapshots show that the adaptation ran from the neutral start
+    adapted = {}
+    for head, (entries, est) in snapshots.items():
+        ivar = sorted(entry["ivar"] for entry in entries)
+        taps = [wrap(entry["w1"], 8) for entry in entries]
+        adapted[head] = dict(ivar_min=ivar[0], ivar_median=ivar[16], ivar_max=ivar[-1], w1_min=min(taps),
+                             w1_max=max(taps), lts_est=[wrap(v, 8) for v in est])
+        assert 3 * 8 <= ivar[16] <= 32 * 8 and max(taps) != min(taps), f"head {head}: table not adapted {adapted}"
+    results.record("ddnp_snapshots", **{f"head_{head}": figures for head, figures in adapted.items()})
 
     port, _ = port_sectors(env.beats)
     assert [beats[0].seq for beats in port] == list(range(len(plans)))
