@@ -375,6 +375,16 @@ build. Bits that a field table does not list read zero and ignore writes.
      - RO
      - 0x00000000
      - metric-difference histogram of the latest monitored sector
+   * - 0x0080
+     - TAD_SECTOR
+     - RO
+     - 0x00000000
+     - defect-detector events of the latest sector
+   * - 0x0084
+     - TAD_WORDS
+     - RO
+     - 0x00000000
+     - flagged ADC words of that sector
 
 The save buffers and banks are regions of whole words.
 
@@ -414,6 +424,8 @@ The save buffers and banks are regions of whole words.
 
 Every other address is undefined. In the reduced build ``VERSION`` resets to
 0x00000100 and ``MON_MSE`` and ``MON_HIST`` read zero.
+In the reduced build ``TAD_SECTOR`` and ``TAD_WORDS`` read zero as well, and
+``IRQ_STATUS.TAD_EVENT`` is never set.
 
 Register fields
 ---------------
@@ -565,6 +577,10 @@ Register fields
      - SNAP_SKIP
      - 8
      - a sector's snapshot was skipped
+   * - IRQ_STATUS, IRQ_ENABLE
+     - TAD_EVENT
+     - 9
+     - the defect detector found the start of an event
    * - CNT_DISCARD
      - COUNT
      - 31:0
@@ -597,6 +613,26 @@ Register fields
      - BIN0 to BIN3
      - 7:0, 15:8, 23:16, 31:24
      - the monitor's histogram bins, saturating
+   * - TAD_SECTOR
+     - TA
+     - 7:0
+     - thermal-asperity events of the sector, saturating
+   * - TAD_SECTOR
+     - MD
+     - 15:8
+     - media-defect events of the sector, saturating
+   * - TAD_SECTOR
+     - SEQ
+     - 23:16
+     - the sector's sequence number
+   * - TAD_SECTOR
+     - VALID
+     - 24
+     - a sector has ended at the detector since reset
+   * - TAD_WORDS
+     - COUNT
+     - 15:0
+     - flagged ADC words of the sector in ``TAD_SECTOR``, saturating
 
 Bank states are coded 0 idle, 1 complete, 2 active and 3 draining. The LTS
 classes are numbered as in the LTS chapter of the specification.
@@ -815,19 +851,44 @@ writes. Every bank resets to zero.
      - 4
    * - tad
      - 81
-     - TA_THRESH
+     - SAT_COUNT
      - 81
-     - 7:0
+     - 4:0
    * - tad
      - 81
-     - MD_THRESH
+     - SAT_MARGIN
      - 81
-     - 15:8
+     - 7:5
    * - tad
      - 81
-     - HOLD_SAMPLES
+     - JUMP_THRESH
      - 81
-     - 23:16
+     - 12:8
+   * - tad
+     - 81
+     - LEVEL_SHIFT
+     - 81
+     - 15:13
+   * - tad
+     - 81
+     - MD_FRAC
+     - 81
+     - 18:16
+   * - tad
+     - 81
+     - MD_LEN
+     - 81
+     - 22:19
+   * - tad
+     - 81
+     - EXT_BEFORE
+     - 81
+     - 24:23
+   * - tad
+     - 81
+     - EXT_AFTER
+     - 81
+     - 31:25
    * - mon
      - 82
      - MSE_SHIFT

@@ -153,7 +153,6 @@ module swr_cfg
       mask.ddnp.table_bits[p][63:56] = '0;
     end
     mask.lts.rsvd = '0;
-    mask.tad.rsvd = '0;
     mask.mon.rsvd = '0;
     return mask;
   endfunction

@@ -25,6 +25,8 @@
 #define SWR_LTS_BANK               0x0058u
 #define SWR_MON_MSE                0x0060u
 #define SWR_MON_HIST               0x0064u
+#define SWR_TAD_SECTOR             0x0080u
+#define SWR_TAD_WORDS              0x0084u
 
 /* RESET VALUES */
 #define SWR_ID_RESET               0x53575243u
@@ -50,6 +52,8 @@
 #define SWR_LTS_BANK_RESET         0x00000000u
 #define SWR_MON_MSE_RESET          0x00000000u
 #define SWR_MON_HIST_RESET         0x00000000u
+#define SWR_TAD_SECTOR_RESET       0x00000000u
+#define SWR_TAD_WORDS_RESET        0x00000000u
 #define SWR_VERSION_RESET_REDUCED  0x00000100u
 
 /* REGISTER FIELDS */
@@ -123,6 +127,8 @@
 #define SWR_IRQ_SNAP_DONE_MASK           0x00000080u
 #define SWR_IRQ_SNAP_SKIP_SHIFT          8u
 #define SWR_IRQ_SNAP_SKIP_MASK           0x00000100u
+#define SWR_IRQ_TAD_EVENT_SHIFT          9u
+#define SWR_IRQ_TAD_EVENT_MASK           0x00000200u
 #define SWR_CNT_DISCARD_COUNT_SHIFT      0u
 #define SWR_CNT_DISCARD_COUNT_MASK       0xFFFFFFFFu
 #define SWR_CNT_OVERFLOW_COUNT_SHIFT     0u
@@ -169,6 +175,16 @@
 #define SWR_MON_HIST_BIN2_MASK           0x00FF0000u
 #define SWR_MON_HIST_BIN3_SHIFT          24u
 #define SWR_MON_HIST_BIN3_MASK           0xFF000000u
+#define SWR_TAD_SECTOR_TA_SHIFT          0u
+#define SWR_TAD_SECTOR_TA_MASK           0x000000FFu
+#define SWR_TAD_SECTOR_MD_SHIFT          8u
+#define SWR_TAD_SECTOR_MD_MASK           0x0000FF00u
+#define SWR_TAD_SECTOR_SEQ_SHIFT         16u
+#define SWR_TAD_SECTOR_SEQ_MASK          0x00FF0000u
+#define SWR_TAD_SECTOR_VALID_SHIFT       24u
+#define SWR_TAD_SECTOR_VALID_MASK        0x01000000u
+#define SWR_TAD_WORDS_COUNT_SHIFT        0u
+#define SWR_TAD_WORDS_COUNT_MASK         0x0000FFFFu
 
 /* BANK STATES */
 #define SWR_BANK_STATE_IDLE       0u
@@ -310,15 +326,30 @@
 #define SWR_BANK_LTS_EN_WORD                 80u
 #define SWR_BANK_LTS_EN_SHIFT                4u
 #define SWR_BANK_LTS_EN_MASK                 0x00000010u
-#define SWR_BANK_TAD_TA_THRESH_WORD          81u
-#define SWR_BANK_TAD_TA_THRESH_SHIFT         0u
-#define SWR_BANK_TAD_TA_THRESH_MASK          0x000000FFu
-#define SWR_BANK_TAD_MD_THRESH_WORD          81u
-#define SWR_BANK_TAD_MD_THRESH_SHIFT         8u
-#define SWR_BANK_TAD_MD_THRESH_MASK          0x0000FF00u
-#define SWR_BANK_TAD_HOLD_SAMPLES_WORD       81u
-#define SWR_BANK_TAD_HOLD_SAMPLES_SHIFT      16u
-#define SWR_BANK_TAD_HOLD_SAMPLES_MASK       0x00FF0000u
+#define SWR_BANK_TAD_SAT_COUNT_WORD          81u
+#define SWR_BANK_TAD_SAT_COUNT_SHIFT         0u
+#define SWR_BANK_TAD_SAT_COUNT_MASK          0x0000001Fu
+#define SWR_BANK_TAD_SAT_MARGIN_WORD         81u
+#define SWR_BANK_TAD_SAT_MARGIN_SHIFT        5u
+#define SWR_BANK_TAD_SAT_MARGIN_MASK         0x000000E0u
+#define SWR_BANK_TAD_JUMP_THRESH_WORD        81u
+#define SWR_BANK_TAD_JUMP_THRESH_SHIFT       8u
+#define SWR_BANK_TAD_JUMP_THRESH_MASK        0x00001F00u
+#define SWR_BANK_TAD_LEVEL_SHIFT_WORD        81u
+#define SWR_BANK_TAD_LEVEL_SHIFT_SHIFT       13u
+#define SWR_BANK_TAD_LEVEL_SHIFT_MASK        0x0000E000u
+#define SWR_BANK_TAD_MD_FRAC_WORD            81u
+#define SWR_BANK_TAD_MD_FRAC_SHIFT           16u
+#define SWR_BANK_TAD_MD_FRAC_MASK            0x00070000u
+#define SWR_BANK_TAD_MD_LEN_WORD             81u
+#define SWR_BANK_TAD_MD_LEN_SHIFT            19u
+#define SWR_BANK_TAD_MD_LEN_MASK             0x00780000u
+#define SWR_BANK_TAD_EXT_BEFORE_WORD         81u
+#define SWR_BANK_TAD_EXT_BEFORE_SHIFT        23u
+#define SWR_BANK_TAD_EXT_BEFORE_MASK         0x01800000u
+#define SWR_BANK_TAD_EXT_AFTER_WORD          81u
+#define SWR_BANK_TAD_EXT_AFTER_SHIFT         25u
+#define SWR_BANK_TAD_EXT_AFTER_MASK          0xFE000000u
 #define SWR_BANK_MON_MSE_SHIFT_WORD          82u
 #define SWR_BANK_MON_MSE_SHIFT_SHIFT         0u
 #define SWR_BANK_MON_MSE_SHIFT_MASK          0x0000000Fu

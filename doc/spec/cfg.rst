@@ -65,6 +65,14 @@ Ports
      - logic
      - in
      - one beat discarded by the output buffer
+   * - ``tad_cfg_report``
+     - ``swr_tad_report_t``
+     - in
+     - defect-detector record of the latest sector, read live
+   * - ``tad_cfg_event``
+     - logic
+     - in
+     - an event of the defect detector began
    * - ``irq``
      - logic
      - out
@@ -72,6 +80,8 @@ Ports
 
 The parameters ``TAD_EN`` and ``MON_EN`` set ``VERSION`` and, with ``MON_EN`` at 0,
 force the monitor registers to zero.
+With ``TAD_EN`` at 0 the defect-detector registers read zero and
+``IRQ_STATUS.TAD_EVENT`` is never set.
 
 Sector start
 ------------

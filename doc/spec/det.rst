@@ -154,10 +154,13 @@ Branch-metric requests
 The request of step ``n`` carries the window's bank tag and the samples of
 positions ``2n - 2`` to ``2n + 1`` (``y[0]`` to ``y[3]``). Positions -2 and -1 of
 a window other than window 0 are data bits ``128 w - 34`` and ``128 w - 33``. A
-sample that never arrived is sent as 0, and its ``zero_info`` bit is set:
-``zero_info[0]`` for position ``2n`` and ``zero_info[1]`` for position
-``2n + 1``. After a sector's close, a step whose two bits have not arrived
-therefore gets all 64 metrics equal to 0.
+sample that never arrived or carries the erasure flag is sent as 0, and its
+``zero_info`` bit is set: ``zero_info[0]`` for position ``2n`` and
+``zero_info[1]`` for position ``2n + 1``. After a sector's close, a step whose
+two bits have not arrived therefore gets all 64 metrics equal to 0, and so does
+a step over two erased bits. An erased sample at positions ``2n - 2`` or
+``2n - 1`` is sent as 0 without a ``zero_info`` bit, because only the
+predictors read it there.
 
 A step of a window is issued on a cycle of its slot's parity once positions up to
 ``2n + 1`` have arrived, or once the sector has closed. Otherwise the step waits

@@ -345,8 +345,9 @@ and ``D = sat(-step, 27)``, in place of any loop update (none can land there,
 because the preamble loop starts with the load decision and the returned error
 after bit 192). The load decision then holds bit 160 or an earlier bit, and the
 new frequency is used from the third decision after the load (see NCO). The
-load is skipped when ``acq_kp_shift`` is zero or ``M2 < 2^14``. Block A's
-alignment is kept in every case.
+load is skipped when ``acq_kp_shift`` is zero, when ``M2 < 2^14``, or when any
+sample of a word of block A or B carries an erasure flag. Block A's alignment
+is kept in every case.
 
 The decision just before the load decision is made for word 19 or a later word,
 so it comes at least two cycles after word 19 enters. The RTL multiplies each
@@ -428,7 +429,8 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
 
 * In the preamble, on the unit's own samples of the decisions whose first bit is
   153 or later, for bits up to 191: ``e_k = z_(k-1) * a_k - z_k * a_(k-1)``.
-  The first decision of that kind is the load decision.
+  The first decision of that kind is the load decision. A decision with an
+  erased instant makes no update.
 * After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
   v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
 
@@ -485,8 +487,9 @@ The search runs on the returned decisions of bits PB to PB + ``sync_window`` - 1
 The pattern's bit ``sync_len`` - 1 is sent first and bit 0 last. For a bit k,
 the last ``sync_len`` decisions ending at k are compared with the pattern, and k
 matches when they differ in at most ``sync_max_err`` places and
-``k >= PB + sync_len - 1``. The first matching k gives data bit 0 at
-``k0 = k + 1``.
+``k >= PB + sync_len - 1``. A decision whose erasure flag is set counts as a
+place where they differ, whatever its value. The first matching k gives data
+bit 0 at ``k0 = k + 1``.
 
 For a returned word in cycle f the mismatch counts of all eight lanes are
 registered at the end of f+1 and the match flags and the first matching lane at

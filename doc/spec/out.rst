@@ -60,7 +60,8 @@ In the cycle a word arrives, the unit decides from registered state alone:
   discarded, and fewer than ``CAP_BEATS`` beats are held),
 * the sector's final status if the word closes it. ``overflow`` is added when any
   beat was discarded, and ``overflow`` and ``record_lost`` when there is no
-  record.
+  record. ``erasures`` is added when any data beat of the sector, the closing
+  word's own included, has an ``erase`` bit set.
 
 A record holds the stored-beat count (14 bits), a closed flag, the final status
 and the sequence number. The count and the closed flag of the open sector's

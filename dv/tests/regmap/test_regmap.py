@@ -230,6 +230,17 @@ def test_ddnp_entry_words():
     assert base // 32 == lookup("SWR_BANK_DDNP_TABLE_WORD")
 
 
+def test_tad_fields_against_chapter():
+    chapter = (ROOT / "doc" / "spec" / "tad.rst").read_text()
+    rows = table_dicts(list_tables(section(chapter, "Words and parameters"))[0])
+    fields = LAYOUT.fields["swr_tad_par_t"]
+    named = {row["field"].strip("`"): row["range"] for row in rows}
+    assert set(named) == {name for name in fields if not name.startswith("rsvd")}
+    for name, span in named.items():
+        low, _, high = span.partition(" to ")
+        assert int(low) == 0 and int(high) == (1 << fields[name][1]) - 1, name
+
+
 if __name__ == "__main__":
     tests = [value for key, value in sorted(globals().items()) if key.startswith("test_")]
     failed = 0
