@@ -58,12 +58,16 @@ module swr_cfg
     input logic        [SWR_SEQ_W-1:0] out_cfg_seq,
     input logic                        out_cfg_discard,
 
+    // Defect detector
+    input swr_tad_report_t tad_cfg_report,
+    input logic            tad_cfg_event,
+
     output logic irq
 );
 
   // ADDRESS MAP
   localparam int unsigned SAVE_WORDS = 74;
-  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned IRQ_BITS = 10;
   localparam int unsigned COUNTERS = 7;
 
   localparam logic [5:0] REG_ID = 6'h00;
@@ -84,6 +88,8 @@ module swr_cfg
   localparam logic [5:0] REG_LTS_BANK = 6'h16;
   localparam logic [5:0] REG_MON_MSE = 6'h18;
   localparam logic [5:0] REG_MON_HIST = 6'h19;
+  localparam logic [5:0] REG_TAD_SECTOR = 6'h20;
+  localparam logic [5:0] REG_TAD_WORDS = 6'h21;
 
   localparam logic [31:0] ID_VALUE = 32'h5357_5243;
   localparam logic [31:0] VERSION_VALUE = {14'd0, MON_EN, TAD_EN, 8'h01, 8'h00};
@@ -116,6 +122,9 @@ module swr_cfg
         end
         REG_ID, REG_VERSION, REG_BANK_STATE, REG_BANK_OPEN, REG_SECTOR_CUR, REG_SECTOR_LAST,
         REG_LTS_EST_LO, REG_LTS_EST_HI, REG_LTS_BANK, REG_MON_MSE, REG_MON_HIST: begin
+          result.known = 1'b1;
+        end
+        REG_TAD_SECTOR, REG_TAD_WORDS: begin
           result.known = 1'b1;
         end
         default: begin
@@ -335,6 +344,7 @@ module swr_cfg
   assign cnt_clear = cmd_valid && !cmd_error && write_data[8];
 
   assign irq_event = {
+    TAD_EN && tad_cfg_event,
     event_skip,
     event_snap_done,
     event_miss,
@@ -472,6 +482,11 @@ module swr_cfg
         REG_LTS_BANK:    read_value = {23'd0, lts_valid_q, 6'd0, lts_bank_q};
         REG_MON_MSE:     read_value = MON_EN ? mon_cfg_mse : '0;
         REG_MON_HIST:    read_value = MON_EN ? mon_cfg_hist : '0;
+        REG_TAD_SECTOR: begin
+          read_value = TAD_EN ? {7'd0, tad_cfg_report.valid, tad_cfg_report.seq,
+                                 tad_cfg_report.md, tad_cfg_report.ta} : '0;
+        end
+        REG_TAD_WORDS:   read_value = TAD_EN ? {16'd0, tad_cfg_report.words} : '0;
         default: begin
           for (int c = 0; c < COUNTERS; c++) begin
             if (read_decode.reg_index == REG_CNT_FIRST + 6'(c) + 6'(c >= 1)) begin

@@ -55,6 +55,7 @@ module swr_out
   logic                   open_q;  // the current sector has a record
   logic                   lost_q;  // the current sector has none
   logic                   truncated_q;  // a beat of the current sector was discarded
+  logic                   erased_q;  // a beat of the current sector had an erased bit
   logic     [REC_A_W-1:0] rec_tail_q;
   logic     [REC_A_W-1:0] rec_head_q;
   logic     [  REC_A_W:0] rec_used_q;  // reserved and not yet sent with tlast
@@ -88,6 +89,17 @@ module swr_out
     final_status             = ctl.status;
     final_status.overflow    = ctl.status.overflow || overflow || !has_record;
     final_status.record_lost = ctl.status.record_lost || !has_record;
+    final_status.erasures    = ctl.status.erasures || erased_q || (word_data && (ctl.erase != '0));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_q <= 1'b0;
+    end else if (word_close) begin
+      erased_q <= 1'b0;
+    end else if (word_data && (ctl.erase != '0)) begin
+      erased_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,7 @@ rtl/swr_reset_sync.sv
 rtl/swr_ram_1r1w.sv
 rtl/swr_ram_sp.sv
 rtl/swr_fe.sv
+rtl/swr_tad.sv
 rtl/swr_itr_taps.sv
 rtl/swr_itr_nco.sv
 rtl/swr_itr_interp.sv

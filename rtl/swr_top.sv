@@ -93,6 +93,8 @@ module swr_top
   swr_lts_upd_t                     lts_ddnp_est;
   swr_lts_upd_t                     lts_cfg_est;
   logic           [  SWR_LANES-1:0] tad_fe_erase;
+  swr_tad_report_t                  tad_cfg_report;
+  logic                             tad_cfg_event;
   logic           [           31:0] mon_cfg_mse;
   logic           [           31:0] mon_cfg_hist;
 
@@ -113,11 +115,29 @@ module swr_top
   logic                             out_cfg_discard;
 
   // OPTIONAL UNITS
-  // The defect detector and the monitor are not built yet, so both builds drive
-  // no erasures and read the monitor registers as zero.
-  assign tad_fe_erase = '0;
+  // The monitor is not built yet, so both builds read its registers as zero.
   assign mon_cfg_mse  = '0;
   assign mon_cfg_hist = '0;
+
+  if (SWR_TAD_EN) begin : g_tad
+    swr_tad u_tad (
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .top_tad_adc_valid (top_fe_adc_valid),
+        .top_tad_adc_data  (top_fe_adc_data),
+        .top_tad_read_gate (top_fe_read_gate),
+        .top_tad_servo_gate(top_fe_servo_gate),
+        .cfg_tad_sector    (cfg_fe_sector),
+        .cfg_banks         (cfg_banks),
+        .tad_fe_erase      (tad_fe_erase),
+        .tad_cfg_report    (tad_cfg_report),
+        .tad_cfg_event     (tad_cfg_event)
+    );
+  end else begin : g_no_tad
+    assign tad_fe_erase   = '0;
+    assign tad_cfg_report = '0;
+    assign tad_cfg_event  = 1'b0;
+  end
 
   // REGISTERS AND COMMIT
   swr_cfg #(
@@ -160,6 +180,8 @@ module swr_top
       .out_cfg_status   (out_fmt_sector_status),
       .out_cfg_seq      (out_fmt_sector_seq),
       .out_cfg_discard  (out_cfg_discard),
+      .tad_cfg_report   (tad_cfg_report),
+      .tad_cfg_event    (tad_cfg_event),
       .irq              (irq)
   );
 
