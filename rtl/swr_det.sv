@@ -27,7 +27,7 @@ module swr_det
 
   // FRAMER
   logic [DET_SLOTS-1:0][DET_POS-1:0] framer_slot_mask;
-  logic [DET_POS-1:0][SWR_Y_W-1:0] framer_slot_data;
+  logic [DET_POS-1:0][DET_SMP_W-1:0] framer_slot_data;
   logic [DET_SLOTS-1:0][1:0][DET_POS_W-1:0] framer_fill;
   logic [DET_SLOTS-1:0][1:0] framer_closed;
   logic [DET_SLOTS-1:0][1:0][DET_NBITS_W-1:0] framer_nbits;

@@ -12,7 +12,7 @@ module swr_det_engine
     output logic        [          1:0]                                     engine_busy,
     // slot buffers and progress from the framer
     input  logic        [          1:0][      DET_POS-1:0]                  framer_slot_mask,
-    input  logic        [  DET_POS-1:0][      SWR_Y_W-1:0]                  framer_slot_data,
+    input  logic        [  DET_POS-1:0][    DET_SMP_W-1:0]                  framer_slot_data,
     input  logic        [          1:0][              1:0][  DET_POS_W-1:0] framer_fill,
     input  logic        [          1:0][              1:0]                  framer_closed,
     input  logic        [          1:0][              1:0][DET_NBITS_W-1:0] framer_nbits,
@@ -56,7 +56,7 @@ module swr_det_engine
 
   // SLOT BUFFERS
   logic [1:0][DET_STEP_W-1:0] read_step;
-  logic [1:0][3:0][SWR_Y_W-1:0] slot_y;
+  logic [1:0][3:0][DET_SMP_W-1:0] slot_y;
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
     swr_det_slotbuf u_slotbuf (
@@ -99,21 +99,25 @@ module swr_det_engine
   assign read_step[0] = issue_step;
   assign read_step[1] = issue_step;
 
-  // Request with the samples that have arrived, zero-information for the rest
-  swr_bm_req_t request_d;
+  // Request with the samples that have arrived, zero-information for the rest and
+  // for erased samples
+  swr_bm_req_t       request_d;
+  logic        [3:0] arrived;
+  logic        [3:0] erased;
 
   always_comb begin
     request_d       = '0;
     request_d.valid = issue;
     request_d.bank  = issue_bank;
     for (int index = 0; index < 4; index++) begin
-      if (9'({issue_step, 1'b0}) + 9'(index) < {1'b0, issue_fill}) begin
-        request_d.y[index] = slot_y[issue_slot][index];
+      arrived[index] = 9'({issue_step, 1'b0}) + 9'(index) < {1'b0, issue_fill};
+      erased[index]  = arrived[index] && slot_y[issue_slot][index][SWR_Y_W];
+      if (arrived[index] && !erased[index]) begin
+        request_d.y[index] = slot_y[issue_slot][index][SWR_Y_W-1:0];
       end
     end
     for (int index = 0; index < 2; index++) begin
-      request_d.zero_info[index] = issue_closed &&
-          ({1'b0, issue_fill} <= 9'({issue_step, 1'b0}) + 9'd2 + 9'(index));
+      request_d.zero_info[index] = (issue_closed && !arrived[index+2]) || erased[index+2];
     end
   end
 

@@ -10,7 +10,7 @@ module swr_det_framer
     input  swr_sync_pos_t                                                      itr_det_sync,
     // slot buffers
     output logic          [       DET_SLOTS-1:0][DET_POS-1:0]                  framer_slot_mask,
-    output logic          [         DET_POS-1:0][SWR_Y_W-1:0]                  framer_slot_data,
+    output det_smp_t      [         DET_POS-1:0]                               framer_slot_data,
     // per slot and window phase
     output logic          [       DET_SLOTS-1:0][        1:0][  DET_POS_W-1:0] framer_fill,
     output logic          [       DET_SLOTS-1:0][        1:0]                  framer_closed,
@@ -25,7 +25,7 @@ module swr_det_framer
 );
 
   localparam int unsigned HISTORY = 32;  // words kept for a late sync position
-  localparam int unsigned WORD_W = SWR_LANES * SWR_Y_W;
+  localparam int unsigned WORD_W = SWR_LANES * DET_SMP_W;
   localparam int unsigned VIEW_ROWS = 32;  // funnel rows, window 0 from row 0, window 1 from 16
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned REL_W = 12;
@@ -72,7 +72,7 @@ module swr_det_framer
   // register.
   swr_ctl_t word_ctl_q;
   logic word_live_q;  // valid, not empty and not sos, a light load for the slot masks
-  logic [SWR_LANES-1:0][SWR_Y_W-1:0] word_smp_q;
+  logic [SWR_LANES-1:0][DET_SMP_W-1:0] word_smp_q;
   logic sync_valid_q;
   logic [SWR_SEQ_W-1:0] sync_seq_q;
   logic [SWR_LANE_W-1:0] sync_lane_q;
@@ -97,7 +97,9 @@ module swr_det_framer
 
   always_ff @(posedge clk) begin
     if (eq_det_word.ctl.valid) begin
-      word_smp_q <= eq_det_word.smp;
+      for (int lane = 0; lane < SWR_LANES; lane++) begin
+        word_smp_q[lane] <= {eq_det_word.ctl.erase[lane], eq_det_word.smp[lane]};
+      end
     end
   end
 
@@ -180,9 +182,7 @@ module swr_det_framer
   assign framer_delay_wr_en   = has_samples;
   assign framer_delay_wr_addr = delay_ptr_q;
   for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_delay_lane
-    assign framer_delay_wr_data[lane*(SWR_Y_W+1)+:SWR_Y_W+1] = {
-      word_ctl_q.erase[lane], word_smp_q[lane]
-    };
+    assign framer_delay_wr_data[lane*DET_SMP_W+:DET_SMP_W] = word_smp_q[lane];
   end
 
   // SYNC ALIGNMENT
@@ -226,7 +226,7 @@ module swr_det_framer
   logic [SHIFT_W-1:0] view_shift;
   logic [VIEW_ROWS:0][WORD_W-1:0] view_shifted;
   logic [VIEW_ROWS:0] known_shifted;
-  logic [VIEW_ROWS-1:0][SWR_LANES-1:0][SWR_Y_W-1:0] view_row;
+  logic [VIEW_ROWS-1:0][SWR_LANES-1:0][DET_SMP_W-1:0] view_row;
   logic [VIEW_ROWS-1:0][SWR_LANES-1:0] view_mask;
   logic [SWR_LANES-1:0] sync_low_lanes;
   logic [SWR_LANE_W-1:0] view_split;
@@ -256,8 +256,8 @@ module swr_det_framer
   assign sync_low_lanes = SWR_LANES'((9'd1 << view_split) - 1'b1);
 
   for (genvar row = 0; row < VIEW_ROWS; row++) begin : gen_view_row
-    logic [SWR_LANES-1:0][SWR_Y_W-1:0] older_word;
-    logic [SWR_LANES-1:0][SWR_Y_W-1:0] newer_word;
+    logic [SWR_LANES-1:0][DET_SMP_W-1:0] older_word;
+    logic [SWR_LANES-1:0][DET_SMP_W-1:0] newer_word;
 
     assign older_word = view_shifted[row];
     assign newer_word = view_shifted[row+1];
@@ -273,7 +273,7 @@ module swr_det_framer
 
   // LIVE WORD
   logic [SWR_LANES-1:0] live_low_lanes;
-  logic [SWR_LANES-1:0][SWR_Y_W-1:0] rotated;
+  logic [SWR_LANES-1:0][DET_SMP_W-1:0] rotated;
 
   assign live_low_lanes = SWR_LANES'((9'd1 << split_q) - 1'b1);
 

@@ -16,6 +16,7 @@ package swr_det_pkg;
   // SLOT BUFFER
   localparam int unsigned DET_POS = 2 * DET_STEPS + 2;  // positions -2 to 191
   localparam int unsigned DET_POS_W = 8;
+  localparam int unsigned DET_SMP_W = SWR_Y_W + 1;  // slot sample, erasure flag on top
   localparam int unsigned DET_NBITS_W = 8;  // data bits of a window, 0 to 128
 
   // METRICS AND ROWS
@@ -38,6 +39,7 @@ package swr_det_pkg;
   localparam int unsigned DET_WORDS_W = 5;  // data words of a window, 0 to 16
   localparam int unsigned DET_REORDER_W = 1 + DET_REL_W;  // hard bit and reliability
 
+  typedef logic [DET_SMP_W-1:0] det_smp_t;
   typedef logic [DET_PM_W-1:0] det_pm_t;
   typedef logic [DET_REL_W-1:0] det_rel_t;
   typedef logic [SWR_STATES-1:0][DET_PM_W-1:0] det_pm_set_t;

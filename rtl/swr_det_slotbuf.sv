@@ -3,11 +3,11 @@ module swr_det_slotbuf
   import swr_pkg::*;
   import swr_det_pkg::*;
 (
-    input  logic                               clk,
-    input  logic [   DET_POS-1:0]              framer_slot_mask,
-    input  logic [   DET_POS-1:0][SWR_Y_W-1:0] framer_slot_data,
-    input  logic [DET_STEP_W-1:0]              engine_slot_step,
-    output logic [           3:0][SWR_Y_W-1:0] slot_engine_y
+    input  logic                                 clk,
+    input  logic [   DET_POS-1:0]                framer_slot_mask,
+    input  logic [   DET_POS-1:0][DET_SMP_W-1:0] framer_slot_data,
+    input  logic [DET_STEP_W-1:0]                engine_slot_step,
+    output logic [           3:0][DET_SMP_W-1:0] slot_engine_y
 );
 
   localparam int unsigned PAIRS = DET_POS / 2;
@@ -15,7 +15,7 @@ module swr_det_slotbuf
   // STORAGE
   // Sample data needs no reset, because a step only reads positions that the
   // framer has written for the slot's current window.
-  logic [DET_POS-1:0][SWR_Y_W-1:0] sample_q;
+  logic [DET_POS-1:0][DET_SMP_W-1:0] sample_q;
 
   for (genvar position = 0; position < DET_POS; position++) begin : gen_position
     always_ff @(posedge clk) begin
@@ -30,9 +30,9 @@ module swr_det_slotbuf
   // leave it.
   localparam int unsigned TABLE = 1 << DET_STEP_W;
 
-  logic [TABLE-1:0][2*SWR_Y_W-1:0] pair;
-  logic [2*SWR_Y_W-1:0] older_pair;
-  logic [2*SWR_Y_W-1:0] newer_pair;
+  logic [TABLE-1:0][2*DET_SMP_W-1:0] pair;
+  logic [2*DET_SMP_W-1:0] older_pair;
+  logic [2*DET_SMP_W-1:0] newer_pair;
 
   for (genvar index = 0; index < TABLE; index++) begin : gen_pair
     if (index < PAIRS) begin : gen_held
