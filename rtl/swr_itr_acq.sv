@@ -11,11 +11,13 @@ module swr_itr_acq
     input logic seq_acq_load,
     input logic [SWR_BANK_W-1:0] seq_acq_bank,
     input logic [SWR_LANES-1:0][SWR_X_W-1:0] seq_acq_samples,
+    input logic [SWR_LANES-1:0] seq_acq_erase,
     input logic nco_epoch,
     input logic [SWR_ITR_TAU_W-2:14] par_tau,  // tau in 2^-16, below 2
     input logic par_ff_en,
     input swr_itr_slot_t interp_slot,
     input logic [SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
+    input logic [SWR_LANES-1:0] interp_erase,
     output logic acq_nco_enable,
     output logic acq_nco_ready,
     output logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_step,  // negated
@@ -638,10 +640,23 @@ module swr_itr_acq
   assign step_c = -load_t'(sum_s_q) - (grp_b_q ? load_t'(grp_bs_q[0]) : '0) -
                   (grp_b_q ? load_t'(grp_bs_q[1]) : '0);
 
+  // An erased sample in either block spoils both phases, so the load is skipped.
+  logic blocks_erased_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocks_erased_q <= 1'b0;
+    end else if (seq_acq_zps) begin
+      blocks_erased_q <= 1'b0;
+    end else if ((in_a_c || in_b_c) && (seq_acq_erase != '0)) begin
+      blocks_erased_q <= 1'b1;
+    end
+  end
+
   assign acq_nco_fest   = fest_c;
   assign acq_nco_step   = step_c;
   assign acq_nco_ready  = done_b_q || grp_b_last_q;
-  assign acq_nco_enable = par_ff_en && amp_ok_q;
+  assign acq_nco_enable = par_ff_en && amp_ok_q && !blocks_erased_q;
 
   // PREAMBLE TIMING ERROR
   // Only decisions of this epoch count here
@@ -657,6 +672,7 @@ module swr_itr_acq
   logic signed [SWR_Z_W-1:0] last_z_q;
   mm_group_t   [        1:0] sum_mm_c;
   logic                      in_loop_c;
+  logic                      slot_erased_c;
 
   always_comb begin
     sum_mm_c = '0;
@@ -687,7 +703,13 @@ module swr_itr_acq
         sum_mm_c[j/4] = sum_mm_c[j/4] + mm_group_t'(term);
       end
     end
-    in_loop_c = slot_live && (slot_first >= swr_itr_bit_t'(LoopFirst)) &&
+    slot_erased_c = 1'b0;
+    for (int j = 0; j < SWR_LANES; j++) begin
+      if ((j < int'(interp_slot.count)) && interp_erase[j]) begin
+        slot_erased_c = 1'b1;
+      end
+    end
+    in_loop_c = slot_live && !slot_erased_c && (slot_first >= swr_itr_bit_t'(LoopFirst)) &&
                 (slot_first < swr_itr_bit_t'(PreambleBits));
   end
 

@@ -36,6 +36,7 @@ module swr_itr_sync
   logic cap_search_q;
   swr_itr_bit_t cap_bit_q;
   logic [SWR_LANES-1:0] cap_ahat_q;
+  logic [SWR_LANES-1:0] cap_erase_q;
   logic [SWR_LANES-1:0][SWR_Y_W+1:0] cap_level_q;
   logic [SWR_LANES-1:0][SWR_E_W-1:0] cap_err_q;
   logic searched_q;  // a sync decision was made, or the window ended
@@ -54,6 +55,7 @@ module swr_itr_sync
       cap_search_q  <= 1'b0;
       cap_bit_q     <= '0;
       cap_ahat_q    <= '0;
+      cap_erase_q   <= '0;
       cap_level_q   <= '0;
       cap_err_q     <= '0;
     end else begin
@@ -68,8 +70,9 @@ module swr_itr_sync
       cap_use_q    <= fb_data && (eq_loop_fb.ctl.erase == '0);
       cap_search_q <= fb_data;
       if (fb_data) begin
-        cap_bit_q  <= fb_next_bit_q;
-        cap_ahat_q <= eq_loop_fb.ahat;
+        cap_bit_q   <= fb_next_bit_q;
+        cap_ahat_q  <= eq_loop_fb.ahat;
+        cap_erase_q <= eq_loop_fb.ctl.erase;
         for (int l = 0; l < SWR_LANES; l++) begin
           cap_level_q[l] <= (SWR_Y_W + 2)'(signed'(eq_loop_fb.y[l])) -
                             (SWR_Y_W + 2)'(signed'(eq_loop_fb.err[l]));
@@ -85,21 +88,28 @@ module swr_itr_sync
   assign sync_fb_err   = cap_err_q;
 
   // DECISION HISTORY, NEWEST IN BIT 0
+  // An erased decision is kept as a mismatch whatever its value.
   logic [HistW-1:0] hist_q;
   logic [HistW-1:0] hist_c;
+  logic [HistW-1:0] erase_hist_q;
+  logic [HistW-1:0] erase_hist_c;
 
   always_comb begin
-    hist_c = hist_q << SWR_LANES;
+    hist_c       = hist_q << SWR_LANES;
+    erase_hist_c = erase_hist_q << SWR_LANES;
     for (int l = 0; l < SWR_LANES; l++) begin
-      hist_c[SWR_LANES-1-l] = cap_ahat_q[l];
+      hist_c[SWR_LANES-1-l]       = cap_ahat_q[l];
+      erase_hist_c[SWR_LANES-1-l] = cap_erase_q[l];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_q <= '0;
+      hist_q       <= '0;
+      erase_hist_q <= '0;
     end else if (cap_search_q) begin
-      hist_q <= hist_c;
+      hist_q       <= hist_c;
+      erase_hist_q <= erase_hist_c;
     end
   end
 
@@ -138,12 +148,14 @@ module swr_itr_sync
       ends_q      <= (last_end >= cap_bit_q) && (last_end < cap_bit_q + swr_itr_bit_t'(SWR_LANES));
       for (int l = 0; l < SWR_LANES; l++) begin
         logic [31:0] window;
+        logic [31:0] erased;
         swr_itr_bit_t k;
         logic [CountW-1:0] miss;
         window = 32'(hist_c >> (SWR_LANES - 1 - l));
+        erased = 32'(erase_hist_c >> (SWR_LANES - 1 - l));
         miss   = '0;
         for (int b = 0; b < 32; b++) begin
-          miss = miss + CountW'(len_mask[b] && (window[b] != par_pattern[b]));
+          miss = miss + CountW'(len_mask[b] && ((window[b] != par_pattern[b]) || erased[b]));
         end
         k = cap_bit_q + swr_itr_bit_t'(l);
         miss_q[l]     <= miss;
