@@ -853,42 +853,47 @@ writes. Every bank resets to zero.
      - 81
      - SAT_COUNT
      - 81
-     - 4:0
+     - 3:0
    * - tad
      - 81
      - SAT_MARGIN
      - 81
-     - 7:5
+     - 6:4
    * - tad
      - 81
      - JUMP_THRESH
      - 81
-     - 12:8
+     - 11:7
    * - tad
      - 81
      - LEVEL_SHIFT
      - 81
-     - 15:13
+     - 14:12
+   * - tad
+     - 81
+     - MD_SHIFT
+     - 81
+     - 16:15
    * - tad
      - 81
      - MD_FRAC
      - 81
-     - 18:16
+     - 19:17
    * - tad
      - 81
      - MD_LEN
      - 81
-     - 22:19
+     - 23:20
    * - tad
      - 81
      - EXT_BEFORE
      - 81
-     - 24:23
+     - 25:24
    * - tad
      - 81
      - EXT_AFTER
      - 81
-     - 31:25
+     - 31:26
    * - mon
      - 82
      - MSE_SHIFT

@@ -235,14 +235,15 @@ package swr_pkg;
   } swr_lts_par_t;                                 // 3 words
 
   typedef struct packed {
-    logic [6:0]                ext_after;          // sector words flagged after an event
+    logic [5:0]                ext_after;          // sector words flagged after an event
     logic [1:0]                ext_before;         // cycles flagged ahead of an event
     logic [3:0]                md_len;             // low words in a row for a defect
     logic [2:0]                md_frac;            // defect level in eighths of the envelope
-    logic [2:0]                level_shift;        // running baseline and envelope
+    logic [1:0]                md_shift;           // short-term envelope and envelope rise
+    logic [2:0]                level_shift;        // running baseline and envelope fall
     logic [4:0]                jump_thresh;        // baseline shift in ADC LSB
     logic [2:0]                sat_margin;         // codes below full scale
-    logic [4:0]                sat_count;          // near-full-scale samples in two words
+    logic [3:0]                sat_count;          // near-full-scale samples in two words
   } swr_tad_par_t;                                 // 1 word
 
   // Defect-detector record of the latest sector

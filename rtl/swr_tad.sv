@@ -25,7 +25,7 @@ module swr_tad
   localparam int unsigned LevelW = MagW + FracW;
   localparam int unsigned CompareW = 17;
   localparam int unsigned RunW = 4;
-  localparam int unsigned HoldW = 7;
+  localparam int unsigned HoldW = 6;
   localparam int unsigned WordsW = 16;
   localparam int unsigned EventsW = 8;
 
@@ -158,6 +158,7 @@ module swr_tad
   sum_t                       sum_prev_q;
   base_t                      base_q;
   level_t                     level_q;
+  level_t                     short_q;
   logic        [    RunW-1:0] run_q;
   logic                       ta_prev_q;
   logic                       md_prev_q;
@@ -178,6 +179,7 @@ module swr_tad
   logic                       clean_c;
   base_t                      base_upd_c;
   level_t                     level_upd_c;
+  level_t                     short_upd_c;
 
   assign sum_c = SumW'(half_s1[0]) + SumW'(half_s1[1]);
   assign pair_c      = mark_s1.first ? PairW'(sum_c) + PairW'(sum_c) :
@@ -187,7 +189,7 @@ module swr_tad
   assign distance_c = deviation_c < 0 ? (PairW + 1)'(-deviation_c) : (PairW + 1)'(deviation_c);
 
   // The fraction of the envelope is a three-term shift and add, so no multiplier is needed.
-  assign envelope_c = CompareW'(peak_s1) << 10;
+  assign envelope_c = CompareW'(short_upd_c) << 3;
   assign defect_level_c = (par_q.md_frac[2] ? CompareW'(level_q) << 2 : '0) +
                           (par_q.md_frac[1] ? CompareW'(level_q) << 1 : '0) +
                           (par_q.md_frac[0] ? CompareW'(level_q) : '0);
@@ -205,17 +207,25 @@ module swr_tad
     clean_c  = !sat_hit_c && !jump_hit_c && !low_c;
   end
 
+  // The envelope rises with the short time constant and falls with the long one.
   always_comb begin
     logic signed [BaseW:0] base_step;
     logic signed [BaseW:0] base_move;
+    logic signed [LevelW+1:0] peak;
     logic signed [LevelW+1:0] level_step;
     logic signed [LevelW+1:0] level_move;
+    logic signed [LevelW+1:0] short_step;
+    logic signed [LevelW+1:0] short_move;
     base_step   = ((BaseW + 1)'(pair_c) <<< FracW) - (BaseW + 1)'(base_q);
     base_move   = base_step >>> par_q.level_shift;
-    level_step  = $signed({2'b00, level_t'(peak_s1) << FracW}) - $signed({2'b00, level_q});
-    level_move  = level_step >>> par_q.level_shift;
+    peak        = $signed({2'b00, level_t'(peak_s1) << FracW});
+    level_step  = peak - $signed({2'b00, level_q});
+    level_move  = level_step >>> ((level_step > 0) ? 3'(par_q.md_shift) : par_q.level_shift);
+    short_step  = peak - $signed({2'b00, short_q});
+    short_move  = short_step >>> par_q.md_shift;
     base_upd_c  = BaseW'((BaseW + 1)'(base_q) + base_move);
     level_upd_c = LevelW'($signed({2'b00, level_q}) + level_move);
+    short_upd_c = LevelW'($signed({2'b00, short_q}) + short_move);
   end
 
   mark_t               mark_s2;
@@ -235,6 +245,7 @@ module swr_tad
       sum_prev_q  <= '0;
       base_q      <= '0;
       level_q     <= '0;
+      short_q     <= '0;
       run_q       <= '0;
       ta_prev_q   <= 1'b0;
       md_prev_q   <= 1'b0;
@@ -244,6 +255,7 @@ module swr_tad
       run_q       <= mark_s1.first ? '0 : run_c;
       ta_prev_q   <= ta_c;
       md_prev_q   <= defect_c;
+      short_q     <= mark_s1.first ? level_t'(peak_s1) << FracW : short_upd_c;
       if (mark_s1.first) begin
         base_q  <= base_t'(pair_c) <<< FracW;
         level_q <= level_t'(peak_s1) << FracW;
@@ -379,7 +391,7 @@ module swr_tad
   // other than the bank and sequence belong to other units.
   logic unused_inputs;
   assign unused_inputs = ^{mark_d2.first, cfg_tad_sector.bank_miss, cfg_tad_sector.snap_en,
-                           par_c.sat_count, par_c.jump_thresh, par_c.level_shift, par_c.md_frac,
-                           par_c.md_len};
+                           par_c.sat_count, par_c.jump_thresh, par_c.level_shift, par_c.md_shift,
+                           par_c.md_frac, par_c.md_len};
 
 endmodule

@@ -88,7 +88,7 @@ interface document (Banks).
      - range
      - meaning
    * - ``sat_count``
-     - 0 to 31
+     - 0 to 15
      - near-full-scale samples in two words that make a saturation hit, 0 off
    * - ``sat_margin``
      - 0 to 7
@@ -98,7 +98,10 @@ interface document (Banks).
      - baseline shift in ADC LSB that makes a jump hit, 0 off
    * - ``level_shift``
      - 0 to 7
-     - time constant of the running baseline and envelope, 2^level_shift words
+     - time constant of the baseline and of the envelope's fall, 2^level_shift words
+   * - ``md_shift``
+     - 0 to 3
+     - time constant of the short-term envelope and of the envelope's rise
    * - ``md_frac``
      - 0 to 7
      - defect level in eighths of the running envelope, 0 off
@@ -109,7 +112,7 @@ interface document (Banks).
      - 0 to 3
      - cycles flagged ahead of an event, 3 acts as 2
    * - ``ext_after``
-     - 0 to 127
+     - 0 to 63
      - sector words flagged after an event
 
 Detection
@@ -125,29 +128,43 @@ the unit forms:
 * ``N_w = n_(w-1) + n_w`` and ``T_w = S_(w-1) + S_w``, where word 0 takes
   ``n_(-1) = 0`` and ``S_(-1) = S_0``.
 
-Two running levels follow the clean words of the sector: the baseline ``B``
-(s17), which is a two-word sum with 7 fraction bits, and the envelope ``L``
-(u13), which is ``E`` with 7 fraction bits. Word 0 sets ``B = T_0 << 7`` and
-``L = E_0 << 7`` and is tested for saturation only. Word w >= 1 is tested
-against ``B`` and ``L`` as they stand after word w-1:
+Three running levels carry 7 fraction bits: the baseline ``B`` (s17), a
+two-word sum, the envelope ``L`` (u13) and the short-term envelope ``A``
+(u13), both on the scale of ``E``. Word 0 sets ``B = T_0 << 7`` and
+``L = A = E_0 << 7`` and is tested for saturation only. Word w >= 1 first moves
+the short-term envelope,
+
+``A = A + (((E_w << 7) - A) >>> md_shift)``,
+
+and is then tested against this ``A`` and against ``B`` and ``L`` as they stand
+after word w-1:
 
 * saturation hit: ``sat_count != 0`` and ``N_w >= sat_count``,
 * jump hit: ``jump_thresh != 0`` and ``|T_w - (B >>> 7)| >= 16 * jump_thresh``,
-* low word: ``md_frac != 0`` and ``E_w * 1024 < md_frac * L``, which is
-  ``E_w`` below ``md_frac/8`` of the envelope with no divide,
+* low word: ``md_frac != 0`` and ``8 * A < md_frac * L``, which is ``A``
+  below ``md_frac/8`` of the envelope with no divide,
 * run length ``r_w``, which is ``min(r_(w-1) + 1, 15)`` on a low word and 0
   otherwise, with ``r_0 = 0``,
 * defect hit: a low word with ``r_w >= max(md_len, 1)``.
 
 A word with no saturation hit, no jump hit and no low flag is clean, and only a
-clean word w >= 1 moves the levels:
+clean word w >= 1 moves the other two levels:
 
 * ``B = B + (((T_w << 7) - B) >>> level_shift)``,
-* ``L = L + (((E_w << 7) - L) >>> level_shift)``,
+* ``L = L + (((E_w << 7) - L) >>> k)``, with ``k = md_shift`` when
+  ``E_w << 7`` is above ``L`` and ``k = level_shift`` otherwise,
 
-where ``>>>`` is an arithmetic shift (floor). Holding the levels over every hit
-keeps them at the signal's level before the event, so an event lasts as long as
-its cause, up to the end of the sector.
+where ``>>>`` is an arithmetic shift (floor). Holding ``B`` and ``L`` over every
+hit keeps them at the signal's level before the event, so an event lasts as
+long as its cause, up to the end of the sector.
+
+The envelope rises fast and falls slowly, so it settles on the data's level
+within a few words of the preamble, whose 2T pattern has about half the data's
+peak amplitude. The short-term envelope spreads a drop over about
+``2^md_shift`` words. This keeps the 2T postamble (8 words in our formats) and
+short runs of dense data above the defect level, while a dropout to half
+amplitude crosses it about 10 words after it begins. We use ``level_shift`` 6,
+``md_shift`` 3, ``md_frac`` 5 and ``md_len`` 2.
 
 A word with a saturation or jump hit is a thermal-asperity word, and a word with
 a defect hit is a defect word. Either one is an event word. An event begins at a
@@ -229,8 +246,9 @@ Recovery span
 
 The flagged span of an event is the run of data bits with an erasure flag.
 The recovery span is the 8 bits before it and the 32 bits after it. For a
-defect event it also covers the ``8 * md_len`` bits before the flagged span,
-because the first low words are not flagged. The bits after the span are
+defect event it also covers every bit from the start of the defect to the
+flagged span, because the detector flags a defect only once the short-term
+envelope has crossed the defect level. The bits after the span are
 decided without knowledge of the erased bits that precede them in the target
 and the predictors, and the timing loop resumes from the state it held.
 
