@@ -101,7 +101,8 @@ interface document (Banks).
      - time constant of the baseline and of the envelope's fall, 2^level_shift words
    * - ``md_shift``
      - 0 to 3
-     - time constant of the short-term envelope and of the envelope's rise
+     - time constant of the short-term envelope and of the envelope's rise,
+       2^md_shift words
    * - ``md_frac``
      - 0 to 7
      - defect level in eighths of the running envelope, 0 off
@@ -159,12 +160,16 @@ hit keeps them at the signal's level before the event, so an event lasts as
 long as its cause, up to the end of the sector.
 
 The envelope rises fast and falls slowly, so it settles on the data's level
-within a few words of the preamble, whose 2T pattern has about half the data's
-peak amplitude. The short-term envelope spreads a drop over about
+within a few words after the preamble, whose 2T pattern has about half the
+data's peak amplitude. The short-term envelope spreads a drop over about
 ``2^md_shift`` words. This keeps the 2T postamble (8 words in our formats) and
 short runs of dense data above the defect level, while a dropout to half
-amplitude crosses it about 10 words after it begins. We use ``level_shift`` 6,
-``md_shift`` 3, ``md_frac`` 5 and ``md_len`` 2.
+amplitude crosses it about 10 words after it begins.
+
+With data peaks near 20 codes, as in our synthetic channel, we use
+``sat_count`` 6, ``sat_margin`` 1, ``jump_thresh`` 24, ``level_shift`` 6,
+``md_shift`` 3, ``md_frac`` 5 and ``md_len`` 2. A 16-bit run of one polarity
+moves ``T`` by about 320, which stays below the jump threshold of 384.
 
 A word with a saturation or jump hit is a thermal-asperity word, and a word with
 a defect hit is a defect word. Either one is an event word. An event begins at a
