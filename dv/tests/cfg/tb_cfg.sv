@@ -129,6 +129,8 @@ module tb_cfg
       .out_cfg_status   (done_status),
       .out_cfg_seq      (done_seq),
       .out_cfg_discard  (discard),
+      .tad_cfg_report   ('0),
+      .tad_cfg_event    (1'b0),
       .irq              (irq)
   );
 
@@ -174,6 +176,8 @@ module tb_cfg
       .out_cfg_status   (done_status),
       .out_cfg_seq      (done_seq),
       .out_cfg_discard  (discard),
+      .tad_cfg_report   ('0),
+      .tad_cfg_event    (1'b0),
       .irq              ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
