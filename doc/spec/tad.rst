@@ -164,11 +164,11 @@ within a few words after the preamble, whose 2T pattern has about half the
 data's peak amplitude. The short-term envelope spreads a drop over about
 ``2^md_shift`` words. This keeps the 2T postamble (8 words in our formats) and
 short runs of dense data above the defect level, while a dropout to half
-amplitude crosses it about 10 words after it begins.
+amplitude is found 5 to 20 words after it begins.
 
 With data peaks near 20 codes, as in our synthetic channel, we use
 ``sat_count`` 6, ``sat_margin`` 1, ``jump_thresh`` 24, ``level_shift`` 6,
-``md_shift`` 3, ``md_frac`` 5 and ``md_len`` 2. A 16-bit run of one polarity
+``md_shift`` 3, ``md_frac`` 5 and ``md_len`` 4. A 16-bit run of one polarity
 moves ``T`` by about 320, which stays below the jump threshold of 384.
 
 A word with a saturation or jump hit is a thermal-asperity word, and a word with

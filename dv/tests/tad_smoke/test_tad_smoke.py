@@ -20,7 +20,7 @@ DATA_BITS = 4096
 RECOVERY_BEFORE = 8
 RECOVERY_AFTER = 32
 
-TAD = dict(sat_count=6, sat_margin=1, jump_thresh=24, level_shift=6, md_shift=3, md_frac=5, md_len=2,
+TAD = dict(sat_count=6, sat_margin=1, jump_thresh=24, level_shift=6, md_shift=3, md_frac=5, md_len=4,
            ext_before=2, ext_after=4)
 
 
@@ -138,7 +138,7 @@ async def test_dropout_2000_bits_half_amplitude(dut):
     test_top.assert_decodes(port[1], clean.data_bits, "sector after the dropout")
     _, llr = sector_bits(port[0])
     first, last = zero_run(llr, 2000)
-    assert 1000 <= first <= 1128 and last >= 2999, f"erased bits {first} to {last}"
+    assert 1000 <= first <= 1160 and last >= 2999, f"erased bits {first} to {last}"
     wrong = errors_outside(port[0], clean.data_bits, 1000 - RECOVERY_BEFORE, last + RECOVERY_AFTER)
     assert wrong == 0, f"{wrong} bit errors outside the erased and recovery spans"
     dut._log.info("record %s, erased bits %d to %d", report, first, last)
