@@ -116,25 +116,31 @@ module swr_tad
     mark_c.ext_before = par_c.ext_before;
   end
 
+  // The peak is a balanced tree of pairwise maxima, three compares deep.
+  logic [  SWR_LANES-1:0]           near_bits;
+  logic [  SWR_LANES-1:0][MagW-1:0] magnitude;
+  logic [SWR_LANES/2-1:0][MagW-1:0] peak_pair;
+  logic [SWR_LANES/4-1:0][MagW-1:0] peak_quad;
+
   always_comb begin
-    near_c = '0;
     half_c = '0;
-    peak_c = '0;
     for (int i = 0; i < SWR_LANES; i++) begin
       logic signed [SWR_ADC_W:0] sample;
       logic signed [SWR_ADC_W:0] margin;
-      logic        [   MagW-1:0] magnitude;
-      sample    = (SWR_ADC_W + 1)'(top_tad_adc_data[i]);
-      margin    = $signed({4'd0, par_c.sat_margin});
-      magnitude = sample < 0 ? MagW'(-sample) : MagW'(sample);
-      if ((sample >= 7'sd31 - margin) || (sample <= margin - 7'sd32)) begin
-        near_c = near_c + 1'b1;
-      end
-      half_c[i/4] = half_c[i/4] + HalfW'(top_tad_adc_data[i]);
-      if (magnitude > peak_c) begin
-        peak_c = magnitude;
-      end
+      sample       = (SWR_ADC_W + 1)'(top_tad_adc_data[i]);
+      margin       = $signed({4'd0, par_c.sat_margin});
+      magnitude[i] = sample < 0 ? MagW'(-sample) : MagW'(sample);
+      near_bits[i] = (sample >= 7'sd31 - margin) || (sample <= margin - 7'sd32);
+      half_c[i/4]  = half_c[i/4] + HalfW'(top_tad_adc_data[i]);
     end
+    for (int i = 0; i < SWR_LANES / 2; i++) begin
+      peak_pair[i] = (magnitude[2*i] > magnitude[2*i+1]) ? magnitude[2*i] : magnitude[2*i+1];
+    end
+    for (int i = 0; i < SWR_LANES / 4; i++) begin
+      peak_quad[i] = (peak_pair[2*i] > peak_pair[2*i+1]) ? peak_pair[2*i] : peak_pair[2*i+1];
+    end
+    peak_c = (peak_quad[0] > peak_quad[1]) ? peak_quad[0] : peak_quad[1];
+    near_c = CountW'($countones(near_bits));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +236,8 @@ module swr_tad
 
   mark_t               mark_s2;
   logic                event_s2;
-  logic                begin_s2;
+  logic                ta_begin_s2;
+  logic                md_begin_s2;
   logic  [EventsW-1:0] ta_count_q;
   logic  [EventsW-1:0] md_count_q;
   logic                ta_begin_c;
@@ -268,26 +275,36 @@ module swr_tad
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_s2    <= '0;
-      event_s2   <= 1'b0;
-      begin_s2   <= 1'b0;
-      ta_count_q <= '0;
-      md_count_q <= '0;
+      mark_s2     <= '0;
+      event_s2    <= 1'b0;
+      ta_begin_s2 <= 1'b0;
+      md_begin_s2 <= 1'b0;
     end else begin
-      mark_s2  <= mark_s1;
-      event_s2 <= mark_s1.word && (ta_c || defect_c);
-      begin_s2 <= ta_begin_c || md_begin_c;
-      if (mark_s1.start) begin
-        ta_count_q <= EventsW'(ta_begin_c);
-        md_count_q <= EventsW'(md_begin_c);
-      end else begin
-        if (ta_begin_c && (ta_count_q != '1)) ta_count_q <= ta_count_q + 1'b1;
-        if (md_begin_c && (md_count_q != '1)) md_count_q <= md_count_q + 1'b1;
-      end
+      mark_s2     <= mark_s1;
+      event_s2    <= mark_s1.word && (ta_c || defect_c);
+      ta_begin_s2 <= ta_begin_c;
+      md_begin_s2 <= md_begin_c;
     end
   end
 
-  assign tad_cfg_event = begin_s2;
+  // EVENT COUNTS
+  // The counts trail the hit tests by a cycle to keep the increment off the
+  // defect test's path, and the report takes them when the stop marker is one
+  // stage further on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_count_q <= '0;
+      md_count_q <= '0;
+    end else if (mark_s2.start) begin
+      ta_count_q <= EventsW'(ta_begin_s2);
+      md_count_q <= EventsW'(md_begin_s2);
+    end else begin
+      if (ta_begin_s2 && (ta_count_q != '1)) ta_count_q <= ta_count_q + 1'b1;
+      if (md_begin_s2 && (md_count_q != '1)) md_count_q <= md_count_q + 1'b1;
+    end
+  end
+
+  assign tad_cfg_event = ta_begin_s2 || md_begin_s2;
 
   // FLAGGED SPAN
   // Word w leaves in cycle t(w)+4, when the hits of the words up to t(w)+2 are
@@ -370,8 +387,10 @@ module swr_tad
       end
       if (mark_s1.stop) begin
         pend_seq_q <= seq_q;
-        pend_ta_q  <= ta_count_q;
-        pend_md_q  <= md_count_q;
+      end
+      if (mark_s2.stop) begin
+        pend_ta_q <= ta_count_q;
+        pend_md_q <= md_count_q;
       end
       if (mark_d2.stop) begin
         report_q <= '{
