@@ -227,12 +227,16 @@ them as its chapter states. In short:
 Events at special places
 ------------------------
 
-**Preamble.** The flagged words are skipped by every preamble loop. When the
-flags cover a sample word of acquisition block A or B, the feed-forward load is
-skipped and the acquisition-gain loop pulls the phase and frequency in on the
-rest of the preamble. Such a sector is outside the acquisition target. If
-enough of the preamble is left the sector finds its sync mark and decodes
-normally. Otherwise it closes with ``no_sync``.
+**Preamble.** The flagged words are skipped by every preamble loop, and the
+sector goes on with the updates it has. When the flags miss acquisition blocks
+A and B (sample words 2 to 5 and 14 to 19 after the zero-phase start) and the
+sync mark, the sector finds its mark and decodes normally, with its loops short
+of the skipped updates.
+When they cover a word of block A or B, the feed-forward load is skipped and
+only the acquisition-gain loop, from bit 153 on, pulls the phase and frequency
+in. Such a sector is outside the acquisition target. It may find its mark and
+decode, or close with ``no_sync``, and in both cases it has one close and a
+status. When the flags reach the sync mark, the next paragraph applies.
 
 **Sync mark.** The sync search counts an erased decision as a mismatch,
 whatever its value. The mark is found where it lies if its erased bits and the

@@ -156,7 +156,27 @@ async def one_then_clean(env, first):
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_asperity_in_preamble(dut):
+async def test_asperity_between_acquisition_blocks(dut):
+    """A short saturation between blocks A and B: the loops hold, the load stays, and the sector decodes."""
+    env = await started(dut, 36, ready_rate=1.0)
+    await env.commit(0, live_bank())
+    clean = readback(noiseless(phase=0.3), DATA_BITS, 9)
+    hit = with_samples(clean, 64, 6, saturate, base=clean.preamble.start)
+    report, irq = await one_then_clean(env, hit)
+    await env.send(rows_of([plan_of(clean)]))
+    await env.wait_beats_for(2, limit=4000)
+
+    statuses = [status for _, status, _ in env.dones]
+    assert statuses == [0, 0], f"statuses {[hex(s) for s in statuses]}"
+    assert report["ta"] == 1 and irq & TAD_EVENT, f"record {report}, IRQ_STATUS {irq:#x}"
+    port, _ = port_sectors(env.beats)
+    test_top.assert_decodes(port[0], clean.data_bits, "sector with the asperity in its preamble")
+    test_top.assert_decodes(port[1], clean.data_bits, "sector after it")
+    await finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_asperity_over_acquisition_block(dut):
     """Saturation over acquisition block B: the sector closes, decodes if it synced, and the next is clean."""
     env = await started(dut, 34, ready_rate=1.0)
     await env.commit(0, live_bank())
