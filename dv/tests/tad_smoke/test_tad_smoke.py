@@ -9,7 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
 import test_top  # noqa: E402
 from test_top import FIR, TARGET, finish, noiseless, readback, rows_of, started  # noqa: E402
-from topenv import IRQ_STATUS, STATUS, SectorPlan, make_bank, port_sectors, sector_bits  # noqa: E402
+from topenv import IRQ_STATUS, SAVE_BASE, STATUS, SectorPlan, make_bank, port_sectors, sector_bits  # noqa: E402
+from swr_model import fixed  # noqa: E402
 
 VERSION = 0x0004
 TAD_SECTOR = 0x0080
@@ -72,6 +73,18 @@ def errors_outside(beats, data_bits, first, last):
     return int(np.count_nonzero((hard != data_bits) & keep))
 
 
+async def loop_state(env, buffer):
+    """Gain, baseline, frequency and FIR taps from a save buffer."""
+    base = SAVE_BASE[buffer]
+    fe = await env.read(base + 0x008)
+    freq = await env.read(base + 0x00C)
+    eq = 0
+    for index in range(4):
+        eq |= (await env.read(base + 0x010 + 4 * index)) << (32 * index)
+    taps = [fixed.wrap((eq >> (10 * tap)) & 0x3FF, 10) for tap in range(10)]
+    return dict(gain=fe & 0xFFF, base=fixed.wrap((fe >> 12) & 0xFFF, 12), freq=fixed.wrap(freq, 32), taps=taps)
+
+
 async def record(env):
     value = await env.read(TAD_SECTOR)
     words = await env.read(TAD_WORDS)
@@ -93,8 +106,17 @@ async def test_saturation_200_samples_in_data(dut):
     await env.wait_dones(2)
     report = await record(env)
     irq = await env.read(IRQ_STATUS)
+    before = await loop_state(env, 0)
+    after = await loop_state(env, 1)
     await env.send(rows_of([plan_of(clean)]))
     await env.wait_beats_for(3, limit=4000)
+
+    # The loops hold over the flagged words, so the sector with the asperity moves
+    # them about as little as the clean sector before it did.
+    dut._log.info("loops after the clean sector %s, after the asperity %s", before, after)
+    assert abs(after["gain"] - before["gain"]) <= 16 and abs(after["base"] - before["base"]) <= 64
+    assert abs(after["freq"] - before["freq"]) <= 2**30 // 10000
+    assert max(abs(a - b) for a, b in zip(after["taps"], before["taps"])) <= 4
 
     statuses = [status for _, status, _ in env.dones]
     assert statuses == [0, STATUS["erasures"], 0], f"statuses {[hex(s) for s in statuses]}"
