@@ -93,6 +93,8 @@ module swr_top
   swr_lts_upd_t                     lts_ddnp_est;
   swr_lts_upd_t                     lts_cfg_est;
   logic           [  SWR_LANES-1:0] tad_fe_erase;
+  swr_tad_report_t                  tad_cfg_report;
+  logic                             tad_cfg_event;
 
   swr_snap_hdr_t                    fe_cfg_snap_hdr;
   swr_fe_snap_t                     fe_cfg_snap;
@@ -109,10 +111,6 @@ module swr_top
   swr_status_t                      out_fmt_sector_status;
   logic           [  SWR_SEQ_W-1:0] out_fmt_sector_seq;
   logic                             out_cfg_discard;
-
-  // OPTIONAL UNITS
-  // The defect detector is not built yet, so both builds drive no erasures.
-  assign tad_fe_erase = '0;
 
   // SIGNAL-QUALITY MONITOR
   swr_det_rel_t    det_mon_rel;
@@ -138,6 +136,27 @@ module swr_top
     assign unused_mon_inputs = ^{det_mon_rel, cfg_mon_freeze};
     assign mon_cfg_live      = '0;
     assign mon_cfg_result    = '0;
+  end
+
+  // DEFECT DETECTOR
+  if (SWR_TAD_EN) begin : g_tad
+    swr_tad u_tad (
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .top_tad_adc_valid (top_fe_adc_valid),
+        .top_tad_adc_data  (top_fe_adc_data),
+        .top_tad_read_gate (top_fe_read_gate),
+        .top_tad_servo_gate(top_fe_servo_gate),
+        .cfg_tad_sector    (cfg_fe_sector),
+        .cfg_banks         (cfg_banks),
+        .tad_fe_erase      (tad_fe_erase),
+        .tad_cfg_report    (tad_cfg_report),
+        .tad_cfg_event     (tad_cfg_event)
+    );
+  end else begin : g_no_tad
+    assign tad_fe_erase   = '0;
+    assign tad_cfg_report = '0;
+    assign tad_cfg_event  = 1'b0;
   end
 
   // REGISTERS AND COMMIT
@@ -182,6 +201,8 @@ module swr_top
       .out_cfg_status   (out_fmt_sector_status),
       .out_cfg_seq      (out_fmt_sector_seq),
       .out_cfg_discard  (out_cfg_discard),
+      .tad_cfg_report   (tad_cfg_report),
+      .tad_cfg_event    (tad_cfg_event),
       .irq              (irq)
   );
 
