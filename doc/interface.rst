@@ -480,7 +480,7 @@ Register fields
    * - BANK_OPEN
      - OPEN0
      - 7:0
-     - sectors of bank 0 started and not yet closed
+     - sectors of bank 0 started and not yet taken off by their close
    * - BANK_OPEN
      - OPEN1
      - 15:8
@@ -852,7 +852,7 @@ Firmware loads the parameters of the next head and zone into an idle bank and
 marks it complete. The bank then waits for a sector start whose head and zone
 match its ID, becomes active, and carries that sector and the following ones
 until another bank takes over. It is then draining until its last sector has
-closed, and idle again after that.
+passed every unit that uses the bank's state, and idle again after that.
 
 .. list-table::
    :header-rows: 1
@@ -875,7 +875,7 @@ closed, and idle again after that.
      - refused
    * - draining
      - another bank became active
-     - the first cycle in which its open-sector count is zero
+     - the cycle after the first cycle in which its open-sector count is zero
      - refused
 
 A sector starts on the first cycle in which the gate registers show read gate
@@ -902,13 +902,34 @@ At a sector start the bank is chosen in this order:
 ``bank_load`` if it is the first sector after reset, if the previous sector had
 no active bank, or if its bank differs from the previous sector's.
 
-Every sector start adds one to the open-sector count of its bank tag, and every
-close leaving the detector takes one from the count of its own tag, in the same
-cycle if both occur. A draining bank becomes idle in the cycle after the first
-cycle in which its count is zero, so a bank stays draining for at least one
-cycle. ``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. Because a bank is
-write-protected from ``CMD.COMPLETE`` until it is idle again, the parameters that
-a sector's units load cannot change while any of its words is in the pipeline.
+Every sector start adds one to the open-sector count of its bank tag. A close
+takes one from the count of its own tag once it has passed every unit that reads
+or writes the bank's state after the equalizer: the detector, the DDNP
+adaptation and snapshot, and the LTS loop with its estimate report and snapshot.
+With the sector's ``fmt_sector_done`` in cycle D, this is at the end of cycle
+D+8, so ``BANK_OPEN`` shows the lower count from cycle D+9. A start and a close
+of one bank at the same clock edge cancel.
+
+A draining bank becomes idle in the cycle after the first cycle in which its
+count is zero, so a bank stays draining for at least one cycle.
+``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. When the last sector of a
+draining bank has its sector done in cycle D, the bank is idle, and
+``BANK_STATE`` and ``IRQ_STATUS.BANK_IDLE`` show it, from cycle D+10.
+
+Firmware may reload a bank from the first cycle in which it is idle. A bank write
+or ``CMD.COMPLETE`` whose access cycle is D+10 or later is accepted, and one in
+cycle D+9 or earlier is refused with ``pslverr``. A ``CMD.COMPLETE`` in cycle
+D+10 makes the bank complete from D+11, and a sector that starts in D+11 can
+activate it. Firmware learns that a bank is idle from ``BANK_STATE``, or from
+``IRQ_STATUS.BANK_IDLE`` and ``irq``, and needs no wait of its own after that.
+
+By then every unit has finished with the bank's last sector: its DDNP table
+adaptation and LTS estimates are final, and its save-buffer entries are written.
+A reload therefore changes neither that sector's adaptation nor its snapshot,
+and the next sector on the bank starts from the reloaded values only. Because a
+bank is write-protected from ``CMD.COMPLETE`` until it is idle again, the
+parameters that a sector's units load cannot change while any of its words is in
+the pipeline.
 
 Bank commands
 -------------

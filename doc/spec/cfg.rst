@@ -45,6 +45,14 @@ Ports
      - ``swr_close_t``
      - in
      - a sector's close has left the detector merge
+   * - ``ddnp_cfg_done``
+     - ``swr_close_t``
+     - in
+     - a close has passed the DDNP adaptation and snapshot
+   * - ``lts_cfg_done``
+     - ``swr_close_t``
+     - in
+     - a close has passed the LTS integrator, report and snapshot
    * - ``<unit>_cfg_snap_hdr``, ``<unit>_cfg_snap``
      - ``swr_snap_hdr_t`` and the unit's snapshot struct
      - in
@@ -107,9 +115,50 @@ edge a bank takes the first of these that applies:
 
 The command checks in the interface document make the last two exclusive with
 the first three. The count of a bank adds the sector start of its tag and
-subtracts the close of its tag in the same cycle. The counts are not saturated.
-A sector number has eight bits, so no more than 255 sectors can be in flight, and
-the checker asserts that a count never wraps.
+subtracts a retired close of its tag in the same cycle. The counts are not
+saturated. A sector number has eight bits, so no more than 255 sectors can be in
+flight, and the checker asserts that a count never wraps.
+
+Closes and retirement
+---------------------
+
+The close of a sector reaches three places that still use its bank's state after
+the equalizer, each of which reports it once with the close's tag:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - raised when
+     - cycle, for a close on ``det_dec_word`` in cycle c
+   * - ``det_cfg_close``
+     - the close leaves the merge, so no window of the sector reads the DDNP
+       working copy any more
+     - c
+   * - ``ddnp_cfg_done``
+     - the adaptation's last write for the sector has landed and the DDNP
+       snapshot header is presented, in the same cycle as ``ddnp_cfg_snap_hdr``
+     - c+8
+   * - ``lts_cfg_done``
+     - the close's integrator step has landed, with its report on
+       ``lts_ddnp_est`` if the loop is enabled, and the LTS snapshot header is
+       presented, in the same cycle as ``lts_cfg_snap_hdr``
+     - c+9
+
+The front end, timing recovery and the equalizer write their save-buffer
+entries before the close leaves the detector, so these three cover the save
+buffers too. Each unit raises its done for every close, with or without
+``snap_en``, because the count does not depend on the snapshot.
+
+Closes pass every unit in sector order, so the k-th report of a unit for a bank
+belongs to the k-th close of that bank. The commit controller keeps, per bank
+and per input, a two-bit count of reports not yet matched by the other inputs. A
+close is retired, and its bank's open count falls by one, in the cycle in which
+every input has an unmatched report for that bank, counting the reports of that
+cycle. At most one close per bank is retired per cycle. With the latencies in
+the table a close retires at c+9, but the join does not rely on them: a later
+change of a unit's latency moves the retirement with it. The checker asserts
+that a pending count never wraps.
 
 The sequence number, the previous sector's bank and whether that sector had an
 active bank are registered at each start. ``bank_load`` is set when the previous
@@ -179,7 +228,7 @@ Verification
   ``pready``, ``pslverr``, ``prdata``, ``irq`` and ``cfg_fe_sector`` in every
   cycle, for the default and the reduced build side by side.
 * ``formal/swr_cfg_commit.sby`` checks the commit properties on
-  ``swr_cfg_commit`` alone, with free formatter, command, write and close
+  ``swr_cfg_commit`` alone, with free formatter, command, write, close and done
   inputs. It proves them with PDR for every depth, so the proof is not bounded. The properties are: at most one active bank, no write
   enable for a bank that is not idle, no draining bank with open sectors turns
   idle, a complete bank leaves only by activation or an accepted cancel, every

@@ -228,16 +228,22 @@ Snapshot
 The front end learns of a sector's close when the close comes back on the
 feedback bus. For a returned word in cycle f with ``ctl.valid``, ``ctl.close``
 and ``ctl.snap_en`` set, ``fe_cfg_snap_hdr`` is valid in cycle f+3 with the
-word's ``seq`` and ``bank``, and ``fe_cfg_snap`` holds ``B`` and ``G``:
+word's ``seq`` and ``bank``, and ``fe_cfg_snap`` holds ``B`` and ``G`` of that
+sector at its close:
 
-* as they stand after the updates at the end of cycle f+2, not counting a bank
-  load at that edge, if the word's ``seq`` is still the last sector started in
-  cycle f+2. The close word's own update is then included.
-* otherwise, the values held at the last sector start. These are the state after
-  the updates at that clock edge and before its bank load.
+* if no later sector has started (``cfg_fe_sector.start``) before cycle f+2, the
+  values after the updates at the end of cycle f+2, not counting a bank load at
+  that edge. The close word's own update is then included.
+* otherwise, the values at the start of the sector that followed it, which are
+  the state after the updates at the end of that start cycle and before its bank
+  load.
 
-The second rule covers a next sector that starts before the close returns.
-Updates of the older sector are dropped from that point, so the held values are
-its final state. The snapshot is wrong only if two sectors start between a
-close leaving the front end and returning to it, which needs two read-gate
-pulses within the loop delay of about 20 cycles.
+The second rule covers a next sector that starts before the close returns, which
+happens when read gate is low for less than the loop delay of about 20 cycles.
+Feedback of the older sector is dropped from that start on, so the values at the
+start are its final state. The front end keeps one such value per save buffer,
+taken at the start that follows a sector with ``snap_en`` and tagged with that
+sector's number. Further sectors that start before the close returns do not
+touch it, because none of them can be given the same buffer while it is busy.
+The rule therefore holds for any read-gate gap and any number of short sectors
+in between.

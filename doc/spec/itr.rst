@@ -564,7 +564,21 @@ Snapshot
 
 When the close word of a sector with ``snap_en`` is on ``itr_eq_word`` in cycle
 o, ``itr_cfg_snap_hdr`` is valid in cycle o+1 with the sector's ``seq`` and
-``bank``, and ``itr_cfg_snap.freq`` holds the ``freq`` of cycle o, sign-extended.
+``bank``, and ``itr_cfg_snap.freq`` holds the sector's ``freq`` at its close,
+sign-extended:
+
+* the ``freq`` of cycle o, if no later sector's ``sos`` has been on
+  ``fe_itr_word`` before cycle o,
+* otherwise the ``freq`` of the cycle in which the next sector's ``sos`` was on
+  ``fe_itr_word``.
+
+The second rule covers a short read-gate gap. The next sector's zero-phase start
+clears ``freq`` at the end of its ``sos`` cycle, which can come before the older
+sector's close has left the packer, so the value of that cycle is the last one
+the older sector's loop held. The unit keeps one such value per save buffer,
+taken at the ``sos`` that follows a sector with ``snap_en`` and tagged with that
+sector's number. No later sector can be given the same buffer while it is busy,
+so the value is never overwritten before its close leaves.
 
 Reset
 -----
