@@ -34,6 +34,8 @@ module swr_cfg
     output swr_sector_t cfg_fe_sector,
     output swr_banks_t  cfg_banks,
     input  swr_close_t  det_cfg_close,
+    input  swr_close_t  ddnp_cfg_done,
+    input  swr_close_t  lts_cfg_done,
 
     // Save-buffer writes
     input swr_snap_hdr_t  fe_cfg_snap_hdr,
@@ -248,6 +250,8 @@ module swr_cfg
       .commit_apb_bank_error  (bank_error),
       .commit_bank_write_en   (bank_write_en),
       .det_cfg_close          (det_cfg_close),
+      .ddnp_cfg_done          (ddnp_cfg_done),
+      .lts_cfg_done           (lts_cfg_done),
       .ctrl_commit_snap_en    (ctrl_snap_en_q),
       .save_commit_busy       (save_busy),
       .cfg_fe_sector          (cfg_fe_sector),

@@ -24,9 +24,11 @@ module swr_cfg_commit
     output logic                  commit_apb_bank_error,
     output logic [ SWR_BANKS-1:0] commit_bank_write_en,
 
-    // Closes from the detector merge, counted by bank only
+    // Close reports of the detector merge, the DDNP unit and the LTS loop, used by bank only
     /* verilator lint_off UNUSEDSIGNAL */
     input swr_close_t det_cfg_close,
+    input swr_close_t ddnp_cfg_done,
+    input swr_close_t lts_cfg_done,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Save-buffer state
@@ -240,6 +242,46 @@ module swr_cfg_commit
     end
   end
 
+  // CLOSE RETIREMENT
+  // A close keeps its bank's count until the detector, the DDNP unit and the LTS
+  // loop have all reported it, because the last two still adapt and snapshot the
+  // bank's state after the close has left the detector.
+  localparam int unsigned REPORTS = 3;
+  localparam int unsigned PENDING_W = 4;  // reports trail the first by up to 9 cycles
+
+  logic [  REPORTS-1:0]                                report_valid;
+  logic [  REPORTS-1:0][SWR_BANK_W-1:0]                report_bank;
+  logic [SWR_BANKS-1:0][   REPORTS-1:0]                report_now;
+  logic [SWR_BANKS-1:0][   REPORTS-1:0][PENDING_W-1:0] pending_q;
+  logic [SWR_BANKS-1:0]                                retire;
+
+  assign report_valid = {lts_cfg_done.valid, ddnp_cfg_done.valid, det_cfg_close.valid};
+  assign report_bank  = {lts_cfg_done.bank, ddnp_cfg_done.bank, det_cfg_close.bank};
+
+  always_comb begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      retire[b] = 1'b1;
+      for (int u = 0; u < REPORTS; u++) begin
+        report_now[b][u] = report_valid[u] && (report_bank[u] == SWR_BANK_W'(b));
+        retire[b] = retire[b] && (report_now[b][u] || (pending_q[b][u] != '0));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        for (int u = 0; u < REPORTS; u++) begin
+          if (report_now[b][u] || retire[b]) begin
+            pending_q[b][u] <= pending_q[b][u] + PENDING_W'(report_now[b][u]) - PENDING_W'(retire[b]);
+          end
+        end
+      end
+    end
+  end
+
   // STATES AND OPEN COUNTS
   logic [SWR_BANKS-1:0] drained;
 
@@ -262,9 +304,7 @@ module swr_cfg_commit
         end else if (cmd_done_cancel && (apb_commit_cmd_bank == SWR_BANK_W'(b))) begin
           state_q[b] <= STATE_IDLE;
         end
-        open_q[b] <= open_q[b]
-                     + 8'(start && (tag == SWR_BANK_W'(b)))
-                     - 8'(det_cfg_close.valid && (det_cfg_close.bank == SWR_BANK_W'(b)));
+        open_q[b] <= open_q[b] + 8'(start && (tag == SWR_BANK_W'(b))) - 8'(retire[b]);
       end
     end
   end

@@ -16,10 +16,10 @@ module swr_ddnp
     input  swr_tgt_upd_t                     eq_ddnp_tgt,
     input  swr_lts_upd_t                     lts_ddnp_est,
     output swr_snap_hdr_t                    ddnp_cfg_snap_hdr,
-    output swr_ddnp_snap_t                   ddnp_cfg_snap
+    output swr_ddnp_snap_t                   ddnp_cfg_snap,
+    output swr_close_t                       ddnp_cfg_done
 );
 
-  localparam int unsigned SNAP_DELAY = 7;  // adaptation of the close word has landed
   localparam int unsigned BOUNDARY_DELAY = 7;
 
   // LOAD AND WINDOW BOUNDARIES
@@ -67,13 +67,15 @@ module swr_ddnp
   logic            [      SWR_BANKS-1:0]                changed;
   logic            [      SWR_BANKS-1:0]                queued;
   logic            [      SWR_BANKS-1:0]                load_pending;
-  logic            [   SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_held      [SWR_BANKS];
-  logic            [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_held      [SWR_BANKS];
+  logic            [   SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_held        [SWR_BANKS];
+  logic            [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_held        [SWR_BANKS];
 
   logic                                                 adapt_write;
   logic            [     SWR_BANK_W-1:0]                adapt_bank;
   logic            [                4:0]                adapt_pattern;
   swr_ddnp_entry_t                                      adapt_entry;
+  swr_close_t                                           adapt_done;
+  logic                                                 adapt_done_snap;
 
   logic                                                 build_start;
   logic            [     SWR_BANK_W-1:0]                build_bank;
@@ -236,41 +238,44 @@ module swr_ddnp
 
   // ADAPTATION
   swr_ddnp_adapt u_adapt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .det_dec_word (det_dec_word),
-      .copies       (copies),
-      .works        (works),
-      .adapt_write  (adapt_write),
-      .adapt_bank   (adapt_bank),
-      .adapt_pattern(adapt_pattern),
-      .adapt_entry  (adapt_entry)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .det_dec_word   (det_dec_word),
+      .copies         (copies),
+      .works          (works),
+      .adapt_write    (adapt_write),
+      .adapt_bank     (adapt_bank),
+      .adapt_pattern  (adapt_pattern),
+      .adapt_entry    (adapt_entry),
+      .adapt_done     (adapt_done),
+      .adapt_done_snap(adapt_done_snap)
   );
 
-  // SNAPSHOT
-  swr_snap_hdr_t snap_pipe[SNAP_DELAY];
+  // SNAPSHOT AND DONE
+  // The table is read in the cycle after the adaptation's last write for the sector.
+  swr_close_t snap_close_q;
+  logic       snap_take_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < SNAP_DELAY; s++) begin
-        snap_pipe[s] <= '0;
-      end
+      snap_close_q      <= '0;
+      snap_take_q       <= 1'b0;
       ddnp_cfg_snap_hdr <= '0;
+      ddnp_cfg_done     <= '0;
     end else begin
-      snap_pipe[0].valid <= dec_valid && dec_close && det_dec_word.ctl.snap_en;
-      snap_pipe[0].seq   <= det_dec_word.ctl.seq;
-      snap_pipe[0].bank  <= det_dec_word.ctl.bank;
-      for (int s = 1; s < SNAP_DELAY; s++) begin
-        snap_pipe[s] <= snap_pipe[s-1];
-      end
-      ddnp_cfg_snap_hdr <= snap_pipe[SNAP_DELAY-1];
+      snap_close_q            <= adapt_done;
+      snap_take_q             <= adapt_done.valid && adapt_done_snap;
+      ddnp_cfg_snap_hdr.valid <= snap_take_q;
+      ddnp_cfg_snap_hdr.seq   <= snap_close_q.seq;
+      ddnp_cfg_snap_hdr.bank  <= snap_close_q.bank;
+      ddnp_cfg_done           <= snap_close_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (snap_pipe[SNAP_DELAY-1].valid) begin
+    if (snap_take_q) begin
       for (int p = 0; p < SWR_PATTERNS; p++) begin
-        case (snap_pipe[SNAP_DELAY-1].bank)
+        case (snap_close_q.bank)
           2'd1:    ddnp_cfg_snap.table_bits[p] <= {8'd0, copies[1].entry[p][55:0]};
           2'd2:    ddnp_cfg_snap.table_bits[p] <= {8'd0, copies[2].entry[p][55:0]};
           default: ddnp_cfg_snap.table_bits[p] <= {8'd0, copies[0].entry[p][55:0]};

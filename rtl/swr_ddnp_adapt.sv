@@ -15,7 +15,9 @@ module swr_ddnp_adapt
     output logic                             adapt_write,
     output logic            [SWR_BANK_W-1:0] adapt_bank,
     output logic            [           4:0] adapt_pattern,
-    output swr_ddnp_entry_t                  adapt_entry
+    output swr_ddnp_entry_t                  adapt_entry,
+    output swr_close_t                       adapt_done,
+    output logic                             adapt_done_snap
 );
 
   localparam int unsigned N_W = 11;
@@ -450,5 +452,34 @@ module swr_ddnp_adapt
   assign adapt_bank    = bank_a6;
   assign adapt_pattern = pattern_a6;
   assign adapt_entry   = entry_new;
+
+  // CLOSE MARKER
+  // The close moves beside the stages and leaves in the cycle of the last write that
+  // a word of its sector can make, which is A6 of a close word that carries data.
+  localparam int unsigned DONE_STAGES = 6;
+
+  swr_close_t                   done_q      [DONE_STAGES];
+  logic       [DONE_STAGES-1:0] done_snap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < DONE_STAGES; s++) begin
+        done_q[s] <= '0;
+      end
+      done_snap_q <= '0;
+    end else begin
+      done_q[0].valid <= dec_valid && dec_close;
+      done_q[0].bank  <= dec_bank;
+      done_q[0].seq   <= det_dec_word.ctl.seq;
+      done_snap_q[0]  <= det_dec_word.ctl.snap_en;
+      for (int s = 1; s < DONE_STAGES; s++) begin
+        done_q[s]      <= done_q[s-1];
+        done_snap_q[s] <= done_snap_q[s-1];
+      end
+    end
+  end
+
+  assign adapt_done      = done_q[DONE_STAGES-1];
+  assign adapt_done_snap = done_snap_q[DONE_STAGES-1];
 
 endmodule

@@ -14,7 +14,8 @@ module swr_lts
     output swr_lts_upd_t  lts_ddnp_est,
     output swr_lts_upd_t  lts_cfg_est,
     output swr_snap_hdr_t lts_cfg_snap_hdr,
-    output swr_lts_snap_t lts_cfg_snap
+    output swr_lts_snap_t lts_cfg_snap,
+    output swr_close_t    lts_cfg_done
 );
 
   localparam int unsigned SPAN = 3 * SWR_LANES;  // previous, evaluated and arriving word
@@ -661,10 +662,12 @@ module swr_lts
       report_est       <= '0;
       snap_est         <= '0;
       lts_cfg_snap_hdr <= '0;
+      lts_cfg_done     <= '0;
     end else begin
       landed                 <= step_u2 && loop_en;
       reported               <= reported || (step_u2 && loop_en);
       lts_cfg_snap_hdr.valid <= step_u2 && close_u2 && snap_u2;
+      lts_cfg_done.valid     <= step_u2 && close_u2;
       if (step_u2 && loop_en) begin
         landed_bank <= bank_u2;
         report_est  <= next_est;
@@ -672,6 +675,8 @@ module swr_lts
       if (step_u2) begin
         lts_cfg_snap_hdr.seq  <= seq_u2;
         lts_cfg_snap_hdr.bank <= bank_u2;
+        lts_cfg_done.seq      <= seq_u2;
+        lts_cfg_done.bank     <= bank_u2;
         snap_est              <= next_est;
       end
     end

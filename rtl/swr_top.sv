@@ -90,6 +90,8 @@ module swr_top
   swr_bm_set_t    [SWR_ENGINES-1:0] ddnp_det_bm;
   swr_dec_word_t                    det_dec_word;
   swr_close_t                       det_cfg_close;
+  swr_close_t                       ddnp_cfg_done;
+  swr_close_t                       lts_cfg_done;
   swr_lts_upd_t                     lts_ddnp_est;
   swr_lts_upd_t                     lts_cfg_est;
   logic           [  SWR_LANES-1:0] tad_fe_erase;
@@ -143,6 +145,8 @@ module swr_top
       .cfg_fe_sector    (cfg_fe_sector),
       .cfg_banks        (cfg_banks),
       .det_cfg_close    (det_cfg_close),
+      .ddnp_cfg_done    (ddnp_cfg_done),
+      .lts_cfg_done     (lts_cfg_done),
       .fe_cfg_snap_hdr  (fe_cfg_snap_hdr),
       .fe_cfg_snap      (fe_cfg_snap),
       .itr_cfg_snap_hdr (itr_cfg_snap_hdr),
@@ -232,7 +236,8 @@ module swr_top
       .eq_ddnp_tgt      (eq_ddnp_tgt),
       .lts_ddnp_est     (lts_ddnp_est),
       .ddnp_cfg_snap_hdr(ddnp_cfg_snap_hdr),
-      .ddnp_cfg_snap    (ddnp_cfg_snap)
+      .ddnp_cfg_snap    (ddnp_cfg_snap),
+      .ddnp_cfg_done    (ddnp_cfg_done)
   );
 
   // TRANSITION SHIFT LOOP
@@ -246,7 +251,8 @@ module swr_top
       .lts_ddnp_est    (lts_ddnp_est),
       .lts_cfg_est     (lts_cfg_est),
       .lts_cfg_snap_hdr(lts_cfg_snap_hdr),
-      .lts_cfg_snap    (lts_cfg_snap)
+      .lts_cfg_snap    (lts_cfg_snap),
+      .lts_cfg_done    (lts_cfg_done)
   );
 
   // OUTPUT

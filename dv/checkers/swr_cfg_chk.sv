@@ -16,20 +16,23 @@ module swr_cfg_chk
     input logic read_done_q,
 
     // Commit controller
-    input logic                              start,
-    input logic                              hit,
-    input logic        [ SWR_BANKS-1:0]      match,
-    input logic        [SWR_BANK_W-1:0]      hit_bank,
-    input logic        [ SWR_BANKS-1:0][1:0] bank_state,
-    input logic        [ SWR_BANKS-1:0][7:0] open_count,
-    input logic        [SWR_BANK_W-1:0]      tag,
-    input swr_close_t                        det_cfg_close,
-    input logic                              cmd_touch,
-    input logic                              cmd_cancel,
-    input logic        [SWR_BANK_W-1:0]      cmd_bank,
-    input logic                              cmd_error,
-    input swr_banks_t                        cfg_banks,
-    input swr_sector_t                       cfg_fe_sector,
+    input logic                                   start,
+    input logic                                   hit,
+    input logic        [ SWR_BANKS-1:0]           match,
+    input logic        [SWR_BANK_W-1:0]           hit_bank,
+    input logic        [ SWR_BANKS-1:0][1:0]      bank_state,
+    input logic        [ SWR_BANKS-1:0][7:0]      open_count,
+    input logic        [SWR_BANK_W-1:0]           tag,
+    input swr_close_t                             det_cfg_close,
+    input logic        [ SWR_BANKS-1:0]           retire,
+    input logic        [ SWR_BANKS-1:0][2:0]      report_now,
+    input logic        [ SWR_BANKS-1:0][2:0][3:0] pending,
+    input logic                                   cmd_touch,
+    input logic                                   cmd_cancel,
+    input logic        [SWR_BANK_W-1:0]           cmd_bank,
+    input logic                                   cmd_error,
+    input swr_banks_t                             cfg_banks,
+    input swr_sector_t                            cfg_fe_sector,
 
     // Save buffers
     input logic [1:0]       save_busy,
@@ -90,9 +93,16 @@ module swr_cfg_chk
       (bank_state[b] == STATE_DRAINING) && (open_count[b] == 0) |=> bank_state[b] == STATE_IDLE);
 
     count_no_wrap :
-    assert property (
-      !((open_count[b] == 8'hFF) && start && (tag == SWR_BANK_W'(b))
-        && !(det_cfg_close.valid && (det_cfg_close.bank == SWR_BANK_W'(b)))));
+    assert property (!((open_count[b] == 8'hFF) && start && (tag == SWR_BANK_W'(b)) && !retire[b]));
+
+    // A close that one unit has reported and another has not still holds its bank.
+    partial_close_counted :
+    assert property ((pending[b] != '0) |-> open_count[b] != 0);
+
+    for (genvar u = 0; u < 3; u++) begin : g_report
+      pending_no_wrap :
+      assert property (!((pending[b][u] == 4'hF) && report_now[b][u] && !retire[b]));
+    end
 
     close_of_open :
     assert property (
@@ -166,6 +176,9 @@ bind swr_cfg swr_cfg_chk #(
     .open_count(open_count),
     .tag(u_commit.tag),
     .det_cfg_close(det_cfg_close),
+    .retire(u_commit.retire),
+    .report_now(u_commit.report_now),
+    .pending(u_commit.pending_q),
     .cmd_touch(u_commit.cmd_touch),
     .cmd_cancel(u_commit.apb_commit_cmd_cancel),
     .cmd_bank(u_commit.apb_commit_cmd_bank),

@@ -94,6 +94,8 @@ class Inputs:
         self.zone = 0
         self.close_valid = 0
         self.close_bank = 0
+        self.ddnp_done = None     # bank of a DDNP done report
+        self.lts_done = None      # bank of an LTS done report
         self.snap = {}
         self.lts_est = None
         self.done = None
@@ -141,6 +143,7 @@ class CfgModel:
         self.in_sector = False
         self.state = [IDLE] * BANKS
         self.open = [0] * BANKS
+        self.pending = [[0, 0, 0] for _ in range(BANKS)]   # unmatched close, DDNP and LTS reports
         self.prev_valid = False
         self.prev_bank = 0
         self.seq = 0
@@ -350,9 +353,14 @@ class CfgModel:
                 next_state[b] = COMPLETE
             elif cmd is not None and cmd & 3 == b and cmd >> 5 & 1:
                 next_state[b] = IDLE
+        # A close leaves the count once the detector, the DDNP unit and the LTS loop
+        # have all reported it.
+        reports = (inputs.close_bank if inputs.close_valid else None, inputs.ddnp_done, inputs.lts_done)
         for b in range(BANKS):
-            self.open[b] = (self.open[b] + int(start and sector["bank"] == b)
-                            - int(bool(inputs.close_valid) and inputs.close_bank == b)) & 0xFF
+            now = [int(bank == b) for bank in reports]
+            retire = all(n or p for n, p in zip(now, self.pending[b]))
+            self.pending[b] = [p + n - int(retire) for p, n in zip(self.pending[b], now)]
+            self.open[b] = (self.open[b] + int(start and sector["bank"] == b) - int(retire)) & 0xFF
         self.state = next_state
         if start:
             events |= int(sector["hit"] is not None) << IRQ["BANK_SWITCH"]

@@ -35,10 +35,14 @@ module tb_cfg
     output logic                                   sector_snap_en,
     output logic [SWR_BANKS*$bits(swr_bank_t)-1:0] banks,
 
-    // Close
+    // Close and its done reports
     input logic                  close_valid,
     input logic [SWR_BANK_W-1:0] close_bank,
     input logic [ SWR_SEQ_W-1:0] close_seq,
+    input logic                  ddnp_done_valid,
+    input logic [SWR_BANK_W-1:0] ddnp_done_bank,
+    input logic                  lts_done_valid,
+    input logic [SWR_BANK_W-1:0] lts_done_bank,
 
     // Snapshot writes, unit order fe, itr, eq, ddnp, lts
     input logic [                       4:0]                 snap_valid,
@@ -112,6 +116,8 @@ module tb_cfg
       .cfg_fe_sector    (cfg_fe_sector),
       .cfg_banks        (cfg_banks),
       .det_cfg_close    ('{valid: close_valid, bank: close_bank, seq: close_seq}),
+      .ddnp_cfg_done    ('{valid: ddnp_done_valid, bank: ddnp_done_bank, seq: '0}),
+      .lts_cfg_done     ('{valid: lts_done_valid, bank: lts_done_bank, seq: '0}),
       .fe_cfg_snap_hdr  (hdr[0]),
       .fe_cfg_snap      (fe_snap),
       .itr_cfg_snap_hdr (hdr[1]),
@@ -157,6 +163,8 @@ module tb_cfg
       .cfg_fe_sector    (),
       .cfg_banks        (),
       .det_cfg_close    ('{valid: close_valid, bank: close_bank, seq: close_seq}),
+      .ddnp_cfg_done    ('{valid: ddnp_done_valid, bank: ddnp_done_bank, seq: '0}),
+      .lts_cfg_done     ('{valid: lts_done_valid, bank: lts_done_bank, seq: '0}),
       .fe_cfg_snap_hdr  (hdr[0]),
       .fe_cfg_snap      (fe_snap),
       .itr_cfg_snap_hdr (hdr[1]),

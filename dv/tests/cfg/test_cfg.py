@@ -10,6 +10,8 @@ from cfg_model import (ADDRESS, BANK_MASKS, BANK_WORDS, COMPLETE, DRAINING, FIEL
                        snap_words)
 
 PERIOD_NS = 4
+DDNP_DONE_DELAY = 8    # cycles from a close leaving the detector to each unit's done report
+LTS_DONE_DELAY = 9
 BANK_BITS = BANK_WORDS * 32
 UNDEFINED = [0x0028, 0x002C, 0x005C, 0x0068, 0x00FC, 0x0100, 0x01FC, 0x0200 + 4 * SAVE_WORDS,
              0x0400 + 4 * SAVE_WORDS, 0x0600, 0x0FFC, 0x1000 + 4 * BANK_WORDS, 0x13FC, 0x1C00,
@@ -34,13 +36,16 @@ class Env:
         self.errors = []
         self.cycle = 0
         self.sectors = []
+        self.lts_done_cycles = []
+        self.writes = []                # (cycle, paddr, pslverr) of every completed write
         self.rng = random.Random(20261220)
 
     async def start(self):
         dut = self.dut
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
                      "fmt_read_gate", "fmt_servo_gate", "fmt_head", "fmt_zone", "close_valid",
-                     "close_bank", "close_seq", "snap_valid", "snap_seq", "snap_bank", "fe_snap",
+                     "close_bank", "close_seq", "ddnp_done_valid", "ddnp_done_bank",
+                     "lts_done_valid", "lts_done_bank", "snap_valid", "snap_seq", "snap_bank", "fe_snap",
                      "itr_snap", "eq_snap", "ddnp_snap", "lts_snap", "lts_est_valid",
                      "lts_est_bank", "lts_est", "mon_mse", "mon_hist", "done", "done_status",
                      "done_seq", "discard"):
@@ -74,6 +79,8 @@ class Env:
                         read_gate=value("fmt_read_gate"), servo_gate=value("fmt_servo_gate"),
                         head=value("fmt_head"), zone=value("fmt_zone"),
                         close_valid=value("close_valid"), close_bank=value("close_bank"),
+                        ddnp_done=value("ddnp_done_bank") if value("ddnp_done_valid") else None,
+                        lts_done=value("lts_done_bank") if value("lts_done_valid") else None,
                         discard=value("discard"), mon_mse=value("mon_mse"),
                         mon_hist=value("mon_hist"))
         valid = value("snap_valid")
@@ -106,6 +113,10 @@ class Env:
                 self.check("sector_start in reset", int(dut.sector_start.value), 0)
                 continue
             inputs = self.sample()
+            if inputs.lts_done is not None:
+                self.lts_done_cycles.append(self.cycle)
+            if inputs.psel and inputs.penable and inputs.pwrite and int(dut.pready.value):
+                self.writes.append((self.cycle, inputs.paddr, int(dut.pslverr.value)))
             for model, prefix in ((self.model, ""), (self.reduced, "reduced_")):
                 expected = model.outputs(inputs)
                 pready = int(getattr(dut, f"{prefix}pready").value)
@@ -156,12 +167,17 @@ class Env:
         assert len(self.sectors) == count + 1, "no sector start seen"
         return self.sectors[-1]
 
-    async def close(self, bank):
+    async def close(self, bank, delays=(0, DDNP_DONE_DELAY, LTS_DONE_DELAY)):
+        """A close and its done reports, each the given number of cycles after the first edge."""
+        signals = ("close", "ddnp_done", "lts_done")
         await self.edge()
-        self.dut.close_valid.value = 1
-        self.dut.close_bank.value = bank
-        await self.edge()
-        self.dut.close_valid.value = 0
+        for cycle in range(max(delays) + 1):
+            for name, delay in zip(signals, delays):
+                getattr(self.dut, f"{name}_valid").value = int(delay == cycle)
+                getattr(self.dut, f"{name}_bank").value = bank
+            await self.edge()
+        for name in signals:
+            getattr(self.dut, f"{name}_valid").value = 0
 
     async def done(self, status, seq=0, cycles=1):
         await self.edge()
@@ -378,6 +394,53 @@ async def commit_sequence(dut):
     assert (sector["bank"], sector["bank_load"]) == (0, 1)
     states, _ = await env.bank_state()
     assert states == [ACTIVE, COMPLETE, DRAINING]
+    env.finish()
+
+
+@cocotb.test()
+async def close_reports_join(dut):
+    """A draining bank waits for all three reports of its close, in any order, and accepts a
+    reload from the second cycle after the last one and not a cycle earlier."""
+    env = await setup(dut)
+    await env.program(0, 1, 1)
+    await env.cmd(0, complete=1)
+    await env.sector(head=1, zone=1)
+    await env.program(1, 2, 2)
+    await env.cmd(1, complete=1)
+    await env.sector(head=2, zone=2)
+
+    # reports of bank 0's close, LTS first, then the detector, then the DDNP unit
+    for name in ("lts_done", "close", "ddnp_done"):
+        states, _ = await env.bank_state()
+        assert states[0] == DRAINING, f"bank 0 left draining before the {name} report"
+        await env.edge()
+        getattr(dut, f"{name}_valid").value = 1
+        getattr(dut, f"{name}_bank").value = 0
+        await env.edge()
+        getattr(dut, f"{name}_valid").value = 0
+    await env.edge(2)
+    assert (await env.bank_state())[0] == [IDLE, ACTIVE, IDLE]
+
+    # bank 1 drains while firmware keeps writing its first word, at three phases
+    heads = ((2, 2), (1, 1))
+    for offset in range(3):
+        active = 1 - offset % 2
+        other = 1 - active
+        await env.program(other, *heads[other])
+        await env.cmd(other, complete=1)
+        await env.sector(*heads[other])
+        writes = len(env.writes)
+        closing = cocotb.start_soon(env.close(active))
+        await env.edge(LTS_DONE_DELAY - 3 + offset)
+        while not closing.done():
+            await env.raw(1, bank_base(active), heads[active][0] | heads[active][1] << 4, 0xF)
+        for _ in range(2):
+            await env.raw(1, bank_base(active), heads[active][0] | heads[active][1] << 4, 0xF)
+        last_report = env.lts_done_cycles[-1]
+        for cycle, _, error in env.writes[writes:]:
+            assert error == int(cycle < last_report + 2), \
+                f"write in cycle {cycle - last_report} after the last report: pslverr {error}"
+        assert (await env.bank_state())[0][active] == IDLE
     env.finish()
 
 
@@ -734,19 +797,32 @@ async def random_traffic(dut):
 
     async def detector():
         seen = 0
-        for _ in range(6000):
+        reports = {"ddnp_done": [], "lts_done": []}   # (cycle, bank) in close order
+        last = {"ddnp_done": 0, "lts_done": 0}
+        cycle = 0
+        while cycle < 6000 or any(reports.values()):
+            cycle += 1
             await env.edge()
             dut.close_valid.value = 0
             dut.snap_valid.value = 0
             dut.done.value = 0
+            for name, queue in reports.items():
+                due = bool(queue) and queue[0][0] <= cycle
+                getattr(dut, f"{name}_valid").value = int(due)
+                if due:
+                    getattr(dut, f"{name}_bank").value = queue.pop(0)[1]
             while seen < len(env.sectors):
                 open_sectors.append(env.sectors[seen])
                 seen += 1
-            if open_sectors and rng.random() < 0.15:
+            if cycle < 6000 and open_sectors and rng.random() < 0.15:
                 sector = open_sectors.pop(0)
                 dut.close_valid.value = 1
                 dut.close_bank.value = sector["bank"]
                 dut.close_seq.value = sector["seq"]
+                # each unit reports its closes in order, at most one a cycle, some cycles later
+                for name, queue in reports.items():
+                    last[name] = max(last[name] + 1, cycle + rng.randrange(11))
+                    queue.append((last[name], sector["bank"]))
                 if sector["snap_en"]:
                     dut.snap_seq.value = sector["seq"] * 0x0101010101
                     dut.snap_bank.value = sector["bank"] * 0x155
@@ -754,7 +830,7 @@ async def random_traffic(dut):
                 dut.done.value = 1
                 dut.done_status.value = rng.getrandbits(8)
                 dut.done_seq.value = sector["seq"]
-            elif rng.random() < 0.05:
+            elif cycle < 6000 and rng.random() < 0.05:
                 dut.snap_valid.value = rng.getrandbits(5)
                 dut.snap_seq.value = rng.getrandbits(40)
             dut.discard.value = int(rng.random() < 0.1)
