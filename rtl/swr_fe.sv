@@ -401,27 +401,35 @@ module swr_fe
   end
 
   // SNAPSHOT
-  // The state at a sector start is kept because the older sector's close may return after it.
-  swr_fe_snap_t  held_q;
+  // Each save buffer keeps its sector's state from the next start, because the
+  // close may return after that start and after further short sectors. No later
+  // sector is given a busy buffer, so the entry holds until its close returns.
+  swr_fe_snap_t  held_q     [2];
   swr_fe_snap_t  snap_q;
   swr_snap_hdr_t snap_hdr_q;
   swr_fe_snap_t  state_upd;
+  logic          held_fill;
 
   assign state_upd.base = base_acc_upd[BaseAccW-1-:BaseW];
   assign state_upd.gain = gain_acc_upd[GainAccW-1-:GainW];
+  assign held_fill      = start_c && sector_seen_q && snap_en_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q     <= '{base: '0, gain: GainW'(UnityGain)};
+      for (int b = 0; b < 2; b++) begin
+        held_q[b] <= '{base: '0, gain: GainW'(UnityGain)};
+      end
       snap_q     <= '0;
       snap_hdr_q <= '0;
     end else begin
-      if (start_c) held_q <= state_upd;
+      if (held_fill) begin
+        held_q[seq_q[0]] <= state_upd;
+      end
       snap_hdr_q.valid <= fb_snap_f2;
       if (fb_snap_f2) begin
         snap_hdr_q.seq  <= fb_seq_f2;
         snap_hdr_q.bank <= fb_bank_f2;
-        snap_q          <= fb_current ? state_upd : held_q;
+        snap_q          <= fb_current ? state_upd : held_q[fb_seq_f2[0]];
       end
     end
   end

@@ -13,6 +13,9 @@ module swr_itr_pack
     input  logic                                              sync_none,
     input  logic          [SWR_DATA_WORDS_W-1:0]              par_data_words,
     input  logic signed   [  SWR_ITR_FREQ_W-1:0]              nco_freq,
+    input  logic                                              seq_pack_sos,
+    input  logic          [       SWR_SEQ_W-1:0]              seq_pack_seq,
+    input  logic                                              seq_pack_snap_en,
     output logic                                              pack_close,
     output logic          [       SWR_SEQ_W-1:0]              pack_close_seq,
     output swr_z_word_t                                       itr_eq_word,
@@ -293,16 +296,34 @@ module swr_itr_pack
   end
 
   // SNAPSHOT
+  // The next sector's sos clears freq, possibly before the older close has left
+  // the queue, so each save buffer keeps its sector's freq from that sos. No later
+  // sector is given a busy buffer, so the entry holds until its close leaves.
+  logic signed [SWR_ITR_FREQ_W-1:0] held_freq_q  [2];
+  logic                             held_fill;
+  logic                             snap_take;
+  logic                             snap_current;
+
+  assign held_fill    = seq_pack_sos && seq_pack_snap_en;
+  assign snap_take    = (fill_q != '0) && queue_q[0].ctl.close && queue_q[0].ctl.snap_en;
+  assign snap_current = queue_q[0].ctl.seq == seq_pack_seq;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        held_freq_q[b] <= '0;
+      end
       itr_cfg_snap_hdr <= '0;
       itr_cfg_snap     <= '0;
     end else begin
-      itr_cfg_snap_hdr.valid <= (fill_q != '0) && queue_q[0].ctl.close && queue_q[0].ctl.snap_en;
-      if ((fill_q != '0) && queue_q[0].ctl.close && queue_q[0].ctl.snap_en) begin
+      if (held_fill) begin
+        held_freq_q[seq_pack_seq[0]] <= nco_freq;
+      end
+      itr_cfg_snap_hdr.valid <= snap_take;
+      if (snap_take) begin
         itr_cfg_snap_hdr.seq  <= queue_q[0].ctl.seq;
         itr_cfg_snap_hdr.bank <= queue_q[0].ctl.bank;
-        itr_cfg_snap.freq     <= 32'(nco_freq);
+        itr_cfg_snap.freq     <= 32'(snap_current ? nco_freq : held_freq_q[queue_q[0].ctl.seq[0]]);
       end
     end
   end

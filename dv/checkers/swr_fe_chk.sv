@@ -9,7 +9,14 @@ module swr_fe_chk
     input swr_sector_t   cfg_fe_sector,
     input logic          in_sector_q,
     input swr_x_word_t   fe_itr_word,
-    input swr_snap_hdr_t fe_cfg_snap_hdr
+    input swr_snap_hdr_t fe_cfg_snap_hdr,
+
+    // Held snapshot entries
+    input logic                 held_fill,
+    input logic [SWR_SEQ_W-1:0] seq_q,
+    input logic                 fb_snap_f2,
+    input logic                 fb_current,
+    input logic [SWR_SEQ_W-1:0] fb_seq_f2
 );
 
   swr_ctl_t ctl;
@@ -72,6 +79,25 @@ module swr_fe_chk
   ) && $past(
       loaded_bank_q, 4
   ) == ctl.bank);
+
+  // HELD SNAPSHOT ENTRIES
+  // A close that returns after the next start must find its own sector's entry.
+  logic [SWR_SEQ_W-1:0] held_seq_q [2];
+  logic [          1:0] held_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_set_q <= '0;
+    end else if (held_fill) begin
+      held_seq_q[seq_q[0]] <= seq_q;
+      held_set_q[seq_q[0]] <= 1'b1;
+    end
+  end
+
+  held_entry_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fb_snap_f2 && !fb_current
+    |-> held_set_q[fb_seq_f2[0]] && (held_seq_q[fb_seq_f2[0]] == fb_seq_f2));
 
   snapshot_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fe_cfg_snap_hdr.valid));

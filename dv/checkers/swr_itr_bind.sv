@@ -21,5 +21,9 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .pack_marks_new    (u_pack.marks && !u_pack.marks_q),
     .pack_words        (u_pack.words_q),
     .pack_dend_word    (u_pack.dend_word),
-    .par_in_use        (u_seq.par_q)
+    .par_in_use        (u_seq.par_q),
+    .pack_held_fill    (u_pack.held_fill),
+    .pack_sector_seq   (seq_seq),
+    .pack_snap_take    (u_pack.snap_take),
+    .pack_snap_current (u_pack.snap_current)
 );

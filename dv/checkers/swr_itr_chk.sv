@@ -25,7 +25,11 @@ module swr_itr_chk
     input logic                 pack_marks_new,
     input logic          [16:0] pack_words,
     input logic          [16:0] pack_dend_word,
-    input swr_itr_par_t         par_in_use
+    input swr_itr_par_t         par_in_use,
+    input logic                 pack_held_fill,
+    input logic          [ 7:0] pack_sector_seq,
+    input logic                 pack_snap_take,
+    input logic                 pack_snap_current
 );
 
   swr_ctl_t in_ctl;
@@ -138,6 +142,25 @@ module swr_itr_chk
 
   phase_preset_apart_from_block_b :
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_preset && acq_b_group));
+
+  // HELD SNAPSHOT ENTRIES
+  // A close that leaves after the next sos must find its own sector's freq.
+  logic [7:0] held_seq_q [2];
+  logic [1:0] held_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_set_q <= '0;
+    end else if (pack_held_fill) begin
+      held_seq_q[pack_sector_seq[0]] <= pack_sector_seq;
+      held_set_q[pack_sector_seq[0]] <= 1'b1;
+    end
+  end
+
+  held_entry_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_snap_take && !pack_snap_current
+    |-> held_set_q[out_ctl.seq[0]] && (held_seq_q[out_ctl.seq[0]] == out_ctl.seq));
 
   // BANK IN USE
   // Active and draining banks are write-protected, so the parameters loaded on a

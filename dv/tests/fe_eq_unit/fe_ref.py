@@ -47,7 +47,7 @@ def fe_model(cycles, params):
     bank = seq = snap_en = bank_miss = 0
     alpha = base_en = gain_en = base_shift = gain_shift = 0
     acc_b, acc_g = 0, 1024 << 12
-    held = (0, 1024)
+    after = {}                      # sector number: state at the start of the next sector
     alpha_at = []
     pending = {}
     built = []
@@ -93,12 +93,12 @@ def fe_model(cycles, params):
             if job["use"] and current and gain_en:
                 upd_g = satu(acc_g - floor_shift(job["sa"] << 8, gain_shift), 24)
             if job["snap"]:
-                state = (floor_shift(upd_b, 8), upd_g >> 12) if current else held
+                state = (floor_shift(upd_b, 8), upd_g >> 12) if current else after[job["seq"]]
                 result.snaps.append((t + 1, job["seq"], job["bank"], state[0], state[1]))
 
         # end of cycle
-        if start:
-            held = (floor_shift(upd_b, 8), upd_g >> 12)
+        if start and seen:
+            after[seq] = (floor_shift(upd_b, 8), upd_g >> 12)
         if start and inp.bank_load:
             par = params[inp.bank]
             alpha, base_en, gain_en = par.asym_alpha, par.base_en, par.gain_en

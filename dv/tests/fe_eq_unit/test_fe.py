@@ -124,8 +124,9 @@ class Formatter:
         self.seq = 0
         self.last_bank = None
         self.sector = None
+        self.previous = None
 
-    def cycle(self, read_gate, servo_gate, adc_valid, adc, fb=None, erase=0, bank=None):
+    def cycle(self, read_gate, servo_gate, adc_valid, adc, fb=None, erase=0, bank=None, snap_en=None):
         inp = Cycle(adc_valid=adc_valid, adc=adc, read_gate=read_gate, servo_gate=servo_gate,
                     erase=erase, fb=fb)
         if read_gate and not self.read_gate:
@@ -141,7 +142,8 @@ class Formatter:
             inp.bank_load = int(bank != self.last_bank)
             inp.bank_miss = int(self.rng.random() < 0.2)
             inp.seq = self.seq
-            inp.snap_en = int(self.rng.random() < 0.7)
+            inp.snap_en = int(self.rng.random() < 0.7) if snap_en is None else snap_en
+            self.previous = self.sector
             self.sector = dict(seq=self.seq, bank=bank, snap_en=inp.snap_en)
             self.last_bank = bank
             self.seq = (self.seq + 1) & 0xFF
@@ -159,9 +161,10 @@ def random_fb(rng, formatter, close_rate=0.02):
     sector = formatter.sector
     if sector is None or rng.random() < 0.2:
         return None
+    if formatter.previous is not None and rng.random() < 0.1:
+        sector = formatter.previous
     ctl = CTL.zero()
-    ctl.update(valid=1, preamble=int(rng.random() < 0.7),
-               seq=sector["seq"] if rng.random() < 0.9 else (sector["seq"] - 1) & 0xFF,
+    ctl.update(valid=1, preamble=int(rng.random() < 0.7), seq=sector["seq"],
                bank=sector["bank"], snap_en=sector["snap_en"],
                empty=int(rng.random() < 0.05), servo=int(rng.random() < 0.05),
                erase=rng.randrange(256) if rng.random() < 0.05 else 0,
@@ -291,6 +294,35 @@ async def snapshot_after_next_start(dut):
         cycles.append(fmt.cycle(read_gate, 0, 1, (3,) * LANES, fb=fb, bank=0 if t < 60 else 1))
     _, snaps, _ = await check(dut, cycles, params)
     assert len(snaps) == 1 and snaps[0][1] == 0, snaps
+
+
+@cocotb.test()
+async def snapshot_every_gap(dut):
+    """Read gate low for 1 to 25 cycles before a short sector and again before the next, with every
+    word returning 18 cycles later: each snapshot holds its own sector's state at its close."""
+    delay = 18
+    rng = random.Random(7)
+    params = [FeParams(base_en=1, gain_en=1, base_shift=3, gain_shift=3, gain_init=1000 + 40 * b,
+                       base_init=60 * b - 60) for b in range(3)]
+    await reset(dut, params)
+    fmt = Formatter(rng, params)
+    cycles = []
+    for gap in range(25):
+        # the third sector shares the first one's buffer, which is still busy
+        plan = [(1, 30, 0), (0, gap + 1, 0), (1, 3, 1), (0, gap + 1, 0), (1, 12, 2), (0, 30, 0)]
+        for read_gate, length, bank in plan:
+            for _ in range(length):
+                adc = tuple(rng.randrange(-32, 32) for _ in range(LANES))
+                cycles.append(fmt.cycle(read_gate, 0, 1, adc, bank=bank, snap_en=int(bank != 2)))
+
+    # every word comes back as feedback, the abort word as the close
+    for t, ctl, _ in fe_model(cycles, params).words:
+        if t + delay < len(cycles):
+            back = dict(ctl, close=ctl["abort"], preamble=int(not ctl["abort"]), abort=0)
+            cycles[t + delay].fb = dict(ctl=back, ahat=rng.randrange(256),
+                                        err=[rng.randrange(-30, 30) for _ in range(LANES)])
+    _, snaps, _ = await check(dut, cycles, params)
+    assert len(snaps) == 2 * 25, f"{len(snaps)} snapshots"
 
 
 @cocotb.test()

@@ -537,6 +537,51 @@ async def bank_switch_and_snapshot(dut):
 
 
 @cocotb.test()
+async def snapshot_every_gap(dut):
+    """Two acquired sectors and a third one, read gate low 0 to 24 cycles between them: each
+    snapshot holds the frequency its own sector had at its close."""
+    taus = (round(1.001 * TAU_ONE), round(1.37 * TAU_ONE), round(1.2 * TAU_ONE))
+    await reset(dut, itr_par(tau=taus[0], acq_kp=3))
+    dut.itr_par1.value = itr_par(tau=taus[1], acq_kp=3)
+    dut.itr_par2.value = itr_par(tau=taus[2], acq_kp=3)
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    rng = np.random.default_rng(23)
+    inputs = []
+    for tau, ppm in zip(taus[:2], (1000.0, -1000.0)):
+        config = channel.ChannelConfig(ppm=ppm, snr_db=24.0, tau=tau / TAU_ONE)
+        adc = channel.readback(config=config, rng=rng, data_len=512).adc.reshape(-1, LANES)[:40]
+        inputs.append([[int(v) for v in np.clip(word * 4, -128, 127)] for word in adc])
+    expected = []
+    for bank, words in enumerate(inputs):
+        model = Itr(taus[bank], acq_kp=3)
+        for smp in words:
+            model.push(smp)
+        model.push([0] * LANES)
+        assert model.loaded, f"bank {bank}: acquisition did not load"
+        expected.append(model.freq)
+
+    run = Run(dut)
+    seq, wanted = 0, {}
+    for gap in range(25):
+        for bank in range(3):
+            words = inputs[bank] if bank < 2 else inputs[0][:6]
+            snap = int(bank < 2)
+            await run.step(x_word(sos=1, bank_load=1, bank=bank, seq=seq, snap_en=snap))
+            for smp in words:
+                await run.step(x_word(smp, bank=bank, seq=seq, snap_en=snap))
+            await run.step(x_word(abort=1, bank=bank, seq=seq, snap_en=snap))
+            if snap:
+                wanted[seq] = (bank, expected[bank])
+            seq = (seq + 1) & 0xFF
+            await run.idle(gap)
+    await run.idle(30)
+    seen = {hdr["seq"]: (hdr["bank"], snap["freq"]) for _, hdr, snap in run.snaps}
+    wrong = [(s, seen.get(s), want) for s, want in wanted.items() if seen.get(s) != want]
+    assert len(run.snaps) == len(wanted) and not wrong, f"{len(wrong)} wrong snapshots, first {wrong[:3]}"
+
+
+@cocotb.test()
 async def reset_mid_sector(dut):
     """A reset in mid-sector drops the sector; the next sector after reset starts clean."""
     tau = int(1.09 * TAU_ONE)
