@@ -2,6 +2,8 @@ bind swr_ddnp swr_ddnp_chk u_ddnp_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .eq_det_ctl       (eq_det_ctl),
+    .det_dec_word     (det_dec_word),
+    .ddnp_cfg_done    (ddnp_cfg_done),
     .det_ddnp_bm_req  (det_ddnp_bm_req),
     .ddnp_det_bm      (ddnp_det_bm),
     .swap_taps        (swap_taps),

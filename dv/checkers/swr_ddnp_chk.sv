@@ -4,10 +4,12 @@ module swr_ddnp_chk
 (
     input logic                             clk,
     input logic                             rst_n,
-    // Only the load marker and the tag are checked.
+    // Only the markers and the tags are checked.
     // verilator lint_off UNUSEDSIGNAL
     input swr_ctl_t                         eq_det_ctl,
+    input swr_dec_word_t                    det_dec_word,
     // verilator lint_on UNUSEDSIGNAL
+    input swr_close_t                       ddnp_cfg_done,
     input swr_bm_req_t    [SWR_ENGINES-1:0] det_ddnp_bm_req,
     input swr_bm_set_t    [SWR_ENGINES-1:0] ddnp_det_bm,
     input logic                             swap_taps,
@@ -85,5 +87,64 @@ module swr_ddnp_chk
   ) && !$isunknown(
       ddnp_cfg_snap_hdr
   ));
+
+
+  // DONE REPORT AND RELOADS
+  // The done report follows a close on the decision stream by 8 cycles, and a
+  // bank is loaded again only after every earlier close of it has been reported.
+  // Sectors with bank_miss are left out, because a sector that starts with no
+  // active bank runs on an idle bank 0.
+  localparam int unsigned DONE_DELAY = 8;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  miss;
+    logic [SWR_BANK_W-1:0] bank;
+    logic [SWR_SEQ_W-1:0]  seq;
+  } close_mark_t;
+
+  close_mark_t       close_q  [DONE_DELAY];
+  logic        [7:0] inside_q [ SWR_BANKS];
+  logic              close_in;
+
+  assign close_in = eq_det_ctl.valid && eq_det_ctl.close && !eq_det_ctl.status.bank_miss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < DONE_DELAY; s++) begin
+        close_q[s] <= '0;
+      end
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        inside_q[b] <= '0;
+      end
+    end else begin
+      close_q[0] <= '{
+          valid: det_dec_word.ctl.valid && det_dec_word.ctl.close,
+          miss: det_dec_word.ctl.status.bank_miss,
+          bank: det_dec_word.ctl.bank,
+          seq: det_dec_word.ctl.seq
+      };
+      for (int s = 1; s < DONE_DELAY; s++) begin
+        close_q[s] <= close_q[s-1];
+      end
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        inside_q[b] <= inside_q[b] + 8'(close_in && (eq_det_ctl.bank == SWR_BANK_W'(b)))
+            - 8'(close_q[DONE_DELAY-1].valid && !close_q[DONE_DELAY-1].miss
+                 && (close_q[DONE_DELAY-1].bank == SWR_BANK_W'(b)));
+      end
+    end
+  end
+
+  done_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ddnp_cfg_done.valid == close_q[DONE_DELAY-1].valid
+    && (!ddnp_cfg_done.valid || ((ddnp_cfg_done.bank == close_q[DONE_DELAY-1].bank)
+                          && (ddnp_cfg_done.seq == close_q[DONE_DELAY-1].seq))));
+
+  reload_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eq_det_ctl.valid && eq_det_ctl.bank_load && !eq_det_ctl.status.bank_miss
+        && (eq_det_ctl.bank < SWR_BANK_W'(SWR_BANKS))
+    |-> inside_q[eq_det_ctl.bank] == '0);
 
 endmodule

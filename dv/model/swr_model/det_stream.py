@@ -159,23 +159,18 @@ def build_sector(plan, rng):
     return plan
 
 
-RELOAD_GAP = 330   # cycles from a close to the next load of its bank, past its last decision word
-
-
 def schedule(plans, rng, bubble_rate=0.0, gap=(20, 40), empty_rate=0.0):
     """Cycle-by-cycle input: list of (word or None, sync or None).
 
-    A bank is loaded again only after its previous sector has left the detector,
-    as the configuration unit guarantees, so a load never meets a sector in flight.
+    Sectors follow each other with the given gap only. A bank may be loaded again
+    once its previous sector has passed every unit that uses its state, which the
+    configuration unit guarantees at the top level; a testbench that drives this
+    schedule holds a load word back until then.
     """
     cycles = []
-    last_close = {}
     for plan in plans:
         for _ in range(int(rng.integers(gap[0], gap[1] + 1))):
             cycles.append((None, None))
-        if plan.bank_load and plan.bank in last_close:
-            while len(cycles) < last_close[plan.bank] + RELOAD_GAP:
-                cycles.append((None, None))
         for index, (ctl, samples) in enumerate(plan.words):
             while rng.random() < bubble_rate:
                 cycles.append((None, None))
@@ -188,7 +183,6 @@ def schedule(plans, rng, bubble_rate=0.0, gap=(20, 40), empty_rate=0.0):
             elif plan.stray_sync is not None and index == plan.stray_sync:
                 sync = {"valid": 1, "seq": (plan.seq + 1) % 256, "word": 3, "lane": 5}
             cycles.append(({"ctl": dict(ctl), "smp": list(samples)}, sync))
-        last_close[plan.bank] = len(cycles)
     for _ in range(40):
         cycles.append((None, None))
     return cycles

@@ -13,6 +13,7 @@ from swr_model.fixed import BANKS, BM_REQ, BM_SET, CLOSE, CTL, DEC_WORD, P, PKG,
 TARGET = (154, 38)            # g1 = 0.60, g2 = 0.15
 ENGINES = P["SWR_ENGINES"]
 DRAIN_CYCLES = 700            # longest window life after its last sample, with margin
+RELOAD_AFTER = 10             # first cycle after a close leaves the detector in which its bank may load again
 SNAP_HDR = PKG["swr_snap_hdr_t"]
 DDNP_SNAP = PKG["swr_ddnp_snap_t"]
 TGT_UPD = PKG["swr_tgt_upd_t"]
@@ -38,6 +39,7 @@ class Bench:
         self.sets = {}
         self.request_cycles = {}
         self.snaps = []
+        self.driven = []
 
     async def reset(self):
         dut = self.dut
@@ -86,15 +88,39 @@ class Bench:
             snap = DDNP_SNAP.unpack(resolve(str(dut.ddnp_cfg_snap.value), "ddnp_cfg_snap", cycle))
             self.snaps.append((cycle, header, snap))
 
+    def reload_waits(self, word, entered):
+        """A load word waits until every close of its bank has left the detector
+        RELOAD_AFTER cycles ago, the earliest the done reports allow."""
+        if word is None or not word["ctl"].get("valid") or not word["ctl"].get("bank_load"):
+            return False
+        bank = word["ctl"].get("bank", 0)
+        left = [close["cycle"] for close in self.closes if close["bank"] == bank]
+        if len(left) < entered.get(bank, 0):
+            return True
+        return bool(left) and self.cycle < left[-1] + RELOAD_AFTER
+
     async def run(self, cycles, expected_words, drain=DRAIN_CYCLES, updates=None):
         """Drive (word, sync) per cycle and stop when every expected word is out.
 
-        updates maps a cycle to {"tgt": swr_tgt_upd_t dict} or {"est": swr_lts_upd_t dict}.
+        A load word is held back while its bank's last close is still in the units,
+        and self.driven keeps what was driven in each cycle. updates maps a cycle to
+        {"tgt": swr_tgt_upd_t dict} or {"est": swr_lts_upd_t dict}.
         """
         dut = self.dut
         updates = updates or {}
-        for word, sync in cycles:
+        entered = {}
+        queue = list(cycles)
+        self.driven = []
+        while queue:
             self.sample()
+            if self.reload_waits(queue[0][0], entered):
+                word, sync = None, None
+            else:
+                word, sync = queue.pop(0)
+                if word is not None and word["ctl"].get("valid") and word["ctl"].get("close"):
+                    bank = word["ctl"].get("bank", 0)
+                    entered[bank] = entered.get(bank, 0) + 1
+            self.driven.append((word, sync))
             dut.eq_det_word.value = Y_WORD.pack(word) if word is not None else 0
             dut.itr_det_sync.value = SYNC_POS.pack(sync) if sync is not None else 0
             update = updates.get(self.cycle, {})
@@ -290,12 +316,13 @@ def compare_timing(bench, expected_words, expected_closes, expected_requests, lo
 
 async def check_run(dut, banks, plans, rng, timing=True, **options):
     cycles = ds.schedule(plans, rng, **options)
+    count = len(model_of(banks, cycles).finish()[0])
+    bench = Bench(dut, banks)
+    await bench.reset()
+    stuck = await bench.run(cycles, count)
+    cycles = bench.driven
     model = model_of(banks, cycles)
     expected_words, expected_closes, expected_requests, schedule = model.finish()
-    bench = Bench(dut, banks)
-    bench.last_expected = max([w["cycle"] for w in expected_words if w["cycle"] is not None], default=0)
-    await bench.reset()
-    stuck = await bench.run(cycles, len(expected_words))
     faults = [stuck] if stuck else []
     if stuck:
         dut._log.error(stuck)
@@ -616,12 +643,13 @@ def compare_snapshots(bench, copies):
 
 async def check_adaptive_run(dut, banks, plans, rng, cycles=None, updates=None):
     cycles = cycles or ds.schedule(plans, rng)
+    count = len(model_of(banks, cycles).finish()[0])
+    bench = Bench(dut, banks)
+    await bench.reset()
+    stuck = await bench.run(cycles, count, updates=updates)
+    cycles = bench.driven
     model = model_of(banks, cycles)
     first_words, _, expected_requests, _ = model.finish()
-    bench = Bench(dut, banks)
-    bench.last_expected = max(w["cycle"] for w in first_words if w["cycle"] is not None)
-    await bench.reset()
-    stuck = await bench.run(cycles, len(first_words), updates=updates)
     dump(bench, "adaptive" if updates is None else "updates")
     faults, copies, metric_sets = versioned_metrics(bench, cycles, expected_requests, banks, updates, dut._log)
     expected_words, expected_closes, _, _ = model.finish(metric_sets)
@@ -649,6 +677,34 @@ async def adaptation_in_closed_loop(dut):
     bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng)
 
     faults += compare_snapshots(bench, copies)
+    for fault in faults[-3:]:
+        dut._log.error(fault)
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+@cocotb.test()
+async def reload_at_first_allowed_cycle(dut):
+    """Banks 0, 1, 0 with a short middle sector: bank 0 loads again in the first cycle after its
+    close has passed the units, and the first sector's adaptation and snapshot and the new load
+    all match the copy model."""
+    rng = np.random.default_rng(1350)
+    banks = plain_banks((64, 16, 64), shifts=(1, 1, 2), rng=rng)
+    for bank in banks:
+        bank["ddnp"]["ctl"].update(pred_en=1, var_en=1, mean_en=1, mean_shift=1, var_shift=1)
+    plans = []
+    for seq, bank in enumerate((0, 1, 0, 2, 0)):
+        plans.append(ds.build_sector(ds.SectorPlan(
+            int(banks[bank]["det"]["data_words"]), bank=bank, seq=seq, bank_load=1, snap_en=1,
+            target=TARGET, sigma=sigma_for(16.0), preamble_bits=192 + seq), rng))
+    bench, copies, faults = await check_adaptive_run(dut, banks, plans, rng, cycles=ds.schedule(plans, rng, gap=(0, 2)))
+    faults += compare_snapshots(bench, copies)
+
+    loads = [cycle for cycle, (word, _) in enumerate(bench.driven)
+             if word is not None and word["ctl"].get("bank_load") and word["ctl"].get("bank") == 0]
+    closes = [close["cycle"] for close in bench.closes if close["bank"] == 0]
+    for load, close in zip(loads[1:], closes):
+        if load != close + RELOAD_AFTER:
+            faults.append(f"bank 0 loaded {load - close} cycles after its close, expected {RELOAD_AFTER}")
     for fault in faults[-3:]:
         dut._log.error(fault)
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"
