@@ -152,13 +152,14 @@ buffers too. Each unit raises its done for every close, with or without
 
 Closes pass every unit in sector order, so the k-th report of a unit for a bank
 belongs to the k-th close of that bank. The commit controller keeps, per bank
-and per input, a two-bit count of reports not yet matched by the other inputs. A
+and per input, a four-bit count of reports not yet matched by the other inputs. A
 close is retired, and its bank's open count falls by one, in the cycle in which
 every input has an unmatched report for that bank, counting the reports of that
 cycle. At most one close per bank is retired per cycle. With the latencies in
 the table a close retires at c+9, but the join does not rely on them: a later
-change of a unit's latency moves the retirement with it. The checker asserts
-that a pending count never wraps.
+change of a unit's latency moves the retirement with it. At most one close leaves
+the merge per cycle and the last report trails the first by nine cycles, so a
+count stays below ten. The checker asserts that it never wraps.
 
 The sequence number, the previous sector's bank and whether that sector had an
 active bank are registered at each start. ``bank_load`` is set when the previous
