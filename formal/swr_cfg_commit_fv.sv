@@ -1,4 +1,4 @@
-// Formal harness of the commit controller with free formatter, APB and close inputs.
+// Formal harness of the commit controller with free formatter, APB, close and done inputs.
 module swr_cfg_commit_fv
   import swr_pkg::*;
 (
@@ -15,6 +15,8 @@ module swr_cfg_commit_fv
   input logic                         cmd_cancel,
   input logic [SWR_BANKS-1:0]         bank_write,
   input swr_close_t                   close,
+  input swr_close_t                   ddnp_done,
+  input swr_close_t                   lts_done,
   input logic                         snap_en,
   input logic [1:0]                   save_busy
 );
@@ -53,6 +55,8 @@ module swr_cfg_commit_fv
     .commit_apb_bank_error   (bank_error),
     .commit_bank_write_en    (write_en),
     .det_cfg_close           (close),
+    .ddnp_cfg_done           (ddnp_done),
+    .lts_cfg_done            (lts_done),
     .ctrl_commit_snap_en     (snap_en),
     .save_commit_busy        (save_busy),
     .cfg_fe_sector           (sector),
@@ -79,13 +83,57 @@ module swr_cfg_commit_fv
   end
 
   // ENVIRONMENT
-  // A close names a bank with an open sector, possibly the one that starts now.
+  // Each report source names a bank with an open sector, possibly the one that
+  // starts now.
+  localparam int unsigned SOURCES = 3;
+
+  swr_close_t [SOURCES-1:0] report;
+
+  assign report = {lts_done, ddnp_done, close};
+
   always_comb begin
-    if (close.valid) begin
-      assume (close.bank < 2'd3);
-      assume ((open[close.bank] != '0) || (sector.start && (sector.bank == close.bank)));
+    for (int u = 0; u < SOURCES; u++) begin
+      if (report[u].valid) begin
+        assume (report[u].bank < 2'd3);
+        assume ((open[report[u].bank] != '0) || (sector.start && (sector.bank == report[u].bank)));
+      end
     end
   end
+
+`ifdef SWR_FV_JOIN
+  // In the join check each source reports only sectors it still owes, and no
+  // source trails another by more than nine closes of a bank.
+  logic [SWR_BANKS-1:0][SOURCES-1:0][7:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        for (int u = 0; u < SOURCES; u++) begin
+          owed[b][u] <= owed[b][u] + 8'(sector.start && (sector.bank == 2'(b)))
+                        - 8'(report[u].valid && (report[u].bank == 2'(b)));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < SOURCES; u++) begin
+      if (report[u].valid) begin
+        assume ((owed[report[u].bank][u] != '0)
+                || (sector.start && (sector.bank == report[u].bank)));
+      end
+    end
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      for (int u = 0; u < SOURCES; u++) begin
+        for (int v = 0; v < SOURCES; v++) begin
+          assume (owed[b][u] <= owed[b][v] + 8'd9);
+        end
+      end
+    end
+  end
+`endif
 
   // REFERENCE DECISION
   swr_bank_id_t              select_q;
@@ -150,6 +198,13 @@ module swr_cfg_commit_fv
 
         // a draining bank with open sectors never becomes idle
         assert (!(drain_open_q[b] && (state[b] == STATE_IDLE)));
+
+`ifdef SWR_FV_JOIN
+        // a close stays counted until every source has reported it
+        for (int u = 0; u < SOURCES; u++) begin
+          assert (open[b] >= owed[b][u]);
+        end
+`endif
 
         // a complete bank leaves only by activation or an accepted cancel
         assert (!(complete_q[b] && (state[b] != STATE_COMPLETE) && !activated_q[b]

@@ -236,5 +236,14 @@ Verification
   switch takes the lowest matching complete bank and makes it active, and a
   cancel meeting the start that activates its bank is refused. The job runs
   from ``formal/``.
-* The same properties, the APB wait-state rules and the save-buffer count rules
-  are concurrent assertions in ``dv/checkers/swr_cfg_chk.sv``.
+* ``formal/swr_cfg_commit_join.sby`` checks the close retirement on the same
+  harness. It counts, per bank and per report source, the closes that the source
+  still owes, lets the sources report in any order as long as none trails
+  another by more than nine closes of a bank, and asserts that a bank's open
+  count never falls below what any source owes. This check is bounded at 20
+  cycles from reset, because its PDR run had not finished after 15 minutes.
+* The same properties, the APB wait-state rules, the save-buffer count rules and
+  the report counts (a partly reported close keeps its bank open, and no pending
+  count wraps) are concurrent assertions in ``dv/checkers/swr_cfg_chk.sv``. The
+  DDNP and LTS checkers assert each done report's latency and that no bank is
+  loaded while one of its closes is still inside the unit.
