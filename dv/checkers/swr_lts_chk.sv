@@ -78,10 +78,10 @@ module swr_lts_chk
     det_dec_word.ctl.valid && !det_dec_word.ctl.bank_load |-> use_bank == det_dec_word.ctl.bank);
 
   // DONE REPORT AND RELOADS
-  // The done report follows a close on the decision stream by 9 cycles, and a
-  // bank is loaded again only after every earlier close of it has been reported.
-  // Sectors with bank_miss are left out, because a sector that starts with no
-  // active bank runs on an idle bank 0.
+  // The done report follows a close on the decision stream by 9 cycles, and no
+  // bank is loaded while one of its closes is still between the decision stream
+  // and its done report. Sectors with bank_miss are left out, because a sector
+  // that starts with no active bank runs on an idle bank 0.
   localparam int unsigned DONE_DELAY = 9;
 
   typedef struct packed {
@@ -91,19 +91,13 @@ module swr_lts_chk
     logic [SWR_SEQ_W-1:0]  seq;
   } close_mark_t;
 
-  close_mark_t       close_q  [DONE_DELAY];
-  logic        [7:0] inside_q [ SWR_BANKS];
-  logic              close_in;
-
-  assign close_in = eq_det_ctl.valid && eq_det_ctl.close && !eq_det_ctl.status.bank_miss;
+  close_mark_t close_q[DONE_DELAY];
+  logic [SWR_BANKS-1:0] closing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < DONE_DELAY; s++) begin
         close_q[s] <= '0;
-      end
-      for (int b = 0; b < SWR_BANKS; b++) begin
-        inside_q[b] <= '0;
       end
     end else begin
       close_q[0] <= '{
@@ -115,10 +109,14 @@ module swr_lts_chk
       for (int s = 1; s < DONE_DELAY; s++) begin
         close_q[s] <= close_q[s-1];
       end
-      for (int b = 0; b < SWR_BANKS; b++) begin
-        inside_q[b] <= inside_q[b] + 8'(close_in && (eq_det_ctl.bank == SWR_BANK_W'(b)))
-            - 8'(close_q[DONE_DELAY-1].valid && !close_q[DONE_DELAY-1].miss
-                 && (close_q[DONE_DELAY-1].bank == SWR_BANK_W'(b)));
+    end
+  end
+
+  always_comb begin
+    closing = '0;
+    for (int s = 0; s < DONE_DELAY; s++) begin
+      if (close_q[s].valid && !close_q[s].miss && (close_q[s].bank < SWR_BANK_W'(SWR_BANKS))) begin
+        closing[close_q[s].bank] = 1'b1;
       end
     end
   end
@@ -127,12 +125,12 @@ module swr_lts_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     lts_cfg_done.valid == close_q[DONE_DELAY-1].valid
     && (!lts_cfg_done.valid || ((lts_cfg_done.bank == close_q[DONE_DELAY-1].bank)
-                          && (lts_cfg_done.seq == close_q[DONE_DELAY-1].seq))));
+                                && (lts_cfg_done.seq == close_q[DONE_DELAY-1].seq))));
 
   reload_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     eq_det_ctl.valid && eq_det_ctl.bank_load && !eq_det_ctl.status.bank_miss
         && (eq_det_ctl.bank < SWR_BANK_W'(SWR_BANKS))
-    |-> inside_q[eq_det_ctl.bank] == '0);
+    |-> !closing[eq_det_ctl.bank]);
 
 endmodule
