@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from . import det, eq, fe, itr
+from . import det, eq, fe, itr, tad
 
 LANES = 8
 LLR_MASK = (1 << 6) - 1
@@ -33,6 +33,7 @@ class SectorBeats:
     data: list = field(default_factory=list)   # tdata of each data beat, in order
     hard: list = field(default_factory=list)   # decided bits, 8 a beat
     llr: list = field(default_factory=list)    # signed LLRs, 8 a beat
+    erase: list = field(default_factory=list)  # erasure flag of each bit
 
     def beats(self):
         """(tdata, tuser, tlast) as the port carries them when nothing is discarded."""
@@ -57,8 +58,11 @@ def sector_beats(words):
             current.data.append(beat_data(word["hard"], word["llr"]))
             current.hard.extend(int(bit) for bit in word["hard"])
             current.llr.extend(int(value) for value in word["llr"])
+            current.erase.extend((int(word.get("erase", 0)) >> lane) & 1 for lane in range(LANES))
         if ctl.get("close", 0):
             current.status = status_code(ctl["status"])
+            if any(current.erase):
+                current.status |= 1 << STATUS_BITS.index("erasures")
             sectors.append(current)
             current = None
     return sectors
@@ -80,7 +84,18 @@ def _fe_words(banks, rows, feedback):
     return out, model
 
 
-def _sample_chain(banks, rows, rounds):
+@dataclass
+class SampleChain:
+    fe_out: list
+    itr_words: list
+    emitted: list
+    feedback: list
+    fe_model: object
+    itr_model: object
+    eq_model: object
+
+
+def _settle(banks, rows, rounds):
     """Front end, timing recovery and equalizer closed through the loop feedback.
 
     The models take the feedback as an input, so the run is repeated with the
@@ -97,9 +112,14 @@ def _sample_chain(banks, rows, rounds):
         new_feedback = [(word.fb_cycle, {"ctl": word.ctl, "ahat": word.ahat, "y": word.y, "err": word.err})
                         for word in emitted if word.release is not None]
         if new_feedback == feedback:
-            return fe_out, itr_words, itr_model, emitted
+            return SampleChain(fe_out, itr_words, emitted, feedback, fe_model, itr_model, eq_model)
         feedback = new_feedback
     raise AssertionError(f"loop feedback did not settle in {rounds} rounds")
+
+
+def _sample_chain(banks, rows, rounds):
+    settled = _settle(banks, rows, rounds)
+    return settled.fe_out, settled.itr_words, settled.itr_model, settled.emitted
 
 
 # WHOLE CHAIN
@@ -113,6 +133,17 @@ class ChainResult:
     syncs: list
     decisions: list
     sectors: list
+    feedback: list = field(default_factory=list)   # (cycle, swr_fb_word_t dict) of eq_loop_fb
+    snapshots: dict = field(default_factory=dict)  # fe, itr and eq snapshot records
+    tad: object = None
+
+
+def run_with_tad(banks, rows, rounds=64):
+    """The chain with the erase masks of the defect detector model on the rows."""
+    erased, model = tad.erase_rows(banks, rows)
+    result = run(banks, erased, rounds)
+    result.tad = model
+    return result
 
 
 def run(banks, rows, rounds=64):
@@ -123,7 +154,8 @@ def run(banks, rows, rounds=64):
     unpacked swr_sector_t in ``sector``. DDNP and LTS adaptation must be off in
     the banks, because the detector model builds its tables at each bank load.
     """
-    fe_out, itr_words, itr_model, emitted = _sample_chain(banks, rows, rounds)
+    settled = _settle(banks, rows, rounds)
+    fe_out, itr_words, itr_model, emitted = settled.fe_out, settled.itr_words, settled.itr_model, settled.emitted
     detector = det.DetModel(banks)
     words = {}
     for word in emitted:
@@ -140,8 +172,9 @@ def run(banks, rows, rounds=64):
             detector.step(cycle, word, sync if index == 0 else None)
     decisions, _, _, _ = detector.finish()
     eq_words = [(word.det_cycle, word.ctl, word.y) for word in emitted]
+    snapshots = {"fe": settled.fe_model.snapshots, "itr": itr_model.snapshots, "eq": settled.eq_model.snapshots}
     return ChainResult(fe_out, itr_words, eq_words, list(itr_model.sync_events), decisions,
-                       sector_beats(decisions))
+                       sector_beats(decisions), settled.feedback, snapshots)
 
 
 def sector_start(seq, bank, bank_load, bank_miss=0, snap_en=0):

@@ -266,11 +266,12 @@ class DetModel:
         """Hard bits, LLRs and per-step requests of a sector's windows."""
         last_bit = WINDOW_BITS * (windows[-1].number + 1) + 31
         samples, erase, arrival = self._samples(sector, -2, last_bit)
-        arrived = arrival < NEVER
+        known = (arrival < NEVER) & (erase == 0)
+        sent = np.where(erase == 1, 0, samples)
         table = sector.table
         bits = np.arange(0, last_bit + 1)
-        bm2 = table.bm2(samples[bits + 2], samples[bits + 1], samples[bits])
-        bm2[~arrived[2:]] = 0
+        bm2 = table.bm2(sent[bits + 2], sent[bits + 1], sent[bits])
+        bm2[~known[2:]] = 0
 
         batch = len(windows)
         bm4 = np.zeros((batch, STEPS, 64), np.int64)
@@ -340,11 +341,13 @@ class DetModel:
                     cycle = self._next_parity(max(cycle, ready), parity)
                     window.issue[step] = cycle
                     positions = base + 2 * step + np.arange(-2, 2)
-                    zero_info = int(arrival[positions[2] + 2] == NEVER) | (int(arrival[positions[3] + 2] == NEVER) << 1)
+                    blank = [arrival[p + 2] == NEVER or erase[p + 2] == 1 for p in positions]
+                    zero_info = int(blank[2]) | (int(blank[3]) << 1)
                     requests[window.index % ENGINES].append({
                         "cycle": cycle + REQUEST_DELAY, "window": window.index, "step": step,
                         "bank": _ctl_get(sector.sos_ctl, "bank"),
-                        "y": [int(samples[p + 2]) for p in positions], "zero_info": zero_info})
+                        "y": [0 if erase[p + 2] else int(samples[p + 2]) for p in positions],
+                        "zero_info": zero_info})
                     cycle += 2
                 window.t95 = window.issue[STEPS - 1]
                 slot_free[slot] = window.t95 + SLOT_FREE_AFTER
@@ -395,7 +398,8 @@ class DetModel:
     def _data_word(self, sector, window, hard, soft, samples, erase, word_number):
         base = WINDOW_BITS * window.number - WARM_BITS
         last = WINDOW_BITS * window.number + window.data_bits
-        word = {"hard": [0] * 8, "llr": [0] * 8, "y": [0] * 8, "erase": 0, "window": window.index}
+        word = {"hard": [0] * 8, "llr": [0] * 8, "y": [0] * 8, "erase": 0, "window": window.index,
+                "rel": [0] * 8, "rel_bits": 0}
         for lane in range(8):
             bit = 8 * word_number + lane
             if bit >= last:
@@ -405,6 +409,8 @@ class DetModel:
             reliability = int(soft[position])
             flag = int(erase[bit + 2])
             word["hard"][lane] = value
+            word["rel"][lane] = reliability
+            word["rel_bits"] |= 1 << lane
             word["llr"][lane] = 0 if flag else (reliability if value else -reliability)
             word["y"][lane] = int(samples[bit + 2])
             word["erase"] |= flag << lane
@@ -415,7 +421,8 @@ class DetModel:
         ctl = self._ctl(sector.close_ctl, empty=1, close=1, erase=0)
         ctl["sos"] = int(alone)
         ctl["bank_load"] = int(alone) & _ctl_get(sector.sos_ctl, "bank_load")
-        return {"ctl": ctl, "hard": [0] * 8, "llr": [0] * 8, "y": [0] * 8, "erase": 0, "window": None}
+        return {"ctl": ctl, "hard": [0] * 8, "llr": [0] * 8, "y": [0] * 8, "erase": 0, "window": None,
+                "rel": [0] * 8, "rel_bits": 0}
 
     @staticmethod
     def _ctl(source, empty, close, erase):

@@ -222,6 +222,7 @@ class Itr:
         self.coefficients = None
         self.q = 0
         self.ff = None
+        self.blocks_erased = False
         self.load_cycle = None
         self.load_first_bit = None
         self.z_by_acq_bit = {}
@@ -247,6 +248,7 @@ class Itr:
         self.decided_bits = 0
         self.suspended = False
         self.returned_bits = {}
+        self.returned_erased = {}
         self.returned_words = 0
         self.search_done = False
         self.track_prev = None
@@ -348,7 +350,7 @@ class Itr:
                 self._zero_phase()
             self.history = self.history[1:] + [list(samples)]
             self.flags = self.flags[1:] + [ctl["erase"]]
-            self._measure(cycle, self.sample_words, samples)
+            self._measure(cycle, self.sample_words, samples, ctl["erase"])
             self.sample_words += 1
             if self.sample_words >= 2:
                 self.pending_decision = (cycle + 1, None)
@@ -451,7 +453,9 @@ class Itr:
 
     # ACQUISITION AND PREAMBLE LOOP
 
-    def _measure(self, cycle, word, samples):
+    def _measure(self, cycle, word, samples, erase=0):
+        if erase and any(first <= word < end for first, end in (BLOCK_A, BLOCK_B)):
+            self.blocks_erased = True
         if BLOCK_A[0] <= word < BLOCK_A[1]:
             for lane, x in enumerate(samples):
                 p = reference_index(8 * word + lane, self.reference)
@@ -482,6 +486,8 @@ class Itr:
         # Mueller-Muller on the own samples of decisions from bit 153 on, to preamble bit 191
         if not bits or bits[0].acq_bit < LOAD_FIRST_BIT:
             return
+        if any(instant.erase for instant in bits):
+            return
         total, active = 0, False
         for instant in bits:
             k = instant.acq_bit
@@ -508,7 +514,7 @@ class Itr:
             assert self.ff is not None and cycle >= self.ff["ready"], f"block B not ready for the load at cycle {cycle}"
             self.load_cycle = cycle
             self.load_first_bit = self.acq_bits
-            if self.params.acq_kp_shift and "fest" in self.ff:
+            if self.params.acq_kp_shift and "fest" in self.ff and not self.blocks_erased:
                 load = self.ff
 
         correction = self.edge_d.pop(cycle, 0)
@@ -541,6 +547,7 @@ class Itr:
         self.returned_words += 1
         for lane in range(LANES):
             self.returned_bits[first + lane] = (word["ahat"] >> lane) & 1
+            self.returned_erased[first + lane] = (ctl["erase"] >> lane) & 1
         self._search(cycle, first)
         if not ctl["erase"]:
             self._track(cycle, first, word)
@@ -555,8 +562,11 @@ class Itr:
             if k < self.pb or k > end:
                 continue
             if k >= self.pb + params.sync_len - 1:
-                window = [self.returned_bits.get(k - params.sync_len + 1 + i) for i in range(params.sync_len)]
-                if None not in window and sum(a != b for a, b in zip(window, pattern)) <= params.sync_max_err:
+                first_bit = k - params.sync_len + 1
+                window = [self.returned_bits.get(first_bit + i) for i in range(params.sync_len)]
+                erased = [self.returned_erased.get(first_bit + i, 0) for i in range(params.sync_len)]
+                misses = sum(a != b or e for a, b, e in zip(window, pattern, erased))
+                if None not in window and misses <= params.sync_max_err:
                     self.search_done = True
                     self._at(cycle + 3, lambda k0=k + 1, sector=self.sector: self._sync(cycle + 3, k0, sector))
                     return
