@@ -25,7 +25,7 @@ module swr_tad
   localparam int unsigned LevelW = MagW + FracW;
   localparam int unsigned CompareW = 17;
   localparam int unsigned RunW = 4;
-  localparam int unsigned HoldW = 7;
+  localparam int unsigned HoldW = 6;
   localparam int unsigned WordsW = 16;
   localparam int unsigned EventsW = 8;
 
@@ -116,25 +116,31 @@ module swr_tad
     mark_c.ext_before = par_c.ext_before;
   end
 
+  // The peak is a balanced tree of pairwise maxima, three compares deep.
+  logic [  SWR_LANES-1:0]           near_bits;
+  logic [  SWR_LANES-1:0][MagW-1:0] magnitude;
+  logic [SWR_LANES/2-1:0][MagW-1:0] peak_pair;
+  logic [SWR_LANES/4-1:0][MagW-1:0] peak_quad;
+
   always_comb begin
-    near_c = '0;
     half_c = '0;
-    peak_c = '0;
     for (int i = 0; i < SWR_LANES; i++) begin
       logic signed [SWR_ADC_W:0] sample;
       logic signed [SWR_ADC_W:0] margin;
-      logic        [   MagW-1:0] magnitude;
-      sample    = (SWR_ADC_W + 1)'(top_tad_adc_data[i]);
-      margin    = $signed({4'd0, par_c.sat_margin});
-      magnitude = sample < 0 ? MagW'(-sample) : MagW'(sample);
-      if ((sample >= 7'sd31 - margin) || (sample <= margin - 7'sd32)) begin
-        near_c = near_c + 1'b1;
-      end
-      half_c[i/4] = half_c[i/4] + HalfW'(top_tad_adc_data[i]);
-      if (magnitude > peak_c) begin
-        peak_c = magnitude;
-      end
+      sample       = (SWR_ADC_W + 1)'(top_tad_adc_data[i]);
+      margin       = $signed({4'd0, par_c.sat_margin});
+      magnitude[i] = sample < 0 ? MagW'(-sample) : MagW'(sample);
+      near_bits[i] = (sample >= 7'sd31 - margin) || (sample <= margin - 7'sd32);
+      half_c[i/4]  = half_c[i/4] + HalfW'(top_tad_adc_data[i]);
     end
+    for (int i = 0; i < SWR_LANES / 2; i++) begin
+      peak_pair[i] = (magnitude[2*i] > magnitude[2*i+1]) ? magnitude[2*i] : magnitude[2*i+1];
+    end
+    for (int i = 0; i < SWR_LANES / 4; i++) begin
+      peak_quad[i] = (peak_pair[2*i] > peak_pair[2*i+1]) ? peak_pair[2*i] : peak_pair[2*i+1];
+    end
+    peak_c = (peak_quad[0] > peak_quad[1]) ? peak_quad[0] : peak_quad[1];
+    near_c = CountW'($countones(near_bits));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,6 +164,7 @@ module swr_tad
   sum_t                       sum_prev_q;
   base_t                      base_q;
   level_t                     level_q;
+  level_t                     short_q;
   logic        [    RunW-1:0] run_q;
   logic                       ta_prev_q;
   logic                       md_prev_q;
@@ -178,6 +185,7 @@ module swr_tad
   logic                       clean_c;
   base_t                      base_upd_c;
   level_t                     level_upd_c;
+  level_t                     short_upd_c;
 
   assign sum_c = SumW'(half_s1[0]) + SumW'(half_s1[1]);
   assign pair_c      = mark_s1.first ? PairW'(sum_c) + PairW'(sum_c) :
@@ -187,7 +195,7 @@ module swr_tad
   assign distance_c = deviation_c < 0 ? (PairW + 1)'(-deviation_c) : (PairW + 1)'(deviation_c);
 
   // The fraction of the envelope is a three-term shift and add, so no multiplier is needed.
-  assign envelope_c = CompareW'(peak_s1) << 10;
+  assign envelope_c = CompareW'(short_upd_c) << 3;
   assign defect_level_c = (par_q.md_frac[2] ? CompareW'(level_q) << 2 : '0) +
                           (par_q.md_frac[1] ? CompareW'(level_q) << 1 : '0) +
                           (par_q.md_frac[0] ? CompareW'(level_q) : '0);
@@ -205,22 +213,31 @@ module swr_tad
     clean_c  = !sat_hit_c && !jump_hit_c && !low_c;
   end
 
+  // The envelope rises with the short time constant and falls with the long one.
   always_comb begin
     logic signed [BaseW:0] base_step;
     logic signed [BaseW:0] base_move;
+    logic signed [LevelW+1:0] peak;
     logic signed [LevelW+1:0] level_step;
     logic signed [LevelW+1:0] level_move;
+    logic signed [LevelW+1:0] short_step;
+    logic signed [LevelW+1:0] short_move;
     base_step   = ((BaseW + 1)'(pair_c) <<< FracW) - (BaseW + 1)'(base_q);
     base_move   = base_step >>> par_q.level_shift;
-    level_step  = $signed({2'b00, level_t'(peak_s1) << FracW}) - $signed({2'b00, level_q});
-    level_move  = level_step >>> par_q.level_shift;
+    peak        = $signed({2'b00, level_t'(peak_s1) << FracW});
+    level_step  = peak - $signed({2'b00, level_q});
+    level_move  = level_step >>> ((level_step > 0) ? 3'(par_q.md_shift) : par_q.level_shift);
+    short_step  = peak - $signed({2'b00, short_q});
+    short_move  = short_step >>> par_q.md_shift;
     base_upd_c  = BaseW'((BaseW + 1)'(base_q) + base_move);
     level_upd_c = LevelW'($signed({2'b00, level_q}) + level_move);
+    short_upd_c = LevelW'($signed({2'b00, short_q}) + short_move);
   end
 
   mark_t               mark_s2;
   logic                event_s2;
-  logic                begin_s2;
+  logic                ta_begin_s2;
+  logic                md_begin_s2;
   logic  [EventsW-1:0] ta_count_q;
   logic  [EventsW-1:0] md_count_q;
   logic                ta_begin_c;
@@ -235,6 +252,7 @@ module swr_tad
       sum_prev_q  <= '0;
       base_q      <= '0;
       level_q     <= '0;
+      short_q     <= '0;
       run_q       <= '0;
       ta_prev_q   <= 1'b0;
       md_prev_q   <= 1'b0;
@@ -244,6 +262,7 @@ module swr_tad
       run_q       <= mark_s1.first ? '0 : run_c;
       ta_prev_q   <= ta_c;
       md_prev_q   <= defect_c;
+      short_q     <= mark_s1.first ? level_t'(peak_s1) << FracW : short_upd_c;
       if (mark_s1.first) begin
         base_q  <= base_t'(pair_c) <<< FracW;
         level_q <= level_t'(peak_s1) << FracW;
@@ -256,26 +275,36 @@ module swr_tad
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_s2    <= '0;
-      event_s2   <= 1'b0;
-      begin_s2   <= 1'b0;
-      ta_count_q <= '0;
-      md_count_q <= '0;
+      mark_s2     <= '0;
+      event_s2    <= 1'b0;
+      ta_begin_s2 <= 1'b0;
+      md_begin_s2 <= 1'b0;
     end else begin
-      mark_s2  <= mark_s1;
-      event_s2 <= mark_s1.word && (ta_c || defect_c);
-      begin_s2 <= ta_begin_c || md_begin_c;
-      if (mark_s1.start) begin
-        ta_count_q <= EventsW'(ta_begin_c);
-        md_count_q <= EventsW'(md_begin_c);
-      end else begin
-        if (ta_begin_c && (ta_count_q != '1)) ta_count_q <= ta_count_q + 1'b1;
-        if (md_begin_c && (md_count_q != '1)) md_count_q <= md_count_q + 1'b1;
-      end
+      mark_s2     <= mark_s1;
+      event_s2    <= mark_s1.word && (ta_c || defect_c);
+      ta_begin_s2 <= ta_begin_c;
+      md_begin_s2 <= md_begin_c;
     end
   end
 
-  assign tad_cfg_event = begin_s2;
+  // EVENT COUNTS
+  // The counts trail the hit tests by a cycle to keep the increment off the
+  // defect test's path, and the report takes them when the stop marker is one
+  // stage further on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ta_count_q <= '0;
+      md_count_q <= '0;
+    end else if (mark_s2.start) begin
+      ta_count_q <= EventsW'(ta_begin_s2);
+      md_count_q <= EventsW'(md_begin_s2);
+    end else begin
+      if (ta_begin_s2 && (ta_count_q != '1)) ta_count_q <= ta_count_q + 1'b1;
+      if (md_begin_s2 && (md_count_q != '1)) md_count_q <= md_count_q + 1'b1;
+    end
+  end
+
+  assign tad_cfg_event = ta_begin_s2 || md_begin_s2;
 
   // FLAGGED SPAN
   // Word w leaves in cycle t(w)+4, when the hits of the words up to t(w)+2 are
@@ -358,8 +387,10 @@ module swr_tad
       end
       if (mark_s1.stop) begin
         pend_seq_q <= seq_q;
-        pend_ta_q  <= ta_count_q;
-        pend_md_q  <= md_count_q;
+      end
+      if (mark_s2.stop) begin
+        pend_ta_q <= ta_count_q;
+        pend_md_q <= md_count_q;
       end
       if (mark_d2.stop) begin
         report_q <= '{
@@ -379,7 +410,7 @@ module swr_tad
   // other than the bank and sequence belong to other units.
   logic unused_inputs;
   assign unused_inputs = ^{mark_d2.first, cfg_tad_sector.bank_miss, cfg_tad_sector.snap_en,
-                           par_c.sat_count, par_c.jump_thresh, par_c.level_shift, par_c.md_frac,
-                           par_c.md_len};
+                           par_c.sat_count, par_c.jump_thresh, par_c.level_shift, par_c.md_shift,
+                           par_c.md_frac, par_c.md_len};
 
 endmodule
