@@ -21,6 +21,7 @@ class TadParams:
     sat_margin: int = 0
     jump_thresh: int = 0
     level_shift: int = 0
+    md_shift: int = 0
     md_frac: int = 0
     md_len: int = 0
     ext_before: int = 0
@@ -58,6 +59,7 @@ class WordTest:
     defect: bool = False
     baseline: int = 0      # B after the word, s17 with 7 fraction bits
     envelope: int = 0      # L after the word, u13 with 7 fraction bits
+    short: int = 0         # A after the word, u13 with 7 fraction bits
 
     @property
     def asperity(self):
@@ -151,19 +153,21 @@ class Tad:
             pair_count, pair_sum = near_full, 2 * total
             test.sat = params.sat_count != 0 and pair_count >= params.sat_count
             test.baseline = pair_sum << 7
-            test.envelope = peak << 7
+            test.envelope = test.short = peak << 7
         else:
             last = words[-1]
             pair_count, pair_sum = last.near_full + near_full, last.total + total
+            test.short = last.short + (((peak << 7) - last.short) >> params.md_shift)
             test.sat = params.sat_count != 0 and pair_count >= params.sat_count
             test.jump = params.jump_thresh != 0 and abs(pair_sum - (last.baseline >> 7)) >= 16 * params.jump_thresh
-            test.low = params.md_frac != 0 and peak * 1024 < params.md_frac * last.envelope
+            test.low = params.md_frac != 0 and 8 * test.short < params.md_frac * last.envelope
             test.run = min(last.run + 1, RUN_MAX) if test.low else 0
             test.defect = test.low and test.run >= params.run_needed
             test.baseline, test.envelope = last.baseline, last.envelope
             if not (test.sat or test.jump or test.low):
                 test.baseline += ((pair_sum << 7) - last.baseline) >> params.level_shift
-                test.envelope += ((peak << 7) - last.envelope) >> params.level_shift
+                rise = (peak << 7) > last.envelope
+                test.envelope += ((peak << 7) - last.envelope) >> (params.md_shift if rise else params.level_shift)
 
         # event starts
         previous = words[-1] if words else None

@@ -216,3 +216,28 @@ def test_words_outside_a_sector_are_never_flagged():
     rows += [dict(valid=1, adc=[31] * 8, rg=0, sg=0) for _ in range(5)]
     erase = tad.Tad(banks(sat_count=1, ext_after=100)).run(rows)
     assert not any(erase)
+
+
+def test_short_term_envelope_spreads_a_drop_and_the_envelope_rises_fast():
+    words = np.tile(np.array([16, -16] * 4), (60, 1))
+    words[20:40] = np.tile(np.array([4, -4] * 4), (20, 1))
+    rows = rows_of(words)
+    model = tad.Tad(banks(md_frac=4, md_len=1, md_shift=2, level_shift=6))
+    erase = model.run(rows)
+    tests = model.sectors[0].words
+
+    # A falls by a quarter of the gap a word, L by a sixty-fourth while the words stay clean
+    assert [t.short for t in tests[20:25]] == [1664, 1376, 1160, 998, 876]
+    assert [t.envelope for t in tests[20:24]] == [2024, 2000, 1976, 1953]
+    assert flagged(rows, erase) == list(range(24, 41))
+    assert tests[41].envelope == 1953 + 23
+
+
+def test_envelope_starts_at_the_first_word_and_rises_at_md_shift():
+    words = np.tile(np.array([8, -8] * 4), (12, 1))
+    words[2:] *= 2
+    rows = rows_of(words)
+    model = tad.Tad(banks(md_frac=1, md_shift=1, level_shift=7))
+    model.run(rows)
+    tests = model.sectors[0].words
+    assert [t.envelope for t in tests[:5]] == [1024, 1024, 1536, 1792, 1920]
