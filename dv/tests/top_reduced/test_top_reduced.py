@@ -12,14 +12,16 @@ import test_top  # noqa: E402
 import test_top_accuracy  # noqa: E402
 import topenv  # noqa: E402
 from topenv import STATUS, TopEnv, port_sectors, sector_bits  # noqa: E402
-from swr_model import chain  # noqa: E402
+from swr_model import fixed  # noqa: E402
 
 VERSION = 0x0004
-MON_MSE = 0x0060
-MON_HIST = 0x0064
 VERSION_REDUCED = 0x00000100
+UNIT_REGISTERS = range(0x0060, 0x0088, 4)    # the monitor's and the defect detector's result registers
+IRQ_TAD_EVENT = 1 << 9
 TAD_WORD = 81
 MON_WORD = 82
+TAD_FIELDS = dict(sat_count=10, sat_margin=1, jump_thresh=28, level_shift=6, md_frac=6, md_len=8, ext_before=2,
+                  ext_after=4)
 
 
 # SUITE-WIDE CHECKS
@@ -71,9 +73,22 @@ def defect_banks():
     """Three banks with every defect-detector and monitor field set, which this build must ignore."""
     banks = test_top.three_banks()
     for index, bank in enumerate(banks):
-        bank["tad"].update(ta_thresh=28 + index, md_thresh=6, hold_samples=16)
-        bank["mon"].update(mse_shift=4, hist_shift=1)
+        bank["tad"].update(TAD_FIELDS, sat_count=10 + index)
+        for name in bank["mon"]:
+            if not name.startswith("rsvd"):
+                bank["mon"][name] = 5 + index
     return banks
+
+
+def writable(value):
+    """A bank block with every field at its largest value and the reserved fields zero."""
+    if isinstance(value, dict):
+        return {name: 0 if name.startswith("rsvd") else writable(field) for name, field in value.items()}
+    return [writable(item) for item in value] if isinstance(value, list) else -1
+
+
+async def unit_registers(env):
+    return {address: await env.read(address) for address in UNIT_REGISTERS}
 
 
 # TESTS
@@ -85,18 +100,24 @@ async def test_reduced_registers_after_reset(dut):
     env = await test_top.started(dut, 201, ready_rate=1.0)
     version = await env.read(VERSION)
     assert version == VERSION_REDUCED, f"VERSION {version:#010x}, expected {VERSION_REDUCED:#010x}"
-    assert await env.read(MON_MSE) == 0, "MON_MSE after reset"
-    assert await env.read(MON_HIST) == 0, "MON_HIST after reset"
+    nonzero = {hex(a): hex(v) for a, v in (await unit_registers(env)).items() if v}
+    assert not nonzero, f"unit registers after reset {nonzero}"
 
+    # the tad and mon words keep every field and read zero in reserved bits
+    full = fixed.BANK.zero()
+    full["tad"], full["mon"] = writable(full["tad"]), writable(full["mon"])
+    masks = fixed.bank_words(full)
     for bank in range(3):
         base = topenv.BANK_BASE[bank]
-        tad = 0x00A5C31E + bank
-        mon = 0x0000005A + 0x10 * bank
-        await env.write(base + 4 * TAD_WORD, 0xFF000000 | tad)
-        await env.write(base + 4 * MON_WORD, 0xFFFFFF00 | mon)
-        seen = (await env.read(base + 4 * TAD_WORD), await env.read(base + 4 * MON_WORD))
-        assert seen == (tad & 0x00FFFFFF, mon & 0xFF), \
-            f"bank {bank}: tad word {seen[0]:#010x}, mon word {seen[1]:#010x}"
+        for word, pattern in ((TAD_WORD, 0xA5C31E69 ^ bank), (MON_WORD, 0x5A3CE196 ^ bank)):
+            await env.write(base + 4 * word, pattern)
+            seen = await env.read(base + 4 * word)
+            assert seen == pattern & masks[word], \
+                f"bank {bank} word {word}: reads {seen:#010x}, wrote {pattern:#010x}, fields {masks[word]:#010x}"
+
+    # a MON_SEQ read freezes nothing here and is not refused
+    assert await env.read(0x0060) == 0
+    assert not any((await unit_registers(env)).values())
     await test_top.finish(env)
 
 
@@ -126,13 +147,16 @@ async def test_reduced_ignores_asperity_and_dropout(dut):
         model_zeros = np.flatnonzero(np.array(want.llr) == 0)
         assert np.array_equal(zeros, model_zeros), \
             f"sector {index}: {len(zeros)} zero LLRs on the port, {len(model_zeros)} in the model"
-    assert await env.read(MON_MSE) == 0 and await env.read(MON_HIST) == 0, "monitor registers after sectors"
+    nonzero = {hex(a): hex(v) for a, v in (await unit_registers(env)).items() if v}
+    assert not nonzero, f"unit registers after the sectors {nonzero}"
+    irq_status = await env.read(topenv.IRQ_STATUS)
+    assert not irq_status & IRQ_TAD_EVENT, f"IRQ_STATUS {irq_status:#x} has TAD_EVENT"
     await test_top.finish(env)
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_reduced_monitor_reads_zero_under_traffic(dut):
-    """MON_MSE and MON_HIST read zero before, during and after noisy sectors with the monitor's bank fields set."""
+    """The unit registers read zero before, during and after noisy sectors with the monitor's bank fields set."""
     env = await test_top.started(dut, 203, ready_rate=0.9)
     banks = defect_banks()
     await env.commit(0, banks[0])
@@ -142,11 +166,11 @@ async def test_reduced_monitor_reads_zero_under_traffic(dut):
 
     readings = []
     while len(env.dones) < 3:
-        readings.append((len(env.dones), await env.read(MON_MSE), await env.read(MON_HIST)))
+        readings.append((len(env.dones), await env.read(0x0060), await env.read(0x0064), await env.read(0x0080)))
     await env.wait_beats_for(3, limit=3000)
-    readings.append((3, await env.read(MON_MSE), await env.read(MON_HIST)))
-    nonzero = [r for r in readings if r[1] or r[2]]
-    assert not nonzero, f"monitor registers not zero (dones, MSE, HIST): {nonzero[:4]}"
+    readings.append((3, *(await unit_registers(env)).values()))
+    nonzero = [r for r in readings if any(r[1:])]
+    assert not nonzero, f"unit registers not zero (dones, values): {nonzero[:4]}"
     assert {r[0] for r in readings} >= {0, 3}, "no reading before the first sector done"
     port, _ = port_sectors(env.beats)
     assert [beats[-1].status for beats in port] == [0, 0, 0]

@@ -373,3 +373,25 @@ async def test_dropout_2000_bits_half_amplitude(dut):
     test_top.assert_decodes(port[2], plans[2].readback.data_bits, "sector after the dropout")
     results.record("tad_dropout", erased_in_dropout=int(covered), md_events=report["md"])
     await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_saturation_with_adc_bubbles(dut):
+    """ADC bubbles just ahead of and inside a saturated stretch: the extension before the event shrinks with them, as the model says."""
+    env = await started(dut, 306)
+    banks = tad_banks(words=256)
+    for index, bank in enumerate(banks):
+        await env.commit(index, bank)
+
+    hit = saturated(written(360, bits=2048), 192 + 16 + 900, 120)
+    first_word = sample_of(hit, 192 + 16 + 900) // 8
+    bubbles = (first_word - 1, first_word, first_word + 5, first_word + 6)
+    plans = [plan_on(0, hit, gap=8, bubbles=bubbles), plan_on(1, written(361, bits=2048), lead=2)]
+    records = await run_sectors(env, plans)
+
+    expected, port = assert_tad_chain(env, banks, starts((0, 1)))
+    assert [beats[-1].status for beats in port] == [STATUS["erasures"], 0]
+    test_top.assert_decodes(port[1], plans[1].readback.data_bits, "sector after the asperity")
+    results.cover_detector("adc_bubble")
+    assert_records(records, expected, env.dones)
+    await test_top.finish(env)
