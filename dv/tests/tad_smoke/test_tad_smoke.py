@@ -9,7 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
 import test_top  # noqa: E402
 from test_top import FIR, TARGET, finish, noiseless, readback, rows_of, started  # noqa: E402
-from topenv import IRQ_STATUS, STATUS, SectorPlan, make_bank, port_sectors, sector_bits  # noqa: E402
+from topenv import IRQ_STATUS, SAVE_BASE, STATUS, SectorPlan, make_bank, port_sectors, sector_bits  # noqa: E402
+from swr_model import fixed  # noqa: E402
 
 VERSION = 0x0004
 TAD_SECTOR = 0x0080
@@ -72,6 +73,18 @@ def errors_outside(beats, data_bits, first, last):
     return int(np.count_nonzero((hard != data_bits) & keep))
 
 
+async def loop_state(env, buffer):
+    """Gain, baseline, frequency and FIR taps from a save buffer."""
+    base = SAVE_BASE[buffer]
+    fe = await env.read(base + 0x008)
+    freq = await env.read(base + 0x00C)
+    eq = 0
+    for index in range(4):
+        eq |= (await env.read(base + 0x010 + 4 * index)) << (32 * index)
+    taps = [fixed.wrap((eq >> (10 * tap)) & 0x3FF, 10) for tap in range(10)]
+    return dict(gain=fe & 0xFFF, base=fixed.wrap((fe >> 12) & 0xFFF, 12), freq=fixed.wrap(freq, 32), taps=taps)
+
+
 async def record(env):
     value = await env.read(TAD_SECTOR)
     words = await env.read(TAD_WORDS)
@@ -93,8 +106,17 @@ async def test_saturation_200_samples_in_data(dut):
     await env.wait_dones(2)
     report = await record(env)
     irq = await env.read(IRQ_STATUS)
+    before = await loop_state(env, 0)
+    after = await loop_state(env, 1)
     await env.send(rows_of([plan_of(clean)]))
     await env.wait_beats_for(3, limit=4000)
+
+    # The loops hold over the flagged words, so the sector with the asperity moves
+    # them about as little as the clean sector before it did.
+    dut._log.info("loops after the clean sector %s, after the asperity %s", before, after)
+    assert abs(after["gain"] - before["gain"]) <= 16 and abs(after["base"] - before["base"]) <= 64
+    assert abs(after["freq"] - before["freq"]) <= 2**30 // 10000
+    assert max(abs(a - b) for a, b in zip(after["taps"], before["taps"])) <= 4
 
     statuses = [status for _, status, _ in env.dones]
     assert statuses == [0, STATUS["erasures"], 0], f"statuses {[hex(s) for s in statuses]}"
@@ -156,7 +178,27 @@ async def one_then_clean(env, first):
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
-async def test_asperity_in_preamble(dut):
+async def test_asperity_between_acquisition_blocks(dut):
+    """A short saturation between blocks A and B: the loops hold, the load stays, and the sector decodes."""
+    env = await started(dut, 36, ready_rate=1.0)
+    await env.commit(0, live_bank())
+    clean = readback(noiseless(phase=0.3), DATA_BITS, 9)
+    hit = with_samples(clean, 64, 6, saturate, base=clean.preamble.start)
+    report, irq = await one_then_clean(env, hit)
+    await env.send(rows_of([plan_of(clean)]))
+    await env.wait_beats_for(2, limit=4000)
+
+    statuses = [status for _, status, _ in env.dones]
+    assert statuses == [0, 0], f"statuses {[hex(s) for s in statuses]}"
+    assert report["ta"] == 1 and irq & TAD_EVENT, f"record {report}, IRQ_STATUS {irq:#x}"
+    port, _ = port_sectors(env.beats)
+    test_top.assert_decodes(port[0], clean.data_bits, "sector with the asperity in its preamble")
+    test_top.assert_decodes(port[1], clean.data_bits, "sector after it")
+    await finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_asperity_over_acquisition_block(dut):
     """Saturation over acquisition block B: the sector closes, decodes if it synced, and the next is clean."""
     env = await started(dut, 34, ready_rate=1.0)
     await env.commit(0, live_bank())

@@ -4,12 +4,10 @@ from pathlib import Path
 import numpy as np
 import cocotb
 
-for folder in ("top", "top_accuracy"):
-    sys.path.insert(0, str(Path(__file__).resolve().parent.parent / folder))
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
 import results  # noqa: E402
 import test_top  # noqa: E402
-import test_top_accuracy  # noqa: E402
 import topenv  # noqa: E402
 from topenv import STATUS, TopEnv, port_sectors, sector_bits  # noqa: E402
 from swr_model import fixed  # noqa: E402
@@ -175,9 +173,3 @@ async def test_reduced_monitor_reads_zero_under_traffic(dut):
     port, _ = port_sectors(env.beats)
     assert [beats[-1].status for beats in port] == [0, 0, 0]
     await test_top.finish(env)
-
-
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def test_reduced_accuracy_plain_viterbi(dut):
-    """The plain Viterbi accuracy test of the default build, run on this one."""
-    await test_top_accuracy.test_accuracy_plain_viterbi.func(dut)
