@@ -36,12 +36,12 @@ BANK_IDS = ((3, 5), (7, 12), (11, 40))
 
 
 def tad_banks(words=SECTOR_BITS // 8, **tad_fields):
-    """Three banks alike but for their IDs, with the gain, baseline, timing and LMS loops running."""
+    """Three banks alike but for their IDs, with the gain, baseline, timing, LMS and target loops running."""
     banks = []
     for head, zone in BANK_IDS:
         bank = make_bank(test_top.FIR, test_top.TARGET, head=head, zone=zone, data_words=words)
         bank["fe"].update(gain_en=1, base_en=1)
-        bank["eq"].update(lms_en=1)
+        bank["eq"].update(lms_en=1, tgt_en=1)
         bank["itr"]["sync_max_err"] = 2
         bank["tad"].update(TAD_FIELDS)
         bank["tad"].update(tad_fields)
@@ -184,8 +184,9 @@ def assert_records(records, expected, dones):
     assert not missed, f"records never seen in TAD_SECTOR: {missed}"
 
     # the chapter has the record in place when the sector's done is seen
-    late = [(seq, hex(seen[0]), seen[1]) for (_, _, seq), seen in zip(dones, at_done) if seen != want[seq]]
-    assert not late, f"sector done seen before its record (seq, TAD_SECTOR, TAD_WORDS): {late}"
+    late = [(seq, hex(seen[0]), seen[1], hex(want[seq][0]), want[seq][1])
+            for (_, _, seq), seen in zip(dones, at_done) if seen != want[seq]]
+    assert not late, f"sector done seen before its record (seq, TAD_SECTOR, TAD_WORDS, model's two): {late}"
 
 
 async def save_buffer(env, buffer):
@@ -205,14 +206,16 @@ def assert_loops_in_range(save, expected, seq, bank):
     freq = PKG["swr_itr_snap_t"].unpack(save[3])["freq"]
     eq_snap = PKG["swr_eq_snap_t"].unpack(words_value(save[4:8]))
     model = {kind: [s for s in records if s["seq"] == seq][-1] for kind, records in expected.snapshots.items()}
-    seen = {"gain": fe_snap["gain"], "base": fe_snap["base"], "freq": freq}
-    want = {"gain": model["fe"]["gain"], "base": model["fe"]["base"], "freq": model["itr"]["freq"]}
+    fir = [fixed_signed(t, 10) for t in eq_snap["fir"]]
+    tgt = [fixed_signed(g, 10) for g in eq_snap["tgt"]]
+    seen = {"gain": fe_snap["gain"], "base": fe_snap["base"], "freq": freq, "fir": fir, "tgt": tgt}
+    want = {"gain": model["fe"]["gain"], "base": model["fe"]["base"], "freq": model["itr"]["freq"],
+            "fir": [int(t) for t in model["eq"]["fir"]], "tgt": [fixed_signed(g, 10) for g in model["eq"]["tgt"]]}
     assert seen == want, f"sector {seq}: loop state {seen}, model {want}"
     assert 0 < fe_snap["gain"] < 4095, f"sector {seq}: gain {fe_snap['gain']} at a limit"
     assert -2048 < fe_snap["base"] < 2047, f"sector {seq}: baseline {fe_snap['base']} at a limit"
     assert -(1 << 23) < freq < (1 << 23) - 1, f"sector {seq}: timing frequency {freq} at a limit"
-    taps = [fixed_signed(t, 10) for t in eq_snap["fir"]] + [fixed_signed(g, 10) for g in eq_snap["tgt"]]
-    assert all(-512 < t < 511 for t in taps), f"sector {seq}: equalizer taps {taps} at a limit"
+    assert all(-512 < t < 511 for t in fir + tgt), f"sector {seq}: equalizer taps {fir + tgt} at a limit"
     return seen
 
 
