@@ -14,7 +14,7 @@ from swr_model import fixed  # noqa: E402
 
 VERSION = 0x0004
 VERSION_REDUCED = 0x00000100
-UNIT_REGISTERS = range(0x0060, 0x0088, 4)    # the monitor's and the defect detector's result registers
+UNIT_REGISTERS = range(0x0060, 0x008C, 4)    # the monitor's and the defect detector's result registers
 IRQ_TAD_EVENT = 1 << 9
 TAD_WORD = 81
 MON_WORD = 82
@@ -164,7 +164,7 @@ async def test_reduced_monitor_reads_zero_under_traffic(dut):
 
     readings = []
     while len(env.dones) < 3:
-        readings.append((len(env.dones), await env.read(0x0060), await env.read(0x0064), await env.read(0x0080)))
+        readings.append((len(env.dones), await env.read(0x0060), await env.read(0x0064), await env.read(0x0084)))
     await env.wait_beats_for(3, limit=3000)
     readings.append((3, *(await unit_registers(env)).values()))
     nonzero = [r for r in readings if any(r[1:])]

@@ -15,8 +15,8 @@ from swr_model import chain, channel  # noqa: E402
 from swr_model.fixed import PKG  # noqa: E402
 
 IRQ_ENABLE = 0x0024
-TAD_SECTOR = 0x0080
-TAD_WORDS = 0x0084
+TAD_SECTOR = 0x0084
+TAD_WORDS = 0x0088
 IRQ_SECTOR_ERR = 1 << 1
 IRQ_TAD_EVENT = 1 << 9
 
