@@ -398,3 +398,46 @@ async def test_saturation_with_adc_bubbles(dut):
     results.cover_detector("adc_bubble")
     assert_records(records, expected, env.dones)
     await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_reset_inside_asperity(dut):
+    """Reset while a saturated stretch is being flagged: the record and TAD_EVENT clear, and the next sector carries no erasure."""
+    env = await started(dut, 307)
+    banks = tad_banks(words=256)
+    await env.commit(0, banks[0])
+    hit = saturated(written(370, bits=2048), 192 + 16 + 400, 400)
+    plan = plan_on(0, hit, gap=8)
+    start = env.rows_driven
+    env.drained.clear()
+    env.rows.extend(test_top.rows_of([plan]))
+    inside = plan.lead + sample_of(hit, 192 + 16 + 400) // 8 + 20
+    await env.wait_for(lambda: env.rows_driven - start >= inside, 3000, "the saturated stretch")
+    assert await env.read(topenv.IRQ_STATUS) & IRQ_TAD_EVENT, "no event before the reset"
+
+    await env.reset(3)
+    beats_at_reset = len(env.beats)
+    await env.cycles(4)
+    assert (await env.read(TAD_SECTOR), await env.read(TAD_WORDS)) == (0, 0), "record survived the reset"
+    assert not await env.read(topenv.IRQ_STATUS) & IRQ_TAD_EVENT, "TAD_EVENT survived the reset"
+
+    env.driven.clear()
+    await env.write(IRQ_ENABLE, IRQ_TAD_EVENT)
+    await env.commit(0, banks[0])
+    after = plan_on(0, written(371, bits=2048), lead=2)
+    dones = len(env.dones)
+    await env.send(test_top.rows_of([after]))
+    await env.wait_dones(dones + 1, limit=3000)
+    record = await read_tad_record(env)
+    await env.wait_beats_for(1, limit=3000)
+
+    expected = chain.run_with_tad(banks, model_rows(env.driven, starts((0,))))
+    port, partial = port_sectors(env.beats[beats_at_reset:])
+    assert len(port) == 1 and not partial, f"{len(port)} sectors after the reset"
+    problems = test_top.check_port_sector(port[0], expected.sectors[0], "sector after the reset")
+    assert not problems, "\n".join(problems)
+    assert port[0][-1].status == 0 and not any(expected.sectors[0].erase)
+    assert record == tad_register_words(expected.tad.reports()[0]) == (1 << 24, 0), f"record {record}"
+    assert not await env.read(topenv.IRQ_STATUS) & IRQ_TAD_EVENT
+    test_top.assert_decodes(port[0], after.readback.data_bits, "sector after the reset")
+    await test_top.finish(env)
