@@ -230,11 +230,21 @@ Acquisition
 -----------
 
 Acquisition measures the phase of the 2T preamble on the sample words as they
-enter the unit, ahead of the history and the interpolators, in two blocks about
-100 samples apart. From the two block phases it forms a frequency estimate and
-the phase error of bit 160, and it loads both into the NCO before the decision
-that computes bit 160. Because the samples are on the ADC grid, the reference
-follows the nominal tau of the bank.
+enter the unit, ahead of the history and the interpolators, in two blocks 100
+samples apart. It turns block B's correlation back by block A's and takes the
+ratio of the quadrature part to the in-phase part, which is the tangent of the
+phase difference of the blocks. A gain change between the blocks scales both
+parts alike and drops out of the ratio. From the phase difference it forms a
+frequency estimate and the phase error of bit 160, and it loads both into the
+NCO before the decision that computes bit 160. Because the samples are on the
+ADC grid, the reference follows the nominal tau of the bank.
+
+We chose the in-phase normalization over a CORDIC angle of block B because of
+the load's deadline. The load can come two cycles after word 19 enters (see
+Load), and a block angle takes about ten cycles after the block's last word.
+Block B would then have to end near word 10, which by a two-block noise
+estimate roughly triples the RMS error at bit 160. The ratio costs one cycle, a
+small table and one multiply per result.
 
 Sample word u counts the sample words that enter the history since the last
 zero-phase start. The start word itself is word 0 if it has samples. The zero
@@ -252,6 +262,8 @@ formed from ``tau30`` with one Newton step:
 * ``R1 = (R0 * (2^19 - E)) >> 17``,
 * ``F = R1 << 5``.
 
+For every tau30 from 2^30 to 2^31 - 1, E lies within 1,020 of 2^18.
+
 The unit recomputes F for each of the three banks in every cycle, in reset as
 well, with a latency of four cycles, and takes the value of the word's own bank
 at a ``bank_load``. The tau of a bank therefore must not change in the four
@@ -267,9 +279,30 @@ and ``SIN[p] = rha(127 * sin(2 pi p / 256))`` (s8). The offset of 2^21 (1/8
 cycle) places the bit centres of the NCO at the centres of the fold quadrants
 below.
 
-**Blocks.** Block A covers words 2 to 5 (samples 16 to 47) and block B words 14
-to 19 (samples 112 to 159). Words 0 and 1 are left out because the reference of
-a new epoch is not ready for them. Block A gives
+**Blocks.**
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - words
+     - samples
+     - use
+   * - A
+     - 2 to 4
+     - 16 to 39
+     - phase reference, alignment and amplitude
+   * - B
+     - 13 to 18
+     - 104 to 151
+     - quadrature sums for frequency and step
+   * - B, first four words
+     - 13 to 16
+     - 104 to 135
+     - in-phase sum for the amplitude ratio
+
+Words 0 and 1 are left out because the reference of a new epoch is not ready
+for them. Block A gives
 
 * ``RA = sum x_n * COS[p]`` and ``IA = - sum x_n * SIN[p]`` (s21).
 
@@ -305,57 +338,90 @@ starts from ``x = x0``, ``y = y0`` (s22) and ``th = 0`` (s18, 2^-16 T). With
 
 The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
 81. ``thA = th`` is the timing error of the NCO at the centre of block A
-(sample 31.5) in T, positive when the instants are late.
+(sample 27.5) in T, positive when the instants are late.
 
 **Coefficients.** From block A and tau:
 
 * ``ra = RA >>> 7`` and ``ia = IA >>> 7`` (s14),
-* ``M2 = ra^2 + ia^2`` (u28). Feed-forward needs ``M2 >= 2^14``.
+* ``M2 = ra^2 + ia^2`` (u28). Feed-forward needs ``M2 >= 2^13``.
 * With L the position of the leading one of M2, ``RT = rha(2^21 / (32 + idx +
   0.5))`` (u16) for ``idx = (M2 >> (L - 5)) & 31``,
 * ``TT = (tau16 * tau16) >> 16`` (u18) and
-  ``TE = 160 * TT - ((63 * tau16) >> 1)`` (u26),
-* ``GF = (TT * 68466) >> 16`` and ``GS = (TE * 68466) >> 22``, where
-  ``68466 = rha(2^24 * (2/pi) * (32/48) / 104)``,
-* ``KF = (GF * RT) >> 20`` (u15) and ``KS = (GS * RT) >> 20`` (u16),
+  ``TE = 160 * TT - ((55 * tau16) >> 1)`` (u26),
+* ``GF = (TT * 53404) >> 16`` (u18) and ``GS = (TE * 53404) >> 22`` (u20),
+  where ``53404 = rha(2^24 * (2/pi) * (24/48) / 100)``,
+* the scaled components of block A, for the frequency
+
+  ``rF = (((ra * GF) >>> 8) * RT) >>> 12`` and
+  ``iF = (((ia * GF) >>> 8) * RT) >>> 12`` (s28),
+
+  for the step
+
+  ``rS = (((ra * GS) >>> 8) * RT) >>> 12`` and
+  ``iS = (((ia * GS) >>> 8) * RT) >>> 12`` (s30),
+
+  and for the amplitude ratio
+
+  ``rR = (ra * RT) >>> 4`` and ``iR = (ia * RT) >>> 4`` (s26),
 * ``tht = (thA * tau16) >>> 8`` (s30), the phase of block A in NCO units.
 
-**Block B.** Each sample of block B has its own pair of weights, formed from
-block A before the sample arrives:
+**Block B.** Each sample of block B has its own weights, formed from block A
+before the sample arrives. With p the sample's table index,
 
-* ``P = -(SIN[p] * ra + COS[p] * ia) >>> 6`` (s16),
-* ``gF = (P * KF) >>> (L - 9)`` (s22) and ``gS = (P * KS) >>> (L - 9)`` (s23).
+* ``gF = -(SIN[p] * rF + COS[p] * iF) >>> (L - 3)`` (s22),
+* ``gS = -(SIN[p] * rS + COS[p] * iS) >>> (L - 3)`` (s23),
+* ``gR = (COS[p] * rR - SIN[p] * iR) >>> (L - 7)`` (s22).
 
-Over block B,
+The sums are
 
-* ``fest = sum x_n * gF``, the drift in 2^-30 sample per bit,
-* ``step = tht + sum x_n * gS``, the phase of bit 160 in NCO units.
+* ``SF = sum x_n * gF`` over block B (s35),
+* ``SS = sum x_n * gS`` over block B (s36),
+* ``SR = sum x_n * gR`` over words 13 to 16 (s34).
 
-Both sums are exact (38 bits hold them). ``sum x_n * gF`` is the imaginary part
-of block B's correlation rotated by the conjugate of block A's, over
-``|A|^2``. It is the phase difference of the blocks as long as
-``|B| = 1.5 |A|``, which the block lengths give at a constant amplitude. The
-block centres are 104 samples apart, so ``fest = tau^2 * dth / 104`` with dth
-the phase difference in T, and ``step`` extrapolates the phase from the centre
-of block A to bit 160, ``(160 tau - 31.5) / 104`` times dth on, in NCO units.
+All three are exact. SF and SS are the quadrature part of block B's correlation
+turned back by block A's, over ``|A|^2``, with the gains of the frequency and
+of the step. SR is the in-phase part of the same product for the first four
+words, so ``SR / 2^26`` is 4/3 times the ratio of block B's sample amplitude
+to block A's, times the cosine of their phase difference.
+
+**Normalization.** The amplitude ratio selects
+
+* ``v = min(max(SR >>> 21, 21), 85)``,
+* ``NR = NT[v - 21]`` with ``NT[k] = rha(2^17 / (6 * (k + 21) + 3))`` (u10,
+  65 entries from 1016 down to 256).
+
+``NR`` is 2^9 over the ratio, for ratios from 0.5 to 2. ``(NR * SF) >>> 9`` is
+then ``tau^2 * (2/pi) * tan(dth) / 100`` in 2^-30 sample per bit, with dth the
+phase difference of the blocks in T, and ``(NR * SS) >>> 9`` extrapolates the
+phase from the centre of block A to bit 160, ``(160 tau - 27.5) / 100`` times
+dth on, in NCO units. The ratio comes from words 13 to 16 only, so a gain change
+inside words 17 and 18 is not removed from those words' share of the sums.
+Ratios outside 0.5 to 2 are clipped to the nearest end.
 
 **Load.** The load takes place at the end of the first cycle after which the
-next decision's first bit is 153 or later. At that edge ``freq = fsat(-fest)``
-and ``D = sat(-step, 27)``, in place of any loop update (none can land there,
-because the preamble loop starts with the load decision and the returned error
-after bit 192). The load decision then holds bit 160 or an earlier bit, and the
-new frequency is used from the third decision after the load (see NCO). The
-load is skipped when ``acq_kp_shift`` is zero or ``M2 < 2^14``. Block A's
-alignment is kept in every case.
+next decision's first bit is 153 or later. At that edge
+
+* ``freq = fsat((-NR * SF) >>> 9)``,
+* ``D = sat(((-NR * SS) >>> 9) - tht, 27)``,
+
+in place of any loop update (none can land there, because the preamble loop
+starts with the load decision and the returned error after bit 192). The load
+decision then holds bit 160 or an earlier bit, and the new frequency is used
+from the third decision after the load (see NCO). The load is skipped when
+``acq_kp_shift`` is zero or ``M2 < 2^13``, and block B's sums then do not
+matter. Block A's alignment is kept in every case.
 
 The decision just before the load decision is made for word 19 or a later word,
-so it comes at least two cycles after word 19 enters. The RTL multiplies each
-sample of block B by its weights in the cycle it enters, adds the lanes in two
-groups of four in the next, and the load takes the accumulator together with
-the last word's groups. Block B cannot end later than word 19 for this reason.
-The weights of word 14 are formed while words 10 to 13 enter, and the last of
-their steps needs KF and KS, which are ready seven cycles after word 5 enters.
-This sets the gap between the blocks.
+so the load comes at least two cycles after word 19 enters and three after word
+18. The RTL multiplies each sample of block B by its weights in the cycle it
+enters, sums the word in the next, and multiplies the accumulated sums and the
+last word's sum by NR in the third. The load adds those products. SR is complete
+two cycles after word 16 enters and NR one cycle later, in time for word 18's
+products. Block B cannot end later than word 18 for this reason. The weights of
+a word are formed while the three words before it enter (table, products with
+the scaled components, sum and shift). The scaled components are ready seven
+cycles after word 4 enters, and the products of word 13's weights need them
+when word 11 enters. This sets the gap between the blocks.
 
 Acquisition accuracy
 --------------------
@@ -363,10 +429,10 @@ Acquisition accuracy
 We ran the reference of this chapter (``dv/tests/itr_unit/itr_ref.py``) on the
 synthetic channel with its defaults (PW50 of 2 T, 0.02 T position jitter,
 tau 1.001), with the ADC codes scaled by 4 to the front end's output format.
-Each case is 300 sectors at random initial phase with ``acq_kp_shift`` = 3 and
-the other shifts zero. The error of a sector is the median over bits 160 to 167
-of the interpolated instant (phase quantization included) against the bit's
-true centre.
+Each case is 300 sectors (seeds 1000 to 1299) at random initial phase with
+``acq_kp_shift`` = 3 and the other shifts zero. The error of a sector is the
+median over bits 160 to 167 of the interpolated instant (phase quantization
+included) against the bit's true centre.
 
 .. list-table::
    :header-rows: 1
@@ -376,50 +442,48 @@ true centre.
      - RMS error at bit 160, -1,000 ppm
      - largest error
    * - no noise
-     - 0.010 T
-     - 0.015 T
-     - 0.036 T
+     - 0.011 T
+     - 0.014 T
+     - 0.034 T
    * - 28 dB
-     - 0.017 T
      - 0.019 T
-     - 0.054 T
+     - 0.022 T
+     - 0.063 T
    * - 24 dB
-     - 0.023 T
-     - 0.025 T
-     - 0.073 T
+     - 0.027 T
+     - 0.029 T
+     - 0.081 T
    * - 20 dB
-     - 0.035 T
-     - 0.035 T
-     - 0.101 T
+     - 0.039 T
+     - 0.042 T
+     - 0.113 T
    * - 18.5 dB
-     - 0.041 T
-     - 0.040 T
-     - 0.120 T
+     - 0.046 T
+     - 0.049 T
+     - 0.135 T
+   * - 18.5 dB, gain 0.8 from word 10
+     - 0.047 T
+     - 0.049 T
+     - 0.139 T
+   * - 18.5 dB, gain 1.2 from word 10
+     - 0.046 T
+     - 0.049 T
+     - 0.138 T
 
 At 18.5 dB, where the floating-point detector reaches a BER of 1e-3, the
-reference meets the target of 0.05 T RMS at both offsets. The loaded frequency
-then has an RMS error of about 460 ppm at -1,000 ppm. At +1,000 ppm the true tau
-is 1.000, so the lower bound of ``freq`` clips about half of the estimates and
-the error is smaller. The noise in the two block phases sets the figure, and
-most of it comes from block B, because the extrapolation to bit 160 scales it by
-1.24 and block A's by 0.24.
+reference meets the target of 0.05 T RMS at both offsets, with little margin at
+-1,000 ppm. Over 2,000 sectors (seeds 1000 to 2999) the same case gives 0.044 T
+at +1,000 ppm and 0.045 T at -1,000 ppm, so the first 300 seeds read high. A
+gain step between the blocks leaves the figures unchanged. The loaded frequency
+has an RMS error of about 540 ppm at -1,000 ppm. At +1,000 ppm the true tau is
+1.000, so the lower bound of ``freq`` clips about half of the estimates and the
+error is smaller.
 
-The front-end chain testbench (front end, timing recovery and equalizer, with
-the phase measured from the chain's outputs against the channel's true bit
-centres) gave the following at 18.5 dB over 16 sectors each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - offset
-     - RMS error at bit 160
-     - largest error
-   * - +1,000 ppm
-     - 0.033 T
-     - 0.080 T
-   * - -1,000 ppm
-     - 0.038 T
-     - 0.081 T
+The noise in the two block phases sets the figure, and most of it comes from
+block B, because the extrapolation to bit 160 scales it by 1.33 and block A's
+by 0.33. Block B ends at word 18 because of the normalization's cycle (see
+Load). In our runs of the reference, ending block B one word earlier raised the
+RMS error by about 12 %.
 
 Loop
 ----
