@@ -25,6 +25,13 @@ rtl/swr_itr_taps.sv
 rtl/swr_itr_nco.sv
 rtl/swr_itr_interp.sv
 rtl/swr_itr_pack.sv
+rtl/swr_itr_acq_ref.sv
+rtl/swr_itr_acq_corr.sv
+rtl/swr_itr_acq_phase.sv
+rtl/swr_itr_acq_coef.sv
+rtl/swr_itr_acq_weight.sv
+rtl/swr_itr_acq_load.sv
+rtl/swr_itr_acq_mm.sv
 rtl/swr_itr_acq.sv
 rtl/swr_itr_loop.sv
 rtl/swr_itr_sync.sv

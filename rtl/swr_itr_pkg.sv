@@ -61,8 +61,30 @@ package swr_itr_pkg;
   localparam int unsigned SWR_ITR_UPD_W = 40;  // loop updates before saturation
   localparam int unsigned SWR_ITR_LOAD_W = 39;  // negated acquisition results
 
+  localparam int unsigned SWR_ITR_COMP_F_W = 28;  // scaled components of block A
+  localparam int unsigned SWR_ITR_COMP_S_W = 30;
+  localparam int unsigned SWR_ITR_COMP_R_W = 26;
+  localparam int unsigned SWR_ITR_WEIGHT_F_W = 22;  // block-B weights
+  localparam int unsigned SWR_ITR_WEIGHT_S_W = 23;
+  localparam int unsigned SWR_ITR_WEIGHT_R_W = 22;
+  localparam int unsigned SWR_ITR_SUM_F_W = 35;  // block-B sums
+  localparam int unsigned SWR_ITR_SUM_S_W = 36;
+  localparam int unsigned SWR_ITR_SUM_R_W = 34;
+  localparam int unsigned SWR_ITR_THT_W = 30;  // phase of block A in NCO units
+  localparam int unsigned SWR_ITR_NORM_W = 10;  // amplitude normalization NR
+
   typedef logic [SWR_ITR_FREF_W-1:0] swr_itr_fref_t;
   typedef logic signed [SWR_ITR_TRIG_W-1:0] swr_itr_trig_t;
+
+  // Block A scaled for the weights of block B
+  typedef struct packed {
+    logic signed [SWR_ITR_COMP_F_W-1:0] f_re;
+    logic signed [SWR_ITR_COMP_F_W-1:0] f_im;
+    logic signed [SWR_ITR_COMP_S_W-1:0] s_re;
+    logic signed [SWR_ITR_COMP_S_W-1:0] s_im;
+    logic signed [SWR_ITR_COMP_R_W-1:0] r_re;
+    logic signed [SWR_ITR_COMP_R_W-1:0] r_im;
+  } swr_itr_comp_t;
 
   // rha(2^16 * 128 / (128 + i + 0.5)), entry 0 last
   localparam logic [127:0][16:0] SWR_ITR_RECIP_TAU = {
@@ -195,6 +217,89 @@ package swr_itr_pkg;
     17'd64777,
     17'd65281
   };
+
+  // i * SWR_ITR_RECIP_TAU[i], which splits the reference step's first product
+  function automatic logic [127:0][21:0] swr_itr_recip_tau_index();
+    logic [127:0][21:0] table_out;
+    for (int i = 0; i < 128; i++) begin
+      table_out[i] = 22'(i * int'(SWR_ITR_RECIP_TAU[i]));
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [127:0][21:0] SWR_ITR_RECIP_TAU_INDEX = swr_itr_recip_tau_index();
+
+  // rha(2^17 / (6 (k + 21) + 3)), 2^9 over the amplitude ratio of block B to block A
+  function automatic logic [9:0] swr_itr_ratio_norm(input logic [6:0] index);
+    unique case (index)
+      7'd0: return 10'd1016;
+      7'd1: return 10'd971;
+      7'd2: return 10'd930;
+      7'd3: return 10'd892;
+      7'd4: return 10'd857;
+      7'd5: return 10'd824;
+      7'd6: return 10'd794;
+      7'd7: return 10'd767;
+      7'd8: return 10'd741;
+      7'd9: return 10'd716;
+      7'd10: return 10'd694;
+      7'd11: return 10'd672;
+      7'd12: return 10'd652;
+      7'd13: return 10'd633;
+      7'd14: return 10'd615;
+      7'd15: return 10'd599;
+      7'd16: return 10'd583;
+      7'd17: return 10'd567;
+      7'd18: return 10'd553;
+      7'd19: return 10'd539;
+      7'd20: return 10'd526;
+      7'd21: return 10'd514;
+      7'd22: return 10'd502;
+      7'd23: return 10'd491;
+      7'd24: return 10'd480;
+      7'd25: return 10'd470;
+      7'd26: return 10'd460;
+      7'd27: return 10'd450;
+      7'd28: return 10'd441;
+      7'd29: return 10'd433;
+      7'd30: return 10'd424;
+      7'd31: return 10'd416;
+      7'd32: return 10'd408;
+      7'd33: return 10'd401;
+      7'd34: return 10'd394;
+      7'd35: return 10'd387;
+      7'd36: return 10'd380;
+      7'd37: return 10'd373;
+      7'd38: return 10'd367;
+      7'd39: return 10'd361;
+      7'd40: return 10'd355;
+      7'd41: return 10'd350;
+      7'd42: return 10'd344;
+      7'd43: return 10'd339;
+      7'd44: return 10'd334;
+      7'd45: return 10'd329;
+      7'd46: return 10'd324;
+      7'd47: return 10'd319;
+      7'd48: return 10'd314;
+      7'd49: return 10'd310;
+      7'd50: return 10'd306;
+      7'd51: return 10'd301;
+      7'd52: return 10'd297;
+      7'd53: return 10'd293;
+      7'd54: return 10'd289;
+      7'd55: return 10'd286;
+      7'd56: return 10'd282;
+      7'd57: return 10'd278;
+      7'd58: return 10'd275;
+      7'd59: return 10'd271;
+      7'd60: return 10'd268;
+      7'd61: return 10'd265;
+      7'd62: return 10'd262;
+      7'd63: return 10'd259;
+      7'd64: return 10'd256;
+      default: return 10'd256;
+    endcase
+  endfunction
 
   // rha(127 * cos(2 pi k / 256)) for k = 0 to 64, entry 0 last
   localparam logic [64:0][6:0] SWR_ITR_QUARTER_COS = {

@@ -17,8 +17,9 @@ module swr_itr_chk
     input swr_banks_t           cfg_banks,
     input logic                 acq_load,
     input logic          [ 1:0] acq_bank,
-    input logic                 acq_preset,
-    input logic                 acq_b_group,
+    input logic                 acq_norm_ready,
+    input logic                 acq_phase_ready,
+    input logic                 acq_b_last,
     input logic          [ 4:0] pack_held,
     input logic          [ 1:0] pack_fill,
     input logic          [ 1:0] pack_push,
@@ -136,8 +137,10 @@ module swr_itr_chk
   bank_tau_settled_at_load :
   assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd3);
 
-  phase_preset_apart_from_block_b :
-  assert property (@(posedge clk) disable iff (!rst_n) !(acq_preset && acq_b_group));
+  // Block B's last word is multiplied by the normalization, and the load adds block A's phase.
+  normalization_before_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_b_last |-> acq_norm_ready && acq_phase_ready);
 
   // BANK IN USE
   // Active and draining banks are write-protected, so the parameters loaded on a

@@ -1,0 +1,273 @@
+// Acquisition coefficients from block A and tau: amplitude check, reciprocal of |A|^2 and scaled components.
+module swr_itr_acq_coef
+  import swr_pkg::*;
+  import swr_itr_pkg::*;
+#(
+    parameter int unsigned SUM_W = 21,
+    parameter int unsigned TAU_W = 17
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      coef_clear,
+    input  logic                      coef_start,  // block sums valid in this cycle
+    input  logic signed   [SUM_W-1:0] coef_re,
+    input  logic signed   [SUM_W-1:0] coef_im,
+    input  logic          [TAU_W-1:0] coef_tau,    // tau in 2^-16
+    output logic                      coef_ok,     // M2 large enough for feed-forward
+    output logic          [      4:0] coef_shift,  // L - 3
+    output swr_itr_comp_t             coef_comp,
+    output logic                      coef_valid
+);
+
+  localparam int unsigned AmpW = 14;
+  localparam int unsigned PowerW = 28;
+  localparam int unsigned GainFW = 18;
+  localparam int unsigned GainSW = 20;
+  localparam int unsigned CoarseFW = 24;
+  localparam int unsigned CoarseSW = 26;
+  localparam int unsigned RecipW = 16;
+  localparam int unsigned PowerMin = 1 << 13;
+  localparam int unsigned Cf = 53404;  // rha(2^24 * (2/pi) * (24/48) / 100)
+  localparam int unsigned CfHigh = Cf >> 8;
+  localparam int unsigned CfLow = Cf & 255;
+
+  typedef logic signed [AmpW-1:0] amp_t;
+  typedef logic signed [CoarseFW-1:0] coarse_f_t;
+  typedef logic signed [CoarseSW-1:0] coarse_s_t;
+
+  function automatic logic [RecipW-1:0] recip(input logic [4:0] idx);
+    unique case (idx)
+      5'd0:  return 16'd64528;
+      5'd1:  return 16'd62602;
+      5'd2:  return 16'd60787;
+      5'd3:  return 16'd59075;
+      5'd4:  return 16'd57456;
+      5'd5:  return 16'd55924;
+      5'd6:  return 16'd54471;
+      5'd7:  return 16'd53092;
+      5'd8:  return 16'd51782;
+      5'd9:  return 16'd50534;
+      5'd10: return 16'd49345;
+      5'd11: return 16'd48210;
+      5'd12: return 16'd47127;
+      5'd13: return 16'd46091;
+      5'd14: return 16'd45100;
+      5'd15: return 16'd44151;
+      5'd16: return 16'd43240;
+      5'd17: return 16'd42367;
+      5'd18: return 16'd41528;
+      5'd19: return 16'd40721;
+      5'd20: return 16'd39946;
+      5'd21: return 16'd39199;
+      5'd22: return 16'd38480;
+      5'd23: return 16'd37787;
+      5'd24: return 16'd37118;
+      5'd25: return 16'd36472;
+      5'd26: return 16'd35849;
+      5'd27: return 16'd35246;
+      5'd28: return 16'd34664;
+      5'd29: return 16'd34100;
+      5'd30: return 16'd33554;
+      5'd31: return 16'd33026;
+    endcase
+  endfunction
+
+  // STATIC PRODUCTS OF TAU
+  // tau changes only at a bank load, seven cycles or more before block A's sums are
+  // complete, so this four-cycle chain has settled when they arrive.
+  logic [      17:0] tt_q;  // tau^2, 2^-16
+  logic [      22:0] tau55_q;  // (55 tau16) >> 1
+  logic [      25:0] te_q;  // tau (160 tau - 27.5), 2^-16
+  logic [      33:0] tt_cf_q;
+  logic [      33:0] te_cf_high_q;
+  logic [      33:0] te_cf_low_q;
+  logic [GainFW-1:0] gf_q;
+  logic [GainSW-1:0] gs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_q         <= '0;
+      tau55_q      <= '0;
+      te_q         <= '0;
+      tt_cf_q      <= '0;
+      te_cf_high_q <= '0;
+      te_cf_low_q  <= '0;
+      gf_q         <= '0;
+      gs_q         <= '0;
+    end else begin
+      tt_q         <= 18'((34'(coef_tau) * 34'(coef_tau)) >> 16);
+      tau55_q      <= 23'(((24'(coef_tau) << 6) - (24'(coef_tau) << 3) - 24'(coef_tau)) >> 1);
+      te_q         <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
+      tt_cf_q      <= 34'(tt_q) * 34'(Cf);
+      te_cf_high_q <= 34'(te_q) * 34'(CfHigh);
+      te_cf_low_q  <= 34'(te_q) * 34'(CfLow);
+      gf_q         <= GainFW'(tt_cf_q >> 16);
+      gs_q         <= GainSW'(((42'(te_cf_high_q) << 8) + 42'(te_cf_low_q)) >> 22);
+    end
+  end
+
+  // SQUARES AND COARSE SCALED COMPONENTS
+  amp_t                   ra_c;
+  amp_t                   ia_c;
+  amp_t                   ra_q;
+  amp_t                   ia_q;
+  logic      [2*AmpW-2:0] sq_re_q;
+  logic      [2*AmpW-2:0] sq_im_q;
+  coarse_f_t              coarse_f_re_q;  // (ra GF) >>> 8
+  coarse_f_t              coarse_f_im_q;
+  coarse_s_t              coarse_s_re_q;  // (ra GS) >>> 8
+  coarse_s_t              coarse_s_im_q;
+  logic                   sq_ready_q;
+
+  assign ra_c = amp_t'(coef_re >>> 7);
+  assign ia_c = amp_t'(coef_im >>> 7);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ra_q          <= '0;
+      ia_q          <= '0;
+      sq_re_q       <= '0;
+      sq_im_q       <= '0;
+      coarse_f_re_q <= '0;
+      coarse_f_im_q <= '0;
+      coarse_s_re_q <= '0;
+      coarse_s_im_q <= '0;
+      sq_ready_q    <= 1'b0;
+    end else if (coef_clear) begin
+      sq_ready_q <= 1'b0;
+    end else begin
+      sq_ready_q <= coef_start;
+      if (coef_start) begin
+        ra_q          <= ra_c;
+        ia_q          <= ia_c;
+        sq_re_q       <= (2 * AmpW - 1)'(ra_c * ra_c);
+        sq_im_q       <= (2 * AmpW - 1)'(ia_c * ia_c);
+        coarse_f_re_q <= CoarseFW'((34'(ra_c) * $signed({16'd0, gf_q})) >>> 8);
+        coarse_f_im_q <= CoarseFW'((34'(ia_c) * $signed({16'd0, gf_q})) >>> 8);
+        coarse_s_re_q <= CoarseSW'((34'(ra_c) * $signed({14'd0, gs_q})) >>> 8);
+        coarse_s_im_q <= CoarseSW'((34'(ia_c) * $signed({14'd0, gs_q})) >>> 8);
+      end
+    end
+  end
+
+  // RECIPROCAL OF |A|^2
+  logic [PowerW-1:0] power_c;
+  logic [       4:0] lead_c;
+  logic [       4:0] idx_c;
+  logic [RecipW-1:0] rt_q;
+  logic [       4:0] shift_q;
+  logic              ok_q;
+  logic              rt_ready_q;
+
+  always_comb begin
+    power_c = PowerW'(sq_re_q) + PowerW'(sq_im_q);
+    lead_c  = '0;
+    for (int b = 0; b < PowerW; b++) begin
+      if (power_c[b]) begin
+        lead_c = 5'(b);
+      end
+    end
+    idx_c = 5'((power_c >> (lead_c - 5'd5)) & PowerW'(31));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_q       <= '0;
+      shift_q    <= '0;
+      ok_q       <= 1'b0;
+      rt_ready_q <= 1'b0;
+    end else if (coef_clear) begin
+      ok_q       <= 1'b0;
+      rt_ready_q <= 1'b0;
+    end else begin
+      rt_ready_q <= sq_ready_q;
+      if (sq_ready_q) begin
+        rt_q    <= recip(idx_c);
+        shift_q <= lead_c - 5'd3;
+        ok_q    <= power_c >= PowerW'(PowerMin);
+      end
+    end
+  end
+
+  // SCALED COMPONENTS
+  // The products with RT are split at its byte boundary and added in the next cycle.
+  localparam int unsigned PartFW = CoarseFW + 8;
+  localparam int unsigned PartSW = CoarseSW + 8;
+
+  logic signed [PartFW-1:0] part_f_re_high_q;
+  logic signed [PartFW-1:0] part_f_re_low_q;
+  logic signed [PartFW-1:0] part_f_im_high_q;
+  logic signed [PartFW-1:0] part_f_im_low_q;
+  logic signed [PartSW-1:0] part_s_re_high_q;
+  logic signed [PartSW-1:0] part_s_re_low_q;
+  logic signed [PartSW-1:0] part_s_im_high_q;
+  logic signed [PartSW-1:0] part_s_im_low_q;
+  logic signed [SWR_ITR_COMP_R_W-1:0] r_re_q;
+  logic signed [SWR_ITR_COMP_R_W-1:0] r_im_q;
+  logic part_ready_q;
+  swr_itr_comp_t comp_q;
+  logic comp_valid_q;
+
+  function automatic logic signed [PartFW-1:0] part_f(input coarse_f_t value,
+                                                      input logic [7:0] byte_in);
+    return PartFW'(value) * $signed({{(PartFW - 8) {1'b0}}, byte_in});
+  endfunction
+
+  function automatic logic signed [PartSW-1:0] part_s(input coarse_s_t value,
+                                                      input logic [7:0] byte_in);
+    return PartSW'(value) * $signed({{(PartSW - 8) {1'b0}}, byte_in});
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_f_re_high_q <= '0;
+      part_f_re_low_q  <= '0;
+      part_f_im_high_q <= '0;
+      part_f_im_low_q  <= '0;
+      part_s_re_high_q <= '0;
+      part_s_re_low_q  <= '0;
+      part_s_im_high_q <= '0;
+      part_s_im_low_q  <= '0;
+      r_re_q           <= '0;
+      r_im_q           <= '0;
+      part_ready_q     <= 1'b0;
+      comp_q           <= '0;
+      comp_valid_q     <= 1'b0;
+    end else if (coef_clear) begin
+      part_ready_q <= 1'b0;
+      comp_valid_q <= 1'b0;
+    end else begin
+      part_ready_q <= rt_ready_q;
+      if (rt_ready_q) begin
+        part_f_re_high_q <= part_f(coarse_f_re_q, rt_q[15:8]);
+        part_f_re_low_q <= part_f(coarse_f_re_q, rt_q[7:0]);
+        part_f_im_high_q <= part_f(coarse_f_im_q, rt_q[15:8]);
+        part_f_im_low_q <= part_f(coarse_f_im_q, rt_q[7:0]);
+        part_s_re_high_q <= part_s(coarse_s_re_q, rt_q[15:8]);
+        part_s_re_low_q <= part_s(coarse_s_re_q, rt_q[7:0]);
+        part_s_im_high_q <= part_s(coarse_s_im_q, rt_q[15:8]);
+        part_s_im_low_q <= part_s(coarse_s_im_q, rt_q[7:0]);
+        r_re_q <= SWR_ITR_COMP_R_W'((31'(ra_q) * $signed({15'd0, rt_q})) >>> 4);
+        r_im_q <= SWR_ITR_COMP_R_W'((31'(ia_q) * $signed({15'd0, rt_q})) >>> 4);
+      end
+
+      if (part_ready_q) begin
+        comp_q <= '{
+            f_re: SWR_ITR_COMP_F_W'(((40'(part_f_re_high_q) <<< 8) + 40'(part_f_re_low_q)) >>> 12),
+            f_im: SWR_ITR_COMP_F_W'(((40'(part_f_im_high_q) <<< 8) + 40'(part_f_im_low_q)) >>> 12),
+            s_re: SWR_ITR_COMP_S_W'(((42'(part_s_re_high_q) <<< 8) + 42'(part_s_re_low_q)) >>> 12),
+            s_im: SWR_ITR_COMP_S_W'(((42'(part_s_im_high_q) <<< 8) + 42'(part_s_im_low_q)) >>> 12),
+            r_re: r_re_q,
+            r_im: r_im_q
+        };
+        comp_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign coef_ok    = ok_q;
+  assign coef_shift = shift_q;
+  assign coef_comp  = comp_q;
+  assign coef_valid = comp_valid_q;
+
+endmodule

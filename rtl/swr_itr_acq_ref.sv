@@ -1,0 +1,172 @@
+// Acquisition reference: each bank's step 1/(4 tau), the epoch's phases and the table values per lane.
+module swr_itr_acq_ref
+  import swr_pkg::*;
+  import swr_itr_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  swr_banks_t                     cfg_banks,
+    input  logic                           seq_acq_zps,
+    input  logic                           seq_acq_push,
+    input  logic                           seq_acq_load,
+    input  logic          [SWR_BANK_W-1:0] seq_acq_bank,
+    output swr_itr_trig_t [ SWR_LANES-1:0] ref_cos_a,     // word v + 1 after word v
+    output swr_itr_trig_t [ SWR_LANES-1:0] ref_sin_a,
+    output swr_itr_trig_t [ SWR_LANES-1:0] ref_cos_b,     // word v + 3 after word v
+    output swr_itr_trig_t [ SWR_LANES-1:0] ref_sin_b
+);
+
+  localparam int unsigned ProductW = 26;  // tau16 R0 modulo 2^26 holds E - 2^18
+
+  typedef logic [SWR_ITR_REF_W-1:0] phase_t;
+
+  localparam phase_t EighthCycle = phase_t'(1 << 21);
+
+  // REFERENCE STEP OF EACH BANK
+  // Every bank's F is kept ready, because a bank load needs it at the edge of its own sos word.
+  // E is split as tau16 R0 = 2^16 R0 + 2^9 i R0 + t R0, with i R0 from a table and t the nine
+  // low bits of tau16, so the product has nine rows. E lies within 1,020 of 2^18, so its low
+  // twelve bits are E - 2^18 and the Newton product R0 (2^18 - e) has twelve.
+  typedef struct packed {
+    swr_itr_fref_t f;
+    phase_t        f3;        // 3F
+    phase_t        f5;        // 5F
+    phase_t        f7;        // 7F
+    phase_t        a_empty;   // 8F - 1/8
+    phase_t        a_sample;  // 16F - 1/8
+    phase_t        b_empty;   // 24F - 1/8
+    phase_t        b_sample;  // 32F - 1/8
+  } ref_set_t;
+
+  logic     [SWR_BANKS-1:0][16:0] bank_r0_q;
+  logic     [SWR_BANKS-1:0][21:0] bank_r0_index_q;
+  logic     [SWR_BANKS-1:0][ 8:0] bank_tau_low_q;
+  logic     [SWR_BANKS-1:0][11:0] bank_e_low_q;
+  logic     [SWR_BANKS-1:0][16:0] bank_r0_late_q;
+  logic     [SWR_BANKS-1:0][17:0] bank_r1_q;
+  ref_set_t [SWR_BANKS-1:0]       bank_ref_q;
+
+  // These registers have no reset, so a sector that starts in the first cycle after reset finds them ready.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      logic          [ProductW-1:0] product;
+      logic signed   [        36:0] newton;
+      swr_itr_fref_t                f;
+
+      bank_r0_q[b]       <= SWR_ITR_RECIP_TAU[cfg_banks[b].itr.tau[29:23]];
+      bank_r0_index_q[b] <= SWR_ITR_RECIP_TAU_INDEX[cfg_banks[b].itr.tau[29:23]];
+      bank_tau_low_q[b]  <= cfg_banks[b].itr.tau[22:14];
+
+      product = (ProductW'(bank_r0_q[b]) << 16) + (ProductW'(bank_r0_index_q[b]) << 9) +
+          ProductW'(bank_tau_low_q[b]) * ProductW'(bank_r0_q[b]);
+      bank_e_low_q[b]   <= 12'(product >> 14);
+      bank_r0_late_q[b] <= bank_r0_q[b];
+
+      newton = (37'(bank_r0_late_q[b]) <<< 18) -
+          $signed({20'd0, bank_r0_late_q[b]}) * 37'(signed'(bank_e_low_q[b]));
+      bank_r1_q[b] <= 18'(newton >>> 17);
+
+      f = swr_itr_fref_t'(bank_r1_q[b]) << 5;
+      bank_ref_q[b] <= '{
+          f: f,
+          f3: (phase_t'(f) << 1) + phase_t'(f),
+          f5: (phase_t'(f) << 2) + phase_t'(f),
+          f7: (phase_t'(f) << 3) - phase_t'(f),
+          a_empty: (phase_t'(f) << 3) - EighthCycle,
+          a_sample: (phase_t'(f) << 4) - EighthCycle,
+          b_empty: (phase_t'(f) << 4) + (phase_t'(f) << 3) - EighthCycle,
+          b_sample: (phase_t'(f) << 5) - EighthCycle
+      };
+    end
+  end
+
+  // tau lies in [1, 2), so its integer bits are known, and bits below 2^-16 do not enter F
+  logic unused_tau;
+  assign unused_tau = ^{cfg_banks[0].itr.tau[31:30], cfg_banks[0].itr.tau[13:0],
+                        cfg_banks[1].itr.tau[31:30], cfg_banks[1].itr.tau[13:0],
+                        cfg_banks[2].itr.tau[31:30], cfg_banks[2].itr.tau[13:0]};
+
+  // REFERENCE OF THE EPOCH
+  ref_set_t epoch_ref_q;
+  ref_set_t bank_ref_c;
+  ref_set_t ref_c;
+
+  always_comb begin
+    unique case (seq_acq_bank)
+      2'd1:    bank_ref_c = bank_ref_q[1];
+      2'd2:    bank_ref_c = bank_ref_q[2];
+      default: bank_ref_c = bank_ref_q[0];
+    endcase
+    ref_c = seq_acq_load ? bank_ref_c : epoch_ref_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_ref_q <= '0;
+    end else if (seq_acq_load) begin
+      epoch_ref_q <= bank_ref_c;
+    end
+  end
+
+  // LANE PHASES AND TABLES
+  // The tables are not ready for words 0 to 3 of an epoch, which no block uses.
+  phase_t                        base_a_q;  // lane 0 of word v + 2 after word v
+  phase_t                        base_b_q;  // lane 0 of word v + 4 after word v
+  phase_t        [SWR_LANES-1:0] lane_q;  // j F
+  swr_itr_trig_t [SWR_LANES-1:0] cos_a_q;
+  swr_itr_trig_t [SWR_LANES-1:0] sin_a_q;
+  swr_itr_trig_t [SWR_LANES-1:0] cos_b_q;
+  swr_itr_trig_t [SWR_LANES-1:0] sin_b_q;
+  phase_t        [SWR_LANES-1:0] lane_c;
+
+  always_comb begin
+    lane_c[0] = '0;
+    lane_c[1] = phase_t'(ref_c.f);
+    lane_c[2] = phase_t'(ref_c.f) << 1;
+    lane_c[3] = ref_c.f3;
+    lane_c[4] = phase_t'(ref_c.f) << 2;
+    lane_c[5] = ref_c.f5;
+    lane_c[6] = ref_c.f3 << 1;
+    lane_c[7] = ref_c.f7;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_a_q <= '0;
+      base_b_q <= '0;
+      lane_q   <= '0;
+      cos_a_q  <= '0;
+      sin_a_q  <= '0;
+      cos_b_q  <= '0;
+      sin_b_q  <= '0;
+    end else begin
+      if (seq_acq_push) begin
+        for (int j = 0; j < SWR_LANES; j++) begin
+          logic [7:0] index_a;
+          logic [7:0] index_b;
+          index_a = 8'((base_a_q + lane_q[j]) >> 16);
+          index_b = 8'((base_b_q + lane_q[j]) >> 16);
+          cos_a_q[j] <= swr_itr_cos(index_a);
+          sin_a_q[j] <= swr_itr_sin(index_a);
+          cos_b_q[j] <= swr_itr_cos(index_b);
+          sin_b_q[j] <= swr_itr_sin(index_b);
+        end
+      end
+
+      if (seq_acq_zps) begin
+        base_a_q <= seq_acq_push ? ref_c.a_sample : ref_c.a_empty;
+        base_b_q <= seq_acq_push ? ref_c.b_sample : ref_c.b_empty;
+        lane_q   <= lane_c;
+      end else if (seq_acq_push) begin
+        base_a_q <= base_a_q + (phase_t'(epoch_ref_q.f) << 3);
+        base_b_q <= base_b_q + (phase_t'(epoch_ref_q.f) << 3);
+      end
+    end
+  end
+
+  assign ref_cos_a = cos_a_q;
+  assign ref_sin_a = sin_a_q;
+  assign ref_cos_b = cos_b_q;
+  assign ref_sin_b = sin_b_q;
+
+endmodule
