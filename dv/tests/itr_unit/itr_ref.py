@@ -9,13 +9,17 @@ import swr_itr_taps  # noqa: E402
 
 ONE = 1 << 24
 CORDIC_ANGLE = [32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81]
-CF = 68466
+CF = 53404
 R_PATTERN = (1, 1, -1, -1)
-WORDS_A = range(2, 6)
-WORDS_B = range(14, 20)
+WORDS_A = range(2, 5)
+WORDS_B = range(13, 19)
+WORDS_RATIO = range(13, 17)
 LOAD_BIT = 153
 PREAMBLE_BITS = 192
 RECIP = [int(math.floor(2**21 / (32 + i + 0.5) + 0.5)) for i in range(32)]
+RATIO_LOW, RATIO_HIGH = 21, 85
+MIN_M2 = 1 << 13
+NORM = [(2 * 131072 + 6 * v + 3) // (2 * (6 * v + 3)) for v in range(RATIO_LOW, RATIO_HIGH + 1)]
 RECIP_TAU = [int(math.floor(2**16 * 128 / (128 + i + 0.5) + 0.5)) for i in range(128)]
 COS = [int(math.copysign(math.floor(abs(127 * math.cos(2 * math.pi * p / 256)) + 0.5),
                          math.cos(2 * math.pi * p / 256))) for p in range(256)]
@@ -76,24 +80,39 @@ def coefficients(r_a, i_a, tau30):
     th = cordic(x0, y0)
     ra, ia = r_a >> 7, i_a >> 7
     m2 = ra * ra + ia * ia
-    result = {"q": q, "th": th, "m2": m2, "ok": m2 >= (1 << 14), "ra": ra, "ia": ia}
+    result = {"q": q, "th": th, "m2": m2, "ok": m2 >= MIN_M2, "ra": ra, "ia": ia}
     if not result["ok"]:
         return result
     lead = m2.bit_length() - 1
     rt = RECIP[(m2 >> (lead - 5)) & 31]
     tt = (tau16 * tau16) >> 16
-    te = 160 * tt - ((63 * tau16) >> 1)
+    te = 160 * tt - ((55 * tau16) >> 1)
     gf = (tt * CF) >> 16
     gs = (te * CF) >> 22
-    result.update(lead=lead, kf=(gf * rt) >> 20, ks=(gs * rt) >> 20, tht=(th * tau16) >> 8)
+    scaled = {}
+    for name, gain in (("f", gf), ("s", gs)):
+        scaled[name] = ((((ra * gain) >> 8) * rt) >> 12, (((ia * gain) >> 8) * rt) >> 12)
+    scaled["r"] = ((ra * rt) >> 4, (ia * rt) >> 4)
+    result.update(lead=lead, scaled=scaled, tht=(th * tau16) >> 8)
     return result
 
 
 def weights(c, step, word, lane):
+    """Frequency, step and in-phase weights of one sample of block B."""
     p = lane_phase(step, word, lane) >> 16
-    p6 = (-(SIN[p] * c["ra"] + COS[p] * c["ia"])) >> 6
-    shift = c["lead"] - 9
-    return (p6 * c["kf"]) >> shift, (p6 * c["ks"]) >> shift
+    shift = c["lead"] - 3
+    rf, i_f = c["scaled"]["f"]
+    rs, i_s = c["scaled"]["s"]
+    rr, ir = c["scaled"]["r"]
+    g_f = -(SIN[p] * rf + COS[p] * i_f) >> shift
+    g_s = -(SIN[p] * rs + COS[p] * i_s) >> shift
+    g_r = (COS[p] * rr - SIN[p] * ir) >> (shift - 4)
+    return g_f, g_s, g_r
+
+
+def normalization(ratio):
+    v = min(max(ratio >> 21, RATIO_LOW), RATIO_HIGH)
+    return NORM[v - RATIO_LOW]
 
 
 def interpolate(hist, base, phase):
@@ -188,13 +207,17 @@ class Itr:
         if word == WORDS_A[-1]:
             self.coef = coefficients(*block_a(self.raw, self.step), self.tau30)
         if word == WORDS_B[-1] and self.coef["ok"]:
-            fest = step = 0
+            s_f = s_s = ratio = 0
             for u in WORDS_B:
                 for j, x in enumerate(self.raw[u]):
-                    gf, gs = weights(self.coef, self.step, u, j)
-                    fest += x * gf
-                    step += x * gs
-            self.load = (fest, step + self.coef["tht"])
+                    g_f, g_s, g_r = weights(self.coef, self.step, u, j)
+                    s_f += x * g_f
+                    s_s += x * g_s
+                    if u in WORDS_RATIO:
+                        ratio += x * g_r
+            norm = normalization(ratio)
+            self.ratio = ratio
+            self.load = ((-norm * s_f) >> 9, ((-norm * s_s) >> 9) - self.coef["tht"])
 
     def acquire(self, first_bit, count):
         last = first_bit + count
@@ -203,9 +226,9 @@ class Itr:
             self.loaded = True
             self.load_first = last
             if self.acq_kp and self.load is not None:
-                fest, step = self.load
-                self.d = sat(-step, 27)
-                self.set_freq(-fest)
+                freq, delta = self.load
+                self.d = sat(delta, 27)
+                self.set_freq(freq)
         # preamble loop on the decision's own samples
         if self.loaded and first_bit >= self.load_first and first_bit < PREAMBLE_BITS:
             q = self.coef["q"]

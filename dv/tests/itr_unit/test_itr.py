@@ -391,6 +391,45 @@ async def acquisition_bit_exact(dut):
     dut._log.info("phase error at bit 160: %.4f T", error[160])
 
 
+async def gain_step(dut, gain, seed):
+    """One sector whose samples from word 10 on are scaled by gain; returns the model."""
+    tau = round(1.001 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau, acq_kp=3))
+    rng = np.random.default_rng(seed)
+    config = channel.ChannelConfig(ppm=-1000.0, snr_db=24.0, tau=1.001)
+    readback = channel.readback(config=config, rng=rng, data_len=512)
+    model = Itr(tau, acq_kp=3)
+    run = Run(dut)
+    await run.step(x_word(sos=1, bank_load=1))
+    for index, word in enumerate(readback.adc.reshape(-1, LANES)[:40]):
+        scaled = np.floor(word * 4 * (gain if index >= 10 else 1.0) + 0.5)
+        smp = [int(v) for v in np.clip(scaled, -128, 127)]
+        model.push(smp)
+        await run.step(x_word(smp))
+    model.push([0] * LANES)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    assert model.loaded and model.load is not None and model.coef["ok"]
+    check_stream(run, model.z, {"abort_rg": 1})
+    return model
+
+
+@cocotb.test()
+async def acquisition_gain_step_between_blocks(dut):
+    """Gain 0.8 from word 10 on: the load stays bit-exact and its ratio entry is inside the table."""
+    model = await gain_step(dut, 0.8, 31)
+    ratio = model.ratio >> 21
+    dut._log.info("amplitude ratio index %d, loaded frequency %d", ratio, model.load[0])
+    assert 21 < ratio < 85, f"ratio index {ratio} is at a clip, so the step missed the normal case"
+
+
+@cocotb.test()
+async def acquisition_ratio_clipped(dut):
+    """Gain 0.25 from word 10 on puts the amplitude ratio below the table, which clips it."""
+    model = await gain_step(dut, 0.25, 32)
+    assert model.ratio >> 21 < 21, "the ratio stayed inside the table, so the clip was not reached"
+
+
 @cocotb.test()
 async def acquisition_other_bank_with_gaps(dut):
     """Bank 2 at tau 1.37 and -1,000 ppm with input gaps up to block B: the load stays bit-exact."""
@@ -451,7 +490,7 @@ async def acquisition_after_servo_gate(dut):
 
 @cocotb.test()
 async def acquisition_skipped_when_weak(dut):
-    """A preamble too weak for block A (M2 below 2^14) loads nothing, and the preamble loop still runs."""
+    """A preamble too weak for block A (M2 below 2^13) loads nothing, and the preamble loop still runs."""
     tau = round(1.001 * TAU_ONE)
     await reset(dut, itr_par(tau=tau, acq_kp=3))
     rng = np.random.default_rng(22)
