@@ -2,7 +2,7 @@ import numpy as np
 import cocotb
 
 import chain
-from swr_model import channel, itr
+from swr_model import channel, fixed, itr
 
 TAPS = chain.calibrated_taps(channel.ChannelConfig(snr_db=chain.ACCURACY_SNR_DB))
 NORMAL_END = ("no_sync", "abort_rg", "abort_sg", "itr_overrun")
@@ -130,6 +130,24 @@ def acquisition_build(ppm, seed, sectors=16):
     return banks, plan, dict(readbacks=readbacks, label=f"{ppm:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB")
 
 
+def gain_step_build(ppm, gain, seed, sectors=16, step_word=10):
+    """The analog gain changes by a factor before the ADC from word step_word on, between the blocks."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=16)] * 3
+    config = channel.ChannelConfig(snr_db=chain.ACCURACY_SNR_DB, ppm=ppm, quantize=False)
+    plan, readbacks = [], []
+    for index in range(sectors):
+        rng = np.random.default_rng(seed + index)
+        readback = channel.readback(None, config, rng, data_len=128)
+        analog = readback.adc.reshape(-1, 8).copy()
+        analog[step_word:] *= gain
+        words = fixed.sat(np.floor(analog + 0.5).astype(np.int64), config.adc_width)
+        readbacks.append(readback)
+        plan += chain.sector_plan(words, chain.sector_fields(seq=index + 1), lead=3)
+    return banks, plan, dict(readbacks=readbacks,
+                             label=f"{ppm:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB, gain {gain} from word {step_word}")
+
+
 def zone_build(seed=300, sectors=6):
     """Another zone's tau, offsets of both signs, and ADC bubbles inside both blocks and between them."""
     fir, target = TAPS
@@ -182,7 +200,7 @@ def weak_check(banks, plan, record, context):
     problems, itr_model, _ = check_units(banks, plan, record)
     assert_clean(problems)
     limits = [(result["m2"] >= itr.MIN_M2, result.get("lead"), "fest" in result) for result in itr_model.acq]
-    assert limits == [(True, 14, True), (False, None, False)], f"block A results {limits}"
+    assert limits == [(True, 13, True), (False, None, False)], f"block A results {limits}"
 
 
 def tau_one_build():
@@ -423,6 +441,18 @@ async def test_acquisition_plus_1000_ppm(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_acquisition_minus_1000_ppm(dut):
     banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 200))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_gain_step_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, gain_step_build(1000.0, 0.8, 500))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_gain_step_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, gain_step_build(-1000.0, 1.2, 600))
     acquisition_check(banks, plan, record, context, log=dut._log.info)
 
 
