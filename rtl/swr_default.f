@@ -25,6 +25,9 @@ rtl/swr_itr_taps.sv
 rtl/swr_itr_nco.sv
 rtl/swr_itr_interp.sv
 rtl/swr_itr_pack.sv
+rtl/swr_itr_acq_add.sv
+rtl/swr_itr_acq_mult.sv
+rtl/swr_itr_acq_prod.sv
 rtl/swr_itr_acq_ref.sv
 rtl/swr_itr_acq_corr.sv
 rtl/swr_itr_acq_phase.sv

@@ -275,11 +275,11 @@ module swr_itr_acq
       .load_norm_ready(load_norm_ready)
   );
 
-  assign acq_nco_ready  = load_ready;
+  assign acq_nco_ready = load_ready;
 
   // Ready flags that only the checker reads
   logic unused_ready;
-  assign unused_ready = ^{phase_tht_valid, load_norm_ready};
+  assign unused_ready   = ^{phase_tht_valid, load_norm_ready};
   assign acq_nco_enable = par_ff_en && coef_ok;
 
   // PREAMBLE TIMING ERROR

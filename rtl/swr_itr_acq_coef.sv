@@ -159,9 +159,16 @@ module swr_itr_acq_coef
   logic              ok_q;
   logic              rt_ready_q;
 
+  swr_itr_acq_add #(
+      .WIDTH(PowerW)
+  ) u_power (
+      .add_a  (PowerW'(sq_re_q)),
+      .add_b  (PowerW'(sq_im_q)),
+      .add_sum(power_c)
+  );
+
   always_comb begin
-    power_c = PowerW'(sq_re_q) + PowerW'(sq_im_q);
-    lead_c  = '0;
+    lead_c = '0;
     for (int b = 0; b < PowerW; b++) begin
       if (power_c[b]) begin
         lead_c = 5'(b);
@@ -193,6 +200,10 @@ module swr_itr_acq_coef
   // The products with RT are split at its byte boundary and added in the next cycle.
   localparam int unsigned PartFW = CoarseFW + 8;
   localparam int unsigned PartSW = CoarseSW + 8;
+  localparam int unsigned PartRW = AmpW + 8;
+  localparam int unsigned CompFW = PartFW + 8;
+  localparam int unsigned CompSW = PartSW + 8;
+  localparam int unsigned CompRW = PartRW + 8;
 
   logic signed [PartFW-1:0] part_f_re_high_q;
   logic signed [PartFW-1:0] part_f_re_low_q;
@@ -202,21 +213,225 @@ module swr_itr_acq_coef
   logic signed [PartSW-1:0] part_s_re_low_q;
   logic signed [PartSW-1:0] part_s_im_high_q;
   logic signed [PartSW-1:0] part_s_im_low_q;
-  logic signed [SWR_ITR_COMP_R_W-1:0] r_re_q;
-  logic signed [SWR_ITR_COMP_R_W-1:0] r_im_q;
+  logic signed [PartRW-1:0] part_r_re_high_q;
+  logic signed [PartRW-1:0] part_r_re_low_q;
+  logic signed [PartRW-1:0] part_r_im_high_q;
+  logic signed [PartRW-1:0] part_r_im_low_q;
   logic part_ready_q;
   swr_itr_comp_t comp_q;
   logic comp_valid_q;
 
-  function automatic logic signed [PartFW-1:0] part_f(input coarse_f_t value,
-                                                      input logic [7:0] byte_in);
-    return PartFW'(value) * $signed({{(PartFW - 8) {1'b0}}, byte_in});
-  endfunction
+  logic signed [PartFW-1:0] part_f_re_high_c;
 
-  function automatic logic signed [PartSW-1:0] part_s(input coarse_s_t value,
-                                                      input logic [7:0] byte_in);
-    return PartSW'(value) * $signed({{(PartSW - 8) {1'b0}}, byte_in});
-  endfunction
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseFW),
+      .OUT_W   (PartFW)
+  ) u_part_f_re_high (
+      .prod_a  (rt_q[15:8]),
+      .prod_b  (coarse_f_re_q),
+      .prod_out(part_f_re_high_c)
+  );
+
+  logic signed [PartFW-1:0] part_f_re_low_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseFW),
+      .OUT_W   (PartFW)
+  ) u_part_f_re_low (
+      .prod_a  (rt_q[7:0]),
+      .prod_b  (coarse_f_re_q),
+      .prod_out(part_f_re_low_c)
+  );
+
+  logic signed [PartFW-1:0] part_f_im_high_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseFW),
+      .OUT_W   (PartFW)
+  ) u_part_f_im_high (
+      .prod_a  (rt_q[15:8]),
+      .prod_b  (coarse_f_im_q),
+      .prod_out(part_f_im_high_c)
+  );
+
+  logic signed [PartFW-1:0] part_f_im_low_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseFW),
+      .OUT_W   (PartFW)
+  ) u_part_f_im_low (
+      .prod_a  (rt_q[7:0]),
+      .prod_b  (coarse_f_im_q),
+      .prod_out(part_f_im_low_c)
+  );
+
+  logic signed [PartSW-1:0] part_s_re_high_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseSW),
+      .OUT_W   (PartSW)
+  ) u_part_s_re_high (
+      .prod_a  (rt_q[15:8]),
+      .prod_b  (coarse_s_re_q),
+      .prod_out(part_s_re_high_c)
+  );
+
+  logic signed [PartSW-1:0] part_s_re_low_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseSW),
+      .OUT_W   (PartSW)
+  ) u_part_s_re_low (
+      .prod_a  (rt_q[7:0]),
+      .prod_b  (coarse_s_re_q),
+      .prod_out(part_s_re_low_c)
+  );
+
+  logic signed [PartSW-1:0] part_s_im_high_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseSW),
+      .OUT_W   (PartSW)
+  ) u_part_s_im_high (
+      .prod_a  (rt_q[15:8]),
+      .prod_b  (coarse_s_im_q),
+      .prod_out(part_s_im_high_c)
+  );
+
+  logic signed [PartSW-1:0] part_s_im_low_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (CoarseSW),
+      .OUT_W   (PartSW)
+  ) u_part_s_im_low (
+      .prod_a  (rt_q[7:0]),
+      .prod_b  (coarse_s_im_q),
+      .prod_out(part_s_im_low_c)
+  );
+
+  logic signed [PartRW-1:0] part_r_re_high_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (AmpW),
+      .OUT_W   (PartRW)
+  ) u_part_r_re_high (
+      .prod_a  (rt_q[15:8]),
+      .prod_b  (ra_q),
+      .prod_out(part_r_re_high_c)
+  );
+
+  logic signed [PartRW-1:0] part_r_re_low_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (AmpW),
+      .OUT_W   (PartRW)
+  ) u_part_r_re_low (
+      .prod_a  (rt_q[7:0]),
+      .prod_b  (ra_q),
+      .prod_out(part_r_re_low_c)
+  );
+
+  logic signed [PartRW-1:0] part_r_im_high_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (AmpW),
+      .OUT_W   (PartRW)
+  ) u_part_r_im_high (
+      .prod_a  (rt_q[15:8]),
+      .prod_b  (ia_q),
+      .prod_out(part_r_im_high_c)
+  );
+
+  logic signed [PartRW-1:0] part_r_im_low_c;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (AmpW),
+      .OUT_W   (PartRW)
+  ) u_part_r_im_low (
+      .prod_a  (rt_q[7:0]),
+      .prod_b  (ia_q),
+      .prod_out(part_r_im_low_c)
+  );
+
+  // high byte times 2^8 plus low byte, in carry-select form
+  logic [CompFW-1:0] comp_f_re_c;
+  logic [CompFW-1:0] comp_f_im_c;
+  logic [CompSW-1:0] comp_s_re_c;
+  logic [CompSW-1:0] comp_s_im_c;
+  logic [CompRW-1:0] comp_r_re_c;
+  logic [CompRW-1:0] comp_r_im_c;
+
+  swr_itr_acq_add #(
+      .WIDTH(CompFW)
+  ) u_add_f_re (
+      .add_a  (CompFW'(part_f_re_high_q) << 8),
+      .add_b  (CompFW'(part_f_re_low_q)),
+      .add_sum(comp_f_re_c)
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(CompFW)
+  ) u_add_f_im (
+      .add_a  (CompFW'(part_f_im_high_q) << 8),
+      .add_b  (CompFW'(part_f_im_low_q)),
+      .add_sum(comp_f_im_c)
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(CompSW)
+  ) u_add_s_re (
+      .add_a  (CompSW'(part_s_re_high_q) << 8),
+      .add_b  (CompSW'(part_s_re_low_q)),
+      .add_sum(comp_s_re_c)
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(CompSW)
+  ) u_add_s_im (
+      .add_a  (CompSW'(part_s_im_high_q) << 8),
+      .add_b  (CompSW'(part_s_im_low_q)),
+      .add_sum(comp_s_im_c)
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(CompRW)
+  ) u_add_r_re (
+      .add_a  (CompRW'(part_r_re_high_q) << 8),
+      .add_b  (CompRW'(part_r_re_low_q)),
+      .add_sum(comp_r_re_c)
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(CompRW)
+  ) u_add_r_im (
+      .add_a  (CompRW'(part_r_im_high_q) << 8),
+      .add_b  (CompRW'(part_r_im_low_q)),
+      .add_sum(comp_r_im_c)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,8 +443,10 @@ module swr_itr_acq_coef
       part_s_re_low_q  <= '0;
       part_s_im_high_q <= '0;
       part_s_im_low_q  <= '0;
-      r_re_q           <= '0;
-      r_im_q           <= '0;
+      part_r_re_high_q <= '0;
+      part_r_re_low_q  <= '0;
+      part_r_im_high_q <= '0;
+      part_r_im_low_q  <= '0;
       part_ready_q     <= 1'b0;
       comp_q           <= '0;
       comp_valid_q     <= 1'b0;
@@ -239,26 +456,28 @@ module swr_itr_acq_coef
     end else begin
       part_ready_q <= rt_ready_q;
       if (rt_ready_q) begin
-        part_f_re_high_q <= part_f(coarse_f_re_q, rt_q[15:8]);
-        part_f_re_low_q <= part_f(coarse_f_re_q, rt_q[7:0]);
-        part_f_im_high_q <= part_f(coarse_f_im_q, rt_q[15:8]);
-        part_f_im_low_q <= part_f(coarse_f_im_q, rt_q[7:0]);
-        part_s_re_high_q <= part_s(coarse_s_re_q, rt_q[15:8]);
-        part_s_re_low_q <= part_s(coarse_s_re_q, rt_q[7:0]);
-        part_s_im_high_q <= part_s(coarse_s_im_q, rt_q[15:8]);
-        part_s_im_low_q <= part_s(coarse_s_im_q, rt_q[7:0]);
-        r_re_q <= SWR_ITR_COMP_R_W'((31'(ra_q) * $signed({15'd0, rt_q})) >>> 4);
-        r_im_q <= SWR_ITR_COMP_R_W'((31'(ia_q) * $signed({15'd0, rt_q})) >>> 4);
+        part_f_re_high_q <= part_f_re_high_c;
+        part_f_re_low_q  <= part_f_re_low_c;
+        part_f_im_high_q <= part_f_im_high_c;
+        part_f_im_low_q  <= part_f_im_low_c;
+        part_s_re_high_q <= part_s_re_high_c;
+        part_s_re_low_q  <= part_s_re_low_c;
+        part_s_im_high_q <= part_s_im_high_c;
+        part_s_im_low_q  <= part_s_im_low_c;
+        part_r_re_high_q <= part_r_re_high_c;
+        part_r_re_low_q  <= part_r_re_low_c;
+        part_r_im_high_q <= part_r_im_high_c;
+        part_r_im_low_q  <= part_r_im_low_c;
       end
 
       if (part_ready_q) begin
         comp_q <= '{
-            f_re: SWR_ITR_COMP_F_W'(((40'(part_f_re_high_q) <<< 8) + 40'(part_f_re_low_q)) >>> 12),
-            f_im: SWR_ITR_COMP_F_W'(((40'(part_f_im_high_q) <<< 8) + 40'(part_f_im_low_q)) >>> 12),
-            s_re: SWR_ITR_COMP_S_W'(((42'(part_s_re_high_q) <<< 8) + 42'(part_s_re_low_q)) >>> 12),
-            s_im: SWR_ITR_COMP_S_W'(((42'(part_s_im_high_q) <<< 8) + 42'(part_s_im_low_q)) >>> 12),
-            r_re: r_re_q,
-            r_im: r_im_q
+            f_re: SWR_ITR_COMP_F_W'($signed(comp_f_re_c) >>> 12),
+            f_im: SWR_ITR_COMP_F_W'($signed(comp_f_im_c) >>> 12),
+            s_re: SWR_ITR_COMP_S_W'($signed(comp_s_re_c) >>> 12),
+            s_im: SWR_ITR_COMP_S_W'($signed(comp_s_im_c) >>> 12),
+            r_re: SWR_ITR_COMP_R_W'($signed(comp_r_re_c) >>> 4),
+            r_im: SWR_ITR_COMP_R_W'($signed(comp_r_im_c) >>> 4)
         };
         comp_valid_q <= 1'b1;
       end

@@ -93,17 +93,44 @@ module swr_itr_acq_load
   end
 
   // RESULTS
-  // Both stay unclipped, because the NCO's own saturation covers their range.
-  logic signed [  ProdFW:0] freq_c;
-  logic signed [ProdSW+1:0] delta_c;
+  // Both stay unclipped, because the NCO's own saturation covers their range. The three
+  // terms of the phase are first reduced to two, and both sums are in carry-select form.
+  localparam int unsigned FreqW = ProdFW + 1;
+  localparam int unsigned DeltaW = ProdSW + 2;
 
-  assign freq_c = (ProdFW + 1)'(acc_f_q) + (ProdFW + 1)'(word_f_q);
-  assign delta_c = (ProdSW + 2)'(acc_s_q) + (ProdSW + 2)'(word_s_q) -
-      ((ProdSW + 2)'(load_tht) <<< NormShift);
+  logic [ FreqW-1:0] freq_c;
+  logic [DeltaW-1:0] delta_a;
+  logic [DeltaW-1:0] delta_b;
+  logic [DeltaW-1:0] delta_t;
+  logic [DeltaW-1:0] delta_sum;
+  logic [DeltaW-1:0] delta_carry;
+  logic [DeltaW-1:0] delta_c;
 
-  assign load_freq = SWR_ITR_LOAD_W'(freq_c >>> NormShift);
-  assign load_delta = SWR_ITR_LOAD_W'(delta_c >>> NormShift);
-  assign load_ready = ready_q;
+  swr_itr_acq_add #(
+      .WIDTH(FreqW)
+  ) u_add_freq (
+      .add_a  (FreqW'(acc_f_q)),
+      .add_b  (FreqW'(word_f_q)),
+      .add_sum(freq_c)
+  );
+
+  assign delta_a     = DeltaW'(acc_s_q);
+  assign delta_b     = DeltaW'(word_s_q);
+  assign delta_t     = -(DeltaW'(load_tht) <<< NormShift);
+  assign delta_sum   = delta_a ^ delta_b ^ delta_t;
+  assign delta_carry = ((delta_a & delta_b) | (delta_a & delta_t) | (delta_b & delta_t)) << 1;
+
+  swr_itr_acq_add #(
+      .WIDTH(DeltaW)
+  ) u_add_delta (
+      .add_a  (delta_sum),
+      .add_b  (delta_carry),
+      .add_sum(delta_c)
+  );
+
+  assign load_freq       = SWR_ITR_LOAD_W'($signed(freq_c) >>> NormShift);
+  assign load_delta      = SWR_ITR_LOAD_W'($signed(delta_c) >>> NormShift);
+  assign load_ready      = ready_q;
   assign load_norm_ready = norm_ready_q;
 
 endmodule

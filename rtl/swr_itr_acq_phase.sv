@@ -76,32 +76,35 @@ module swr_itr_acq_phase
     angle_t  th;
   } cordic_state_t;
 
-  function automatic cordic_state_t iterate(input cordic_state_t v, input int unsigned i);
-    cordic_state_t r;
-    if (v.y[CordicW-1]) begin
-      r.x  = v.x - (v.y >>> i);
-      r.y  = v.y + (v.x >>> i);
-      r.th = v.th - angle_t'(Angle[i]);
-    end else begin
-      r.x  = v.x + (v.y >>> i);
-      r.y  = v.y - (v.x >>> i);
-      r.th = v.th + angle_t'(Angle[i]);
-    end
-    return r;
-  endfunction
-
   cordic_state_t                  cordic_q;
   logic          [Iterations-1:0] step_q;  // one-hot, iteration i runs while bit i is set
   logic                           th_ready_q;
   logic          [           1:0] align_q;
   cordic_state_t                  step_c;
 
+  // The shifted operands and the angle are selected first, so one add follows the select.
   always_comb begin
-    step_c = cordic_q;
+    cordic_t x_shift;
+    cordic_t y_shift;
+    angle_t  angle;
+    x_shift = '0;
+    y_shift = '0;
+    angle   = '0;
     for (int i = 0; i < Iterations; i++) begin
       if (step_q[i]) begin
-        step_c = iterate(cordic_q, i);
+        x_shift = cordic_q.x >>> i;
+        y_shift = cordic_q.y >>> i;
+        angle   = angle_t'(Angle[i]);
       end
+    end
+    if (cordic_q.y[CordicW-1]) begin
+      step_c.x  = cordic_q.x - y_shift;
+      step_c.y  = cordic_q.y + x_shift;
+      step_c.th = cordic_q.th - angle;
+    end else begin
+      step_c.x  = cordic_q.x + y_shift;
+      step_c.y  = cordic_q.y - x_shift;
+      step_c.th = cordic_q.th + angle;
     end
   end
 
@@ -128,18 +131,31 @@ module swr_itr_acq_phase
   end
 
   // PHASE IN NCO UNITS
+  // th tau16 is formed from the two bytes of tau16 and added in the next cycle.
+  logic signed [       AngleW+9:0] tht_high_q;
+  logic signed [       AngleW+8:0] tht_low_q;
+  logic                            tht_part_q;
   logic signed [SWR_ITR_THT_W-1:0] tht_q;
   logic                            tht_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tht_high_q  <= '0;
+      tht_low_q   <= '0;
+      tht_part_q  <= 1'b0;
       tht_q       <= '0;
       tht_valid_q <= 1'b0;
     end else if (phase_clear) begin
+      tht_part_q  <= 1'b0;
       tht_valid_q <= 1'b0;
     end else begin
+      tht_part_q <= th_ready_q;
       if (th_ready_q) begin
-        tht_q       <= SWR_ITR_THT_W'((36'(cordic_q.th) * $signed({19'd0, phase_tau})) >>> 8);
+        tht_high_q <= (AngleW + 10)'(cordic_q.th) * $signed({10'd0, phase_tau[TAU_W-1:8]});
+        tht_low_q  <= (AngleW + 9)'(cordic_q.th) * $signed({10'd0, phase_tau[7:0]});
+      end
+      if (tht_part_q) begin
+        tht_q <= SWR_ITR_THT_W'(((36'(tht_high_q) <<< 8) + 36'(tht_low_q)) >>> 8);
         tht_valid_q <= 1'b1;
       end
     end

@@ -16,7 +16,6 @@ module swr_itr_acq_ref
     output swr_itr_trig_t [ SWR_LANES-1:0] ref_sin_b
 );
 
-  localparam int unsigned ProductW = 26;  // tau16 R0 modulo 2^26 holds E - 2^18
 
   typedef logic [SWR_ITR_REF_W-1:0] phase_t;
 
@@ -24,9 +23,8 @@ module swr_itr_acq_ref
 
   // REFERENCE STEP OF EACH BANK
   // Every bank's F is kept ready, because a bank load needs it at the edge of its own sos word.
-  // E is split as tau16 R0 = 2^16 R0 + 2^9 i R0 + t R0, with i R0 from a table and t the nine
-  // low bits of tau16, so the product has nine rows. E lies within 1,020 of 2^18, so its low
-  // twelve bits are E - 2^18 and the Newton product R0 (2^18 - e) has twelve.
+  // E lies within 1,020 of 2^18, so its low twelve bits are e = E - 2^18, and the Newton step
+  // R0 (2^19 - E) >> 17 is 2 R0 - ceil(R0 e / 2^17), with a product of twelve rows.
   typedef struct packed {
     swr_itr_fref_t f;
     phase_t        f3;        // 3F
@@ -38,33 +36,58 @@ module swr_itr_acq_ref
     phase_t        b_sample;  // 32F - 1/8
   } ref_set_t;
 
-  logic     [SWR_BANKS-1:0][16:0] bank_r0_q;
-  logic     [SWR_BANKS-1:0][21:0] bank_r0_index_q;
-  logic     [SWR_BANKS-1:0][ 8:0] bank_tau_low_q;
-  logic     [SWR_BANKS-1:0][11:0] bank_e_low_q;
-  logic     [SWR_BANKS-1:0][16:0] bank_r0_late_q;
-  logic     [SWR_BANKS-1:0][17:0] bank_r1_q;
-  ref_set_t [SWR_BANKS-1:0]       bank_ref_q;
+  localparam int unsigned R0W = 16;  // every entry of the reciprocal table is below 2^16
+  localparam int unsigned EW = 12;
+  localparam int unsigned CorrW = R0W + EW + 1;
+
+  logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_q;
+  logic     [SWR_BANKS-1:0][     16:0] bank_tau_q;
+  logic     [SWR_BANKS-1:0][   EW-1:0] bank_e_q;
+  logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_e_q;
+  logic     [SWR_BANKS-1:0][CorrW-1:0] bank_corr_q;  // R0 e
+  logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_corr_q;
+  logic     [SWR_BANKS-1:0][     17:0] bank_r1_q;
+  ref_set_t [SWR_BANKS-1:0]            bank_ref_q;
+  logic     [SWR_BANKS-1:0][     33:0] bank_product_c;
+  logic     [SWR_BANKS-1:0][     34:0] bank_newton_c;
+
+  for (genvar b = 0; b < SWR_BANKS; b++) begin : g_bank
+    swr_itr_acq_prod #(
+        .A_W     (R0W),
+        .A_SIGNED(1'b0),
+        .B_W     (18),
+        .OUT_W   (34)
+    ) u_tau_r0 (
+        .prod_a  (bank_r0_q[b]),
+        .prod_b  ($signed({1'b0, bank_tau_q[b]})),
+        .prod_out(bank_product_c[b])
+    );
+
+    // 2^18 R0 - R0 e, with the one of the negation in the empty low bit of 2^18 R0
+    swr_itr_acq_add #(
+        .WIDTH(35)
+    ) u_newton (
+        .add_a  ({1'b0, bank_r0_corr_q[b], 18'd1}),
+        .add_b  (~35'($signed(bank_corr_q[b]))),
+        .add_sum(bank_newton_c[b])
+    );
+  end
 
   // These registers have no reset, so a sector that starts in the first cycle after reset finds them ready.
   always_ff @(posedge clk) begin
     for (int b = 0; b < SWR_BANKS; b++) begin
-      logic          [ProductW-1:0] product;
-      logic signed   [        36:0] newton;
-      swr_itr_fref_t                f;
+      swr_itr_fref_t f;
 
-      bank_r0_q[b]       <= SWR_ITR_RECIP_TAU[cfg_banks[b].itr.tau[29:23]];
-      bank_r0_index_q[b] <= SWR_ITR_RECIP_TAU_INDEX[cfg_banks[b].itr.tau[29:23]];
-      bank_tau_low_q[b]  <= cfg_banks[b].itr.tau[22:14];
+      bank_r0_q[b]  <= R0W'(swr_itr_recip_tau(cfg_banks[b].itr.tau[29:23]));
+      bank_tau_q[b] <= cfg_banks[b].itr.tau[30:14];
 
-      product = (ProductW'(bank_r0_q[b]) << 16) + (ProductW'(bank_r0_index_q[b]) << 9) +
-          ProductW'(bank_tau_low_q[b]) * ProductW'(bank_r0_q[b]);
-      bank_e_low_q[b]   <= 12'(product >> 14);
-      bank_r0_late_q[b] <= bank_r0_q[b];
+      bank_e_q[b]    <= bank_product_c[b][25:14];
+      bank_r0_e_q[b] <= bank_r0_q[b];
 
-      newton = (37'(bank_r0_late_q[b]) <<< 18) -
-          $signed({20'd0, bank_r0_late_q[b]}) * 37'(signed'(bank_e_low_q[b]));
-      bank_r1_q[b] <= 18'(newton >>> 17);
+      bank_corr_q[b]    <= CorrW'(signed'(bank_e_q[b])) * CorrW'(signed'({1'b0, bank_r0_e_q[b]}));
+      bank_r0_corr_q[b] <= bank_r0_e_q[b];
+
+      bank_r1_q[b] <= 18'(bank_newton_c[b] >> 17);
 
       f = swr_itr_fref_t'(bank_r1_q[b]) << 5;
       bank_ref_q[b] <= '{
@@ -80,11 +103,11 @@ module swr_itr_acq_ref
     end
   end
 
-  // tau lies in [1, 2), so its integer bits are known, and bits below 2^-16 do not enter F
+  // tau lies below 2, and bits below 2^-16 do not enter F
   logic unused_tau;
-  assign unused_tau = ^{cfg_banks[0].itr.tau[31:30], cfg_banks[0].itr.tau[13:0],
-                        cfg_banks[1].itr.tau[31:30], cfg_banks[1].itr.tau[13:0],
-                        cfg_banks[2].itr.tau[31:30], cfg_banks[2].itr.tau[13:0]};
+  assign unused_tau = ^{cfg_banks[0].itr.tau[31], cfg_banks[0].itr.tau[13:0],
+                        cfg_banks[1].itr.tau[31], cfg_banks[1].itr.tau[13:0],
+                        cfg_banks[2].itr.tau[31], cfg_banks[2].itr.tau[13:0]};
 
   // REFERENCE OF THE EPOCH
   ref_set_t epoch_ref_q;

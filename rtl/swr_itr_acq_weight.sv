@@ -15,21 +15,87 @@ module swr_itr_acq_weight
     output logic signed [SWR_LANES-1:0][SWR_ITR_WEIGHT_R_W-1:0] weight_r
 );
 
-  localparam int unsigned ProdFW = SWR_ITR_TRIG_W + SWR_ITR_COMP_F_W;
-  localparam int unsigned ProdSW = SWR_ITR_TRIG_W + SWR_ITR_COMP_S_W;
-  localparam int unsigned ProdRW = SWR_ITR_TRIG_W + SWR_ITR_COMP_R_W;
-
-  typedef logic signed [ProdFW-1:0] prod_f_t;
-  typedef logic signed [ProdSW-1:0] prod_s_t;
-  typedef logic signed [ProdRW-1:0] prod_r_t;
+  localparam int unsigned SumFW = SWR_ITR_TRIG_W + SWR_ITR_COMP_F_W + 1;
+  localparam int unsigned SumSW = SWR_ITR_TRIG_W + SWR_ITR_COMP_S_W + 1;
+  localparam int unsigned SumRW = SWR_ITR_TRIG_W + SWR_ITR_COMP_R_W + 1;
 
   // PRODUCTS WITH THE SCALED COMPONENTS
-  prod_f_t [SWR_LANES-1:0] f_sin_q;
-  prod_f_t [SWR_LANES-1:0] f_cos_q;
-  prod_s_t [SWR_LANES-1:0] s_sin_q;
-  prod_s_t [SWR_LANES-1:0] s_cos_q;
-  prod_r_t [SWR_LANES-1:0] r_cos_q;
-  prod_r_t [SWR_LANES-1:0] r_sin_q;
+  // Each product is registered in carry-save form at the width of its sum.
+  logic [SWR_LANES-1:0][1:0][SumFW-1:0] f_sin_c;
+  logic [SWR_LANES-1:0][1:0][SumFW-1:0] f_cos_c;
+  logic [SWR_LANES-1:0][1:0][SumSW-1:0] s_sin_c;
+  logic [SWR_LANES-1:0][1:0][SumSW-1:0] s_cos_c;
+  logic [SWR_LANES-1:0][1:0][SumRW-1:0] r_cos_c;
+  logic [SWR_LANES-1:0][1:0][SumRW-1:0] r_sin_c;
+
+  for (genvar j = 0; j < SWR_LANES; j++) begin : g_lane
+    swr_itr_acq_mult #(
+        .B_W  (SWR_ITR_COMP_F_W),
+        .OUT_W(SumFW)
+    ) u_f_sin (
+        .mult_a    (weight_sin[j]),
+        .mult_b    (weight_comp.f_re),
+        .mult_sum  (f_sin_c[j][0]),
+        .mult_carry(f_sin_c[j][1])
+    );
+
+    swr_itr_acq_mult #(
+        .B_W  (SWR_ITR_COMP_F_W),
+        .OUT_W(SumFW)
+    ) u_f_cos (
+        .mult_a    (weight_cos[j]),
+        .mult_b    (weight_comp.f_im),
+        .mult_sum  (f_cos_c[j][0]),
+        .mult_carry(f_cos_c[j][1])
+    );
+
+    swr_itr_acq_mult #(
+        .B_W  (SWR_ITR_COMP_S_W),
+        .OUT_W(SumSW)
+    ) u_s_sin (
+        .mult_a    (weight_sin[j]),
+        .mult_b    (weight_comp.s_re),
+        .mult_sum  (s_sin_c[j][0]),
+        .mult_carry(s_sin_c[j][1])
+    );
+
+    swr_itr_acq_mult #(
+        .B_W  (SWR_ITR_COMP_S_W),
+        .OUT_W(SumSW)
+    ) u_s_cos (
+        .mult_a    (weight_cos[j]),
+        .mult_b    (weight_comp.s_im),
+        .mult_sum  (s_cos_c[j][0]),
+        .mult_carry(s_cos_c[j][1])
+    );
+
+    swr_itr_acq_mult #(
+        .B_W  (SWR_ITR_COMP_R_W),
+        .OUT_W(SumRW)
+    ) u_r_cos (
+        .mult_a    (weight_cos[j]),
+        .mult_b    (weight_comp.r_re),
+        .mult_sum  (r_cos_c[j][0]),
+        .mult_carry(r_cos_c[j][1])
+    );
+
+    swr_itr_acq_mult #(
+        .B_W  (SWR_ITR_COMP_R_W),
+        .OUT_W(SumRW)
+    ) u_r_sin (
+        .mult_a    (weight_sin[j]),
+        .mult_b    (weight_comp.r_im),
+        .mult_sum  (r_sin_c[j][0]),
+        .mult_carry(r_sin_c[j][1])
+    );
+  end
+
+  logic [SWR_LANES-1:0][1:0][SumFW-1:0] f_sin_q;
+  logic [SWR_LANES-1:0][1:0][SumFW-1:0] f_cos_q;
+  logic [SWR_LANES-1:0][1:0][SumSW-1:0] s_sin_q;
+  logic [SWR_LANES-1:0][1:0][SumSW-1:0] s_cos_q;
+  logic [SWR_LANES-1:0][1:0][SumRW-1:0] r_cos_q;
+  logic [SWR_LANES-1:0][1:0][SumRW-1:0] r_sin_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,18 +106,88 @@ module swr_itr_acq_weight
       r_cos_q <= '0;
       r_sin_q <= '0;
     end else if (weight_push) begin
-      for (int j = 0; j < SWR_LANES; j++) begin
-        f_sin_q[j] <= prod_f_t'($signed(weight_sin[j])) * prod_f_t'($signed(weight_comp.f_re));
-        f_cos_q[j] <= prod_f_t'($signed(weight_cos[j])) * prod_f_t'($signed(weight_comp.f_im));
-        s_sin_q[j] <= prod_s_t'($signed(weight_sin[j])) * prod_s_t'($signed(weight_comp.s_re));
-        s_cos_q[j] <= prod_s_t'($signed(weight_cos[j])) * prod_s_t'($signed(weight_comp.s_im));
-        r_cos_q[j] <= prod_r_t'($signed(weight_cos[j])) * prod_r_t'($signed(weight_comp.r_re));
-        r_sin_q[j] <= prod_r_t'($signed(weight_sin[j])) * prod_r_t'($signed(weight_comp.r_im));
-      end
+      f_sin_q <= f_sin_c;
+      f_cos_q <= f_cos_c;
+      s_sin_q <= s_sin_c;
+      s_cos_q <= s_cos_c;
+      r_cos_q <= r_cos_c;
+      r_sin_q <= r_sin_c;
     end
   end
 
   // SUMS AND SHIFTS
+  // -(a + b) is the sum of the four inverted vectors plus four, and a - b that of a's two,
+  // b's two inverted and two. Five rows go to two in three levels, then a carry-select sum.
+  localparam int unsigned Inverted = 4;
+
+  function automatic logic [SumSW-1:0] reduce(input logic [SumSW-1:0] a, input logic [SumSW-1:0] b,
+                                              input logic [SumSW-1:0] c, input logic [SumSW-1:0] d,
+                                              input logic [SumSW-1:0] e, input logic high);
+    logic [SumSW-1:0] s1;
+    logic [SumSW-1:0] c1;
+    logic [SumSW-1:0] s2;
+    logic [SumSW-1:0] c2;
+    logic [SumSW-1:0] s3;
+    logic [SumSW-1:0] c3;
+    s1 = a ^ b ^ c;
+    c1 = ((a & b) | (a & c) | (b & c)) << 1;
+    s2 = s1 ^ c1 ^ d;
+    c2 = ((s1 & c1) | (s1 & d) | (c1 & d)) << 1;
+    s3 = s2 ^ c2 ^ e;
+    c3 = ((s2 & c2) | (s2 & e) | (c2 & e)) << 1;
+    return high ? c3 : s3;
+  endfunction
+
+  logic [SWR_LANES-1:0][SumFW-1:0] sum_f_c;
+  logic [SWR_LANES-1:0][SumSW-1:0] sum_s_c;
+  logic [SWR_LANES-1:0][SumRW-1:0] sum_r_c;
+
+  for (genvar j = 0; j < SWR_LANES; j++) begin : g_sum
+    logic [SumSW-1:0] f_row[5];
+    logic [SumSW-1:0] s_row[5];
+    logic [SumSW-1:0] r_row[5];
+
+    assign f_row[0] = SumSW'(~f_sin_q[j][0]);
+    assign f_row[1] = SumSW'(~f_sin_q[j][1]);
+    assign f_row[2] = SumSW'(~f_cos_q[j][0]);
+    assign f_row[3] = SumSW'(~f_cos_q[j][1]);
+    assign f_row[4] = SumSW'(Inverted);
+    assign s_row[0] = ~s_sin_q[j][0];
+    assign s_row[1] = ~s_sin_q[j][1];
+    assign s_row[2] = ~s_cos_q[j][0];
+    assign s_row[3] = ~s_cos_q[j][1];
+    assign s_row[4] = SumSW'(Inverted);
+    assign r_row[0] = SumSW'(r_cos_q[j][0]);
+    assign r_row[1] = SumSW'(r_cos_q[j][1]);
+    assign r_row[2] = SumSW'(~r_sin_q[j][0]);
+    assign r_row[3] = SumSW'(~r_sin_q[j][1]);
+    assign r_row[4] = SumSW'(2);
+
+    swr_itr_acq_add #(
+        .WIDTH(SumFW)
+    ) u_add_f (
+        .add_a  (SumFW'(reduce(f_row[0], f_row[1], f_row[2], f_row[3], f_row[4], 1'b0))),
+        .add_b  (SumFW'(reduce(f_row[0], f_row[1], f_row[2], f_row[3], f_row[4], 1'b1))),
+        .add_sum(sum_f_c[j])
+    );
+
+    swr_itr_acq_add #(
+        .WIDTH(SumSW)
+    ) u_add_s (
+        .add_a  (reduce(s_row[0], s_row[1], s_row[2], s_row[3], s_row[4], 1'b0)),
+        .add_b  (reduce(s_row[0], s_row[1], s_row[2], s_row[3], s_row[4], 1'b1)),
+        .add_sum(sum_s_c[j])
+    );
+
+    swr_itr_acq_add #(
+        .WIDTH(SumRW)
+    ) u_add_r (
+        .add_a  (SumRW'(reduce(r_row[0], r_row[1], r_row[2], r_row[3], r_row[4], 1'b0))),
+        .add_b  (SumRW'(reduce(r_row[0], r_row[1], r_row[2], r_row[3], r_row[4], 1'b1))),
+        .add_sum(sum_r_c[j])
+    );
+  end
+
   logic signed [SWR_LANES-1:0][SWR_ITR_WEIGHT_F_W-1:0] f_q;
   logic signed [SWR_LANES-1:0][SWR_ITR_WEIGHT_S_W-1:0] s_q;
   logic signed [SWR_LANES-1:0][SWR_ITR_WEIGHT_R_W-1:0] r_q;
@@ -66,15 +202,9 @@ module swr_itr_acq_weight
       r_q <= '0;
     end else if (weight_push) begin
       for (int j = 0; j < SWR_LANES; j++) begin
-        logic signed [ProdFW:0] sum_f;
-        logic signed [ProdSW:0] sum_s;
-        logic signed [ProdRW:0] sum_r;
-        sum_f = -((ProdFW + 1)'($signed(f_sin_q[j])) + (ProdFW + 1)'($signed(f_cos_q[j])));
-        sum_s = -((ProdSW + 1)'($signed(s_sin_q[j])) + (ProdSW + 1)'($signed(s_cos_q[j])));
-        sum_r = (ProdRW + 1)'($signed(r_cos_q[j])) - (ProdRW + 1)'($signed(r_sin_q[j]));
-        f_q[j] <= SWR_ITR_WEIGHT_F_W'(sum_f >>> weight_shift);
-        s_q[j] <= SWR_ITR_WEIGHT_S_W'(sum_s >>> weight_shift);
-        r_q[j] <= SWR_ITR_WEIGHT_R_W'(sum_r >>> shift_r);
+        f_q[j] <= SWR_ITR_WEIGHT_F_W'($signed(sum_f_c[j]) >>> weight_shift);
+        s_q[j] <= SWR_ITR_WEIGHT_S_W'($signed(sum_s_c[j]) >>> weight_shift);
+        r_q[j] <= SWR_ITR_WEIGHT_R_W'($signed(sum_r_c[j]) >>> shift_r);
       end
     end
   end

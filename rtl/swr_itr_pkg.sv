@@ -86,148 +86,139 @@ package swr_itr_pkg;
     logic signed [SWR_ITR_COMP_R_W-1:0] r_im;
   } swr_itr_comp_t;
 
-  // rha(2^16 * 128 / (128 + i + 0.5)), entry 0 last
-  localparam logic [127:0][16:0] SWR_ITR_RECIP_TAU = {
-    17'd32832,
-    17'd32961,
-    17'd33091,
-    17'd33222,
-    17'd33354,
-    17'd33487,
-    17'd33622,
-    17'd33757,
-    17'd33893,
-    17'd34031,
-    17'd34169,
-    17'd34309,
-    17'd34450,
-    17'd34592,
-    17'd34735,
-    17'd34880,
-    17'd35026,
-    17'd35172,
-    17'd35320,
-    17'd35470,
-    17'd35620,
-    17'd35772,
-    17'd35926,
-    17'd36080,
-    17'd36236,
-    17'd36393,
-    17'd36552,
-    17'd36712,
-    17'd36873,
-    17'd37036,
-    17'd37200,
-    17'd37366,
-    17'd37533,
-    17'd37702,
-    17'd37872,
-    17'd38044,
-    17'd38217,
-    17'd38392,
-    17'd38568,
-    17'd38746,
-    17'd38926,
-    17'd39108,
-    17'd39291,
-    17'd39476,
-    17'd39662,
-    17'd39851,
-    17'd40041,
-    17'd40233,
-    17'd40427,
-    17'd40623,
-    17'd40820,
-    17'd41020,
-    17'd41222,
-    17'd41425,
-    17'd41631,
-    17'd41838,
-    17'd42048,
-    17'd42260,
-    17'd42474,
-    17'd42690,
-    17'd42908,
-    17'd43129,
-    17'd43352,
-    17'd43577,
-    17'd43805,
-    17'd44035,
-    17'd44267,
-    17'd44502,
-    17'd44739,
-    17'd44979,
-    17'd45222,
-    17'd45467,
-    17'd45714,
-    17'd45965,
-    17'd46218,
-    17'd46474,
-    17'd46733,
-    17'd46995,
-    17'd47260,
-    17'd47528,
-    17'd47798,
-    17'd48072,
-    17'd48349,
-    17'd48630,
-    17'd48913,
-    17'd49200,
-    17'd49490,
-    17'd49784,
-    17'd50081,
-    17'd50382,
-    17'd50686,
-    17'd50995,
-    17'd51306,
-    17'd51622,
-    17'd51942,
-    17'd52265,
-    17'd52593,
-    17'd52925,
-    17'd53261,
-    17'd53601,
-    17'd53946,
-    17'd54295,
-    17'd54649,
-    17'd55007,
-    17'd55370,
-    17'd55738,
-    17'd56111,
-    17'd56489,
-    17'd56872,
-    17'd57260,
-    17'd57654,
-    17'd58053,
-    17'd58457,
-    17'd58867,
-    17'd59283,
-    17'd59705,
-    17'd60133,
-    17'd60568,
-    17'd61008,
-    17'd61455,
-    17'd61909,
-    17'd62369,
-    17'd62836,
-    17'd63310,
-    17'd63792,
-    17'd64281,
-    17'd64777,
-    17'd65281
-  };
-
-  // i * SWR_ITR_RECIP_TAU[i], which splits the reference step's first product
-  function automatic logic [127:0][21:0] swr_itr_recip_tau_index();
-    logic [127:0][21:0] table_out;
-    for (int i = 0; i < 128; i++) begin
-      table_out[i] = 22'(i * int'(SWR_ITR_RECIP_TAU[i]));
-    end
-    return table_out;
+  // rha(2^16 * 128 / (128 + i + 0.5))
+  function automatic logic [16:0] swr_itr_recip_tau(input logic [6:0] index);
+    unique case (index)
+      7'd0:   return 17'd65281;
+      7'd1:   return 17'd64777;
+      7'd2:   return 17'd64281;
+      7'd3:   return 17'd63792;
+      7'd4:   return 17'd63310;
+      7'd5:   return 17'd62836;
+      7'd6:   return 17'd62369;
+      7'd7:   return 17'd61909;
+      7'd8:   return 17'd61455;
+      7'd9:   return 17'd61008;
+      7'd10:  return 17'd60568;
+      7'd11:  return 17'd60133;
+      7'd12:  return 17'd59705;
+      7'd13:  return 17'd59283;
+      7'd14:  return 17'd58867;
+      7'd15:  return 17'd58457;
+      7'd16:  return 17'd58053;
+      7'd17:  return 17'd57654;
+      7'd18:  return 17'd57260;
+      7'd19:  return 17'd56872;
+      7'd20:  return 17'd56489;
+      7'd21:  return 17'd56111;
+      7'd22:  return 17'd55738;
+      7'd23:  return 17'd55370;
+      7'd24:  return 17'd55007;
+      7'd25:  return 17'd54649;
+      7'd26:  return 17'd54295;
+      7'd27:  return 17'd53946;
+      7'd28:  return 17'd53601;
+      7'd29:  return 17'd53261;
+      7'd30:  return 17'd52925;
+      7'd31:  return 17'd52593;
+      7'd32:  return 17'd52265;
+      7'd33:  return 17'd51942;
+      7'd34:  return 17'd51622;
+      7'd35:  return 17'd51306;
+      7'd36:  return 17'd50995;
+      7'd37:  return 17'd50686;
+      7'd38:  return 17'd50382;
+      7'd39:  return 17'd50081;
+      7'd40:  return 17'd49784;
+      7'd41:  return 17'd49490;
+      7'd42:  return 17'd49200;
+      7'd43:  return 17'd48913;
+      7'd44:  return 17'd48630;
+      7'd45:  return 17'd48349;
+      7'd46:  return 17'd48072;
+      7'd47:  return 17'd47798;
+      7'd48:  return 17'd47528;
+      7'd49:  return 17'd47260;
+      7'd50:  return 17'd46995;
+      7'd51:  return 17'd46733;
+      7'd52:  return 17'd46474;
+      7'd53:  return 17'd46218;
+      7'd54:  return 17'd45965;
+      7'd55:  return 17'd45714;
+      7'd56:  return 17'd45467;
+      7'd57:  return 17'd45222;
+      7'd58:  return 17'd44979;
+      7'd59:  return 17'd44739;
+      7'd60:  return 17'd44502;
+      7'd61:  return 17'd44267;
+      7'd62:  return 17'd44035;
+      7'd63:  return 17'd43805;
+      7'd64:  return 17'd43577;
+      7'd65:  return 17'd43352;
+      7'd66:  return 17'd43129;
+      7'd67:  return 17'd42908;
+      7'd68:  return 17'd42690;
+      7'd69:  return 17'd42474;
+      7'd70:  return 17'd42260;
+      7'd71:  return 17'd42048;
+      7'd72:  return 17'd41838;
+      7'd73:  return 17'd41631;
+      7'd74:  return 17'd41425;
+      7'd75:  return 17'd41222;
+      7'd76:  return 17'd41020;
+      7'd77:  return 17'd40820;
+      7'd78:  return 17'd40623;
+      7'd79:  return 17'd40427;
+      7'd80:  return 17'd40233;
+      7'd81:  return 17'd40041;
+      7'd82:  return 17'd39851;
+      7'd83:  return 17'd39662;
+      7'd84:  return 17'd39476;
+      7'd85:  return 17'd39291;
+      7'd86:  return 17'd39108;
+      7'd87:  return 17'd38926;
+      7'd88:  return 17'd38746;
+      7'd89:  return 17'd38568;
+      7'd90:  return 17'd38392;
+      7'd91:  return 17'd38217;
+      7'd92:  return 17'd38044;
+      7'd93:  return 17'd37872;
+      7'd94:  return 17'd37702;
+      7'd95:  return 17'd37533;
+      7'd96:  return 17'd37366;
+      7'd97:  return 17'd37200;
+      7'd98:  return 17'd37036;
+      7'd99:  return 17'd36873;
+      7'd100: return 17'd36712;
+      7'd101: return 17'd36552;
+      7'd102: return 17'd36393;
+      7'd103: return 17'd36236;
+      7'd104: return 17'd36080;
+      7'd105: return 17'd35926;
+      7'd106: return 17'd35772;
+      7'd107: return 17'd35620;
+      7'd108: return 17'd35470;
+      7'd109: return 17'd35320;
+      7'd110: return 17'd35172;
+      7'd111: return 17'd35026;
+      7'd112: return 17'd34880;
+      7'd113: return 17'd34735;
+      7'd114: return 17'd34592;
+      7'd115: return 17'd34450;
+      7'd116: return 17'd34309;
+      7'd117: return 17'd34169;
+      7'd118: return 17'd34031;
+      7'd119: return 17'd33893;
+      7'd120: return 17'd33757;
+      7'd121: return 17'd33622;
+      7'd122: return 17'd33487;
+      7'd123: return 17'd33354;
+      7'd124: return 17'd33222;
+      7'd125: return 17'd33091;
+      7'd126: return 17'd32961;
+      7'd127: return 17'd32832;
+    endcase
   endfunction
-
-  localparam logic [127:0][21:0] SWR_ITR_RECIP_TAU_INDEX = swr_itr_recip_tau_index();
 
   // rha(2^17 / (6 (k + 21) + 3)), 2^9 over the amplitude ratio of block B to block A
   function automatic logic [9:0] swr_itr_ratio_norm(input logic [6:0] index);
@@ -301,80 +292,83 @@ package swr_itr_pkg;
     endcase
   endfunction
 
-  // rha(127 * cos(2 pi k / 256)) for k = 0 to 64, entry 0 last
-  localparam logic [64:0][6:0] SWR_ITR_QUARTER_COS = {
-    7'd0,
-    7'd3,
-    7'd6,
-    7'd9,
-    7'd12,
-    7'd16,
-    7'd19,
-    7'd22,
-    7'd25,
-    7'd28,
-    7'd31,
-    7'd34,
-    7'd37,
-    7'd40,
-    7'd43,
-    7'd46,
-    7'd49,
-    7'd51,
-    7'd54,
-    7'd57,
-    7'd60,
-    7'd63,
-    7'd65,
-    7'd68,
-    7'd71,
-    7'd73,
-    7'd76,
-    7'd78,
-    7'd81,
-    7'd83,
-    7'd85,
-    7'd88,
-    7'd90,
-    7'd92,
-    7'd94,
-    7'd96,
-    7'd98,
-    7'd100,
-    7'd102,
-    7'd104,
-    7'd106,
-    7'd107,
-    7'd109,
-    7'd111,
-    7'd112,
-    7'd113,
-    7'd115,
-    7'd116,
-    7'd117,
-    7'd118,
-    7'd120,
-    7'd121,
-    7'd122,
-    7'd122,
-    7'd123,
-    7'd124,
-    7'd125,
-    7'd125,
-    7'd126,
-    7'd126,
-    7'd126,
-    7'd127,
-    7'd127,
-    7'd127,
-    7'd127
-  };
+  // rha(127 * cos(2 pi k / 256)) for k = 0 to 64
+  function automatic logic [6:0] swr_itr_quarter_cos(input logic [6:0] index);
+    unique case (index)
+      7'd0: return 7'd127;
+      7'd1: return 7'd127;
+      7'd2: return 7'd127;
+      7'd3: return 7'd127;
+      7'd4: return 7'd126;
+      7'd5: return 7'd126;
+      7'd6: return 7'd126;
+      7'd7: return 7'd125;
+      7'd8: return 7'd125;
+      7'd9: return 7'd124;
+      7'd10: return 7'd123;
+      7'd11: return 7'd122;
+      7'd12: return 7'd122;
+      7'd13: return 7'd121;
+      7'd14: return 7'd120;
+      7'd15: return 7'd118;
+      7'd16: return 7'd117;
+      7'd17: return 7'd116;
+      7'd18: return 7'd115;
+      7'd19: return 7'd113;
+      7'd20: return 7'd112;
+      7'd21: return 7'd111;
+      7'd22: return 7'd109;
+      7'd23: return 7'd107;
+      7'd24: return 7'd106;
+      7'd25: return 7'd104;
+      7'd26: return 7'd102;
+      7'd27: return 7'd100;
+      7'd28: return 7'd98;
+      7'd29: return 7'd96;
+      7'd30: return 7'd94;
+      7'd31: return 7'd92;
+      7'd32: return 7'd90;
+      7'd33: return 7'd88;
+      7'd34: return 7'd85;
+      7'd35: return 7'd83;
+      7'd36: return 7'd81;
+      7'd37: return 7'd78;
+      7'd38: return 7'd76;
+      7'd39: return 7'd73;
+      7'd40: return 7'd71;
+      7'd41: return 7'd68;
+      7'd42: return 7'd65;
+      7'd43: return 7'd63;
+      7'd44: return 7'd60;
+      7'd45: return 7'd57;
+      7'd46: return 7'd54;
+      7'd47: return 7'd51;
+      7'd48: return 7'd49;
+      7'd49: return 7'd46;
+      7'd50: return 7'd43;
+      7'd51: return 7'd40;
+      7'd52: return 7'd37;
+      7'd53: return 7'd34;
+      7'd54: return 7'd31;
+      7'd55: return 7'd28;
+      7'd56: return 7'd25;
+      7'd57: return 7'd22;
+      7'd58: return 7'd19;
+      7'd59: return 7'd16;
+      7'd60: return 7'd12;
+      7'd61: return 7'd9;
+      7'd62: return 7'd6;
+      7'd63: return 7'd3;
+      7'd64: return 7'd0;
+      default: return 7'd0;
+    endcase
+  endfunction
 
   function automatic swr_itr_trig_t swr_itr_cos(input logic [7:0] phase);
     logic [6:0] up;
     logic [6:0] down;
-    up   = SWR_ITR_QUARTER_COS[phase[5:0]];
-    down = SWR_ITR_QUARTER_COS[7'd64-{1'b0, phase[5:0]}];
+    up   = swr_itr_quarter_cos({1'b0, phase[5:0]});
+    down = swr_itr_quarter_cos(7'd64 - {1'b0, phase[5:0]});
     unique case (phase[7:6])
       2'd0: return swr_itr_trig_t'({1'b0, up});
       2'd1: return -swr_itr_trig_t'({1'b0, down});

@@ -265,8 +265,8 @@ formed from ``tau30`` with one Newton step:
 For every tau30 from 2^30 to 2^31 - 1, E lies within 1,020 of 2^18.
 
 The unit recomputes F for each of the three banks in every cycle, in reset as
-well, with a latency of four cycles, and takes the value of the word's own bank
-at a ``bank_load``. The tau of a bank therefore must not change in the four
+well, with a latency of five cycles, and takes the value of the word's own bank
+at a ``bank_load``. The tau of a bank therefore must not change in the five
 cycles before a word with ``sos`` and ``bank_load`` for that bank enters the
 unit. Only idle banks can
 be written, and the front end alone takes five cycles, so this always holds in

@@ -113,7 +113,7 @@ module swr_itr_chk
     nco_load && acq_nco_enable |-> acq_nco_ready);
 
   // ACQUISITION REFERENCE AND SUMS
-  // The reference step of a bank trails its tau by four cycles.
+  // The reference step of a bank trails its tau by five cycles.
   logic [SWR_BANKS-1:0][2:0] tau_age_q;
   logic [SWR_BANKS-1:0][SWR_ITR_TAU_W-1:0] tau_last_q;
   logic [2:0] load_age;
@@ -130,12 +130,12 @@ module swr_itr_chk
     end
   end
 
-  // age 3 here and no change now means four cycles with the same tau up to the load
+  // age 4 here and no change now means five cycles with the same tau up to the load
   assign load_age = (acq_bank < 2'd3) && (cfg_banks[acq_bank].itr.tau == tau_last_q[acq_bank]) ?
       tau_age_q[acq_bank] : 3'd0;
 
   bank_tau_settled_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd4);
 
   // Block B's last word is multiplied by the normalization, and the load adds block A's phase.
   normalization_before_last_word :

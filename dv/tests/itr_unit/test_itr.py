@@ -61,7 +61,8 @@ async def reset(dut, par, data_words=16):
     for bank in range(3):
         getattr(dut, f"itr_par{bank}").value = par
         getattr(dut, f"det_par{bank}").value = DET_PAR.pack(data_words=data_words)
-    await ClockCycles(dut.clk, 3)
+    # the acquisition's reference step trails a bank's tau by five cycles
+    await ClockCycles(dut.clk, 4)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
@@ -436,8 +437,8 @@ async def acquisition_other_bank_with_gaps(dut):
     tau = round(1.37 * TAU_ONE)
     await reset(dut, itr_par(tau=round(1.001 * TAU_ONE), acq_kp=3))
     dut.itr_par2.value = itr_par(tau=tau, acq_kp=3)
-    # a bank's tau must be stable for four cycles before its sector starts
-    await ClockCycles(dut.clk, 4)
+    # a bank's tau must be stable for five cycles before its sector starts
+    await ClockCycles(dut.clk, 5)
     await FallingEdge(dut.clk)
     rng = np.random.default_rng(21)
     gaps = random.Random(21)
