@@ -33,8 +33,8 @@ module swr_itr_acq
   localparam int unsigned TauW = SWR_ITR_TAU_W - 15;  // 17
   localparam int unsigned SumAW = 21;
   localparam int unsigned WordAW = 19;
-  localparam int unsigned WordBW = 34;
-  localparam int unsigned WordRW = 33;
+  localparam int unsigned WordBW = 30;
+  localparam int unsigned WordRW = 31;
 
   // SAMPLE WORD INDEX
   logic [WordW-1:0] word_q;  // index the next sample word gets

@@ -64,12 +64,12 @@ package swr_itr_pkg;
   localparam int unsigned SWR_ITR_COMP_F_W = 28;  // scaled components of block A
   localparam int unsigned SWR_ITR_COMP_S_W = 30;
   localparam int unsigned SWR_ITR_COMP_R_W = 26;
-  localparam int unsigned SWR_ITR_WEIGHT_F_W = 22;  // block-B weights
-  localparam int unsigned SWR_ITR_WEIGHT_S_W = 23;
-  localparam int unsigned SWR_ITR_WEIGHT_R_W = 22;
-  localparam int unsigned SWR_ITR_SUM_F_W = 35;  // block-B sums
-  localparam int unsigned SWR_ITR_SUM_S_W = 36;
-  localparam int unsigned SWR_ITR_SUM_R_W = 34;
+  localparam int unsigned SWR_ITR_WEIGHT_F_W = 19;  // block-B weights
+  localparam int unsigned SWR_ITR_WEIGHT_S_W = 20;
+  localparam int unsigned SWR_ITR_WEIGHT_R_W = 21;
+  localparam int unsigned SWR_ITR_SUM_F_W = 31;  // block-B sums
+  localparam int unsigned SWR_ITR_SUM_S_W = 32;
+  localparam int unsigned SWR_ITR_SUM_R_W = 33;
   localparam int unsigned SWR_ITR_THT_W = 30;  // phase of block A in NCO units
   localparam int unsigned SWR_ITR_NORM_W = 10;  // amplitude normalization NR
 

@@ -348,7 +348,7 @@ The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
   0.5))`` (u16) for ``idx = (M2 >> (L - 5)) & 31``,
 * ``TT = (tau16 * tau16) >> 16`` (u18) and
   ``TE = 160 * TT - ((55 * tau16) >> 1)`` (u26),
-* ``GF = (TT * 53404) >> 16`` (u18) and ``GS = (TE * 53404) >> 22`` (u20),
+* ``GF = (TT * 53404) >> 16`` (u18) and ``GS = (TE * 53404) >> 22`` (u19),
   where ``53404 = rha(2^24 * (2/pi) * (24/48) / 100)``,
 * the scaled components of block A, for the frequency
 
@@ -368,17 +368,18 @@ The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
 **Block B.** Each sample of block B has its own weights, formed from block A
 before the sample arrives. With p the sample's table index,
 
-* ``gF = -(SIN[p] * rF + COS[p] * iF) >>> (L - 3)`` (s22),
-* ``gS = -(SIN[p] * rS + COS[p] * iS) >>> (L - 3)`` (s23),
-* ``gR = (COS[p] * rR - SIN[p] * iR) >>> (L - 7)`` (s22).
+* ``gF = -(SIN[p] * rF + COS[p] * iF) >>> (L - 3)`` (s19),
+* ``gS = -(SIN[p] * rS + COS[p] * iS) >>> (L - 3)`` (s20),
+* ``gR = (COS[p] * rR - SIN[p] * iR) >>> (L - 7)`` (s21).
 
 The sums are
 
-* ``SF = sum x_n * gF`` over block B (s35),
-* ``SS = sum x_n * gS`` over block B (s36),
-* ``SR = sum x_n * gR`` over words 13 to 16 (s34).
+* ``SF = sum x_n * gF`` over block B (s31),
+* ``SS = sum x_n * gS`` over block B (s32),
+* ``SR = sum x_n * gR`` over words 13 to 16 (s33).
 
-All three are exact. SF and SS are the quadrature part of block B's correlation
+With ``M2 >= 2^13`` the weights and the sums fit these widths, and all three
+sums are exact. SF and SS are the quadrature part of block B's correlation
 turned back by block A's, over ``|A|^2``, with the gains of the frequency and
 of the step. SR is the in-phase part of the same product for the first four
 words, so ``SR / 2^26`` is 4/3 times the ratio of block B's sample amplitude
