@@ -486,6 +486,36 @@ by 0.33. Block B ends at word 18 because of the normalization's cycle (see
 Load). In our runs of the reference, ending block B one word earlier raised the
 RMS error by about 12 %.
 
+The front-end chain testbench (front end, timing recovery and equalizer, with
+the phase measured from the chain's outputs against the channel's true bit
+centres) gave the following at 18.5 dB over 16 sectors each
+(``make sim-test SUITE=fe``, the acquisition tests, with the simulator). The
+gain step scales the signal ahead of the ADC from word 10 on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - gain from word 10
+     - RMS error at bit 160
+     - largest error
+   * - +1,000 ppm
+     - 1.0
+     - 0.039 T
+     - 0.097 T
+   * - -1,000 ppm
+     - 1.0
+     - 0.034 T
+     - 0.074 T
+   * - +1,000 ppm
+     - 0.8
+     - 0.045 T
+     - 0.075 T
+   * - -1,000 ppm
+     - 1.2
+     - 0.039 T
+     - 0.080 T
+
 Loop
 ----
 
