@@ -348,17 +348,17 @@ The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
   0.5))`` (u16) for ``idx = (M2 >> (L - 5)) & 31``,
 * ``TT = (tau16 * tau16) >> 16`` (u18) and
   ``TE = 160 * TT - ((55 * tau16) >> 1)`` (u26),
-* ``GF = (TT * 53404) >> 16`` (u18) and ``GS = (TE * 53404) >> 22`` (u19),
+* ``GF = (TT * 53404) >> 20`` (u14) and ``GS = (TE * 53404) >> 26`` (u15),
   where ``53404 = rha(2^24 * (2/pi) * (24/48) / 100)``,
 * the scaled components of block A, for the frequency
 
-  ``rF = (((ra * GF) >>> 8) * RT) >>> 12`` and
-  ``iF = (((ia * GF) >>> 8) * RT) >>> 12`` (s28),
+  ``rF = (((ra * GF) >>> 4) * RT) >>> 12`` and
+  ``iF = (((ia * GF) >>> 4) * RT) >>> 12`` (s28),
 
   for the step
 
-  ``rS = (((ra * GS) >>> 8) * RT) >>> 12`` and
-  ``iS = (((ia * GS) >>> 8) * RT) >>> 12`` (s30),
+  ``rS = (((ra * GS) >>> 4) * RT) >>> 12`` and
+  ``iS = (((ia * GS) >>> 4) * RT) >>> 12`` (s30),
 
   and for the amplitude ratio
 
@@ -372,14 +372,15 @@ before the sample arrives. With p the sample's table index,
 * ``gS = -(SIN[p] * rS + COS[p] * iS) >>> (L - 3)`` (s20),
 * ``gR = (COS[p] * rR - SIN[p] * iR) >>> (L - 7)`` (s21).
 
-The sums are
+With ``WF(u) = sum x_n * gF`` and ``WS(u) = sum x_n * gS`` over the eight
+samples of word u, the sums are
 
-* ``SF = sum x_n * gF`` over block B (s31),
-* ``SS = sum x_n * gS`` over block B (s32),
-* ``SR = sum x_n * gR`` over words 13 to 16 (s33).
+* ``SF = sum (WF(u) >>> 4)`` over the words of block B (s27),
+* ``SS = sum (WS(u) >>> 4)`` over the words of block B (s28),
+* ``SR = sum x_n * gR`` over the samples of words 13 to 16 (s33).
 
-With ``M2 >= 2^13`` the weights and the sums fit these widths, and all three
-sums are exact. SF and SS are the quadrature part of block B's correlation
+With ``M2 >= 2^13`` the weights and the sums fit these widths, and the sums are
+exact apart from the floor of each word's share. SF and SS are the quadrature part of block B's correlation
 turned back by block A's, over ``|A|^2``, with the gains of the frequency and
 of the step. SR is the in-phase part of the same product for the first four
 words, so ``SR / 2^26`` is 4/3 times the ratio of block B's sample amplitude
@@ -391,9 +392,9 @@ to block A's, times the cosine of their phase difference.
 * ``NR = NT[v - 21]`` with ``NT[k] = rha(2^17 / (6 * (k + 21) + 3))`` (u10,
   65 entries from 1016 down to 256).
 
-``NR`` is 2^9 over the ratio, for ratios from 0.5 to 2. ``(NR * SF) >>> 9`` is
+``NR`` is 2^9 over the ratio, for ratios from 0.5 to 2. ``(NR * SF) >>> 5`` is
 then ``tau^2 * (2/pi) * tan(dth) / 100`` in 2^-30 sample per bit, with dth the
-phase difference of the blocks in T, and ``(NR * SS) >>> 9`` extrapolates the
+phase difference of the blocks in T, and ``(NR * SS) >>> 5`` extrapolates the
 phase from the centre of block A to bit 160, ``(160 tau - 27.5) / 100`` times
 dth on, in NCO units. The ratio comes from words 13 to 16 only, so a gain change
 inside words 17 and 18 is not removed from those words' share of the sums.
@@ -402,8 +403,8 @@ Ratios outside 0.5 to 2 are clipped to the nearest end.
 **Load.** The load takes place at the end of the first cycle after which the
 next decision's first bit is 153 or later. At that edge
 
-* ``freq = fsat((-NR * SF) >>> 9)``,
-* ``D = sat(((-NR * SS) >>> 9) - tht, 27)``,
+* ``freq = fsat((-NR * SF) >>> 5)``,
+* ``D = sat(((-NR * SS) >>> 5) - tht, 27)``,
 
 in place of any loop update (none can land there, because the preamble loop
 starts with the load decision and the returned error after bit 192). The load
