@@ -210,7 +210,8 @@ module swr_itr_acq
       .STREAMS(2),
       .COEF_W (SWR_ITR_WEIGHT_S_W),
       .WORD_W (WordBW),
-      .ACC_W  (SWR_ITR_SUM_S_W)
+      .ACC_W  (SWR_ITR_SUM_S_W),
+      .SHIFT  (4)
   ) u_corr_b (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -265,8 +266,8 @@ module swr_itr_acq
       .load_ratio_done(corr_r_done),
       .load_acc_f     (SWR_ITR_SUM_F_W'($signed(corr_b_acc[0]))),
       .load_acc_s     (corr_b_acc[1]),
-      .load_word_f    (SWR_ITR_SUM_F_W'($signed(corr_b_word[0]))),
-      .load_word_s    (SWR_ITR_SUM_S_W'($signed(corr_b_word[1]))),
+      .load_word_f    (SWR_ITR_SUM_F_W'($signed(corr_b_word[0]) >>> 4)),
+      .load_word_s    (SWR_ITR_SUM_S_W'($signed(corr_b_word[1]) >>> 4)),
       .load_word_last (corr_b_word_last),
       .load_tht       (phase_tht),
       .load_freq      (acq_nco_fest),

@@ -21,8 +21,8 @@ module swr_itr_acq_coef
 
   localparam int unsigned AmpW = 14;
   localparam int unsigned PowerW = 28;
-  localparam int unsigned GainFW = 18;
-  localparam int unsigned GainSW = 20;
+  localparam int unsigned GainFW = 14;
+  localparam int unsigned GainSW = 15;
   localparam int unsigned CoarseFW = 24;
   localparam int unsigned CoarseSW = 26;
   localparam int unsigned RecipW = 16;
@@ -101,8 +101,8 @@ module swr_itr_acq_coef
       tt_cf_q      <= 34'(tt_q) * 34'(Cf);
       te_cf_high_q <= 34'(te_q) * 34'(CfHigh);
       te_cf_low_q  <= 34'(te_q) * 34'(CfLow);
-      gf_q         <= GainFW'(tt_cf_q >> 16);
-      gs_q         <= GainSW'(((42'(te_cf_high_q) << 8) + 42'(te_cf_low_q)) >> 22);
+      gf_q         <= GainFW'(tt_cf_q >> 20);
+      gs_q         <= GainSW'(((42'(te_cf_high_q) << 8) + 42'(te_cf_low_q)) >> 26);
     end
   end
 
@@ -113,9 +113,9 @@ module swr_itr_acq_coef
   amp_t                   ia_q;
   logic      [2*AmpW-2:0] sq_re_q;
   logic      [2*AmpW-2:0] sq_im_q;
-  coarse_f_t              coarse_f_re_q;  // (ra GF) >>> 8
+  coarse_f_t              coarse_f_re_q;  // (ra GF) >>> 4
   coarse_f_t              coarse_f_im_q;
-  coarse_s_t              coarse_s_re_q;  // (ra GS) >>> 8
+  coarse_s_t              coarse_s_re_q;  // (ra GS) >>> 4
   coarse_s_t              coarse_s_im_q;
   logic                   sq_ready_q;
 
@@ -142,10 +142,10 @@ module swr_itr_acq_coef
         ia_q          <= ia_c;
         sq_re_q       <= (2 * AmpW - 1)'(ra_c * ra_c);
         sq_im_q       <= (2 * AmpW - 1)'(ia_c * ia_c);
-        coarse_f_re_q <= CoarseFW'((34'(ra_c) * $signed({16'd0, gf_q})) >>> 8);
-        coarse_f_im_q <= CoarseFW'((34'(ia_c) * $signed({16'd0, gf_q})) >>> 8);
-        coarse_s_re_q <= CoarseSW'((34'(ra_c) * $signed({14'd0, gs_q})) >>> 8);
-        coarse_s_im_q <= CoarseSW'((34'(ia_c) * $signed({14'd0, gs_q})) >>> 8);
+        coarse_f_re_q <= CoarseFW'((30'(ra_c) * $signed({16'd0, gf_q})) >>> 4);
+        coarse_f_im_q <= CoarseFW'((30'(ia_c) * $signed({16'd0, gf_q})) >>> 4);
+        coarse_s_re_q <= CoarseSW'((30'(ra_c) * $signed({15'd0, gs_q})) >>> 4);
+        coarse_s_im_q <= CoarseSW'((30'(ia_c) * $signed({15'd0, gs_q})) >>> 4);
       end
     end
   end

@@ -6,7 +6,8 @@ module swr_itr_acq_corr
     parameter int unsigned STREAMS = 2,
     parameter int unsigned COEF_W  = 8,
     parameter int unsigned WORD_W  = 19,  // sum of one word
-    parameter int unsigned ACC_W   = 21   // sum of the block
+    parameter int unsigned ACC_W   = 21,  // sum of the block
+    parameter int unsigned SHIFT   = 0    // floor of each word's share
 ) (
     input logic clk,
     input logic rst_n,
@@ -147,7 +148,7 @@ module swr_itr_acq_corr
         .WIDTH(ACC_W)
     ) u_add (
         .add_a  (acc_q[s]),
-        .add_b  (ACC_W'($signed(word_q[s]))),
+        .add_b  (ACC_W'($signed(word_q[s]) >>> SHIFT)),
         .add_sum(acc_c[s])
     );
   end

@@ -23,7 +23,7 @@ module swr_itr_acq_load
   localparam int unsigned RatioShift = 21;
   localparam int unsigned RatioLow = 21;
   localparam int unsigned RatioHigh = 85;
-  localparam int unsigned NormShift = 9;
+  localparam int unsigned NormShift = 5;
   localparam int unsigned NormW = SWR_ITR_NORM_W + 1;  // negated, signed
   localparam int unsigned ProdFW = SWR_ITR_SUM_F_W + NormW;
   localparam int unsigned ProdSW = SWR_ITR_SUM_S_W + NormW;

@@ -67,8 +67,8 @@ package swr_itr_pkg;
   localparam int unsigned SWR_ITR_WEIGHT_F_W = 19;  // block-B weights
   localparam int unsigned SWR_ITR_WEIGHT_S_W = 20;
   localparam int unsigned SWR_ITR_WEIGHT_R_W = 21;
-  localparam int unsigned SWR_ITR_SUM_F_W = 31;  // block-B sums
-  localparam int unsigned SWR_ITR_SUM_S_W = 32;
+  localparam int unsigned SWR_ITR_SUM_F_W = 27;  // block-B sums, each word's share floored by 2^4
+  localparam int unsigned SWR_ITR_SUM_S_W = 28;
   localparam int unsigned SWR_ITR_SUM_R_W = 33;
   localparam int unsigned SWR_ITR_THT_W = 30;  // phase of block A in NCO units
   localparam int unsigned SWR_ITR_NORM_W = 10;  // amplitude normalization NR

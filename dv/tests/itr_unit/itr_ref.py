@@ -87,11 +87,11 @@ def coefficients(r_a, i_a, tau30):
     rt = RECIP[(m2 >> (lead - 5)) & 31]
     tt = (tau16 * tau16) >> 16
     te = 160 * tt - ((55 * tau16) >> 1)
-    gf = (tt * CF) >> 16
-    gs = (te * CF) >> 22
+    gf = (tt * CF) >> 20
+    gs = (te * CF) >> 26
     scaled = {}
     for name, gain in (("f", gf), ("s", gs)):
-        scaled[name] = ((((ra * gain) >> 8) * rt) >> 12, (((ia * gain) >> 8) * rt) >> 12)
+        scaled[name] = ((((ra * gain) >> 4) * rt) >> 12, (((ia * gain) >> 4) * rt) >> 12)
     scaled["r"] = ((ra * rt) >> 4, (ia * rt) >> 4)
     result.update(lead=lead, scaled=scaled, tht=(th * tau16) >> 8)
     return result
@@ -209,15 +209,18 @@ class Itr:
         if word == WORDS_B[-1] and self.coef["ok"]:
             s_f = s_s = ratio = 0
             for u in WORDS_B:
+                word_f = word_s = 0
                 for j, x in enumerate(self.raw[u]):
                     g_f, g_s, g_r = weights(self.coef, self.step, u, j)
-                    s_f += x * g_f
-                    s_s += x * g_s
+                    word_f += x * g_f
+                    word_s += x * g_s
                     if u in WORDS_RATIO:
                         ratio += x * g_r
+                s_f += word_f >> 4
+                s_s += word_s >> 4
             norm = normalization(ratio)
             self.ratio = ratio
-            self.load = ((-norm * s_f) >> 9, ((-norm * s_s) >> 9) - self.coef["tht"])
+            self.load = ((-norm * s_f) >> 5, ((-norm * s_s) >> 5) - self.coef["tht"])
 
     def acquire(self, first_bit, count):
         last = first_bit + count
