@@ -149,6 +149,10 @@ ripple chain of about 1.4 ns. The other acquisition products (``prod_bf_q``,
 ``prod_wf_q``, ``prod_ws_q``) and the reference step (``bank_r1_q``) are within
 61 ps of it with ideal clocks.
 
+These figures and the paths named below predate the acquisition that the
+timing-recovery chapter now describes, which was restructured since (see
+Timing recovery alone). The full run has not been repeated.
+
 The estimate moves with changes far from its latest path. With the same
 timing-recovery RTL, but an earlier detector and front end, it missed by only
 22 ps, and its
@@ -215,8 +219,8 @@ Paths that still miss
   ideal clocks. The estimate meets it by 0.8 ps inside the lane. We tried
   folding the tap digits' negations into the final add. Synthesis then built
   the lane larger and the path 190 ps slower, so the lane was kept as it was.
-* The block-B and weight products of the acquisition, -260.6 ps with ideal
-  clocks and the latest path of the estimate (above).
+* The acquisition in swr_itr, which still misses with ideal clocks when the
+  unit is synthesized alone (see Timing recovery alone).
 * Register outputs of the engines that cross module borders without logic
   (``engine_busy``, ``back_merge_nbits`` and the branch-metric requests to
   swr_ddnp), which the estimate gives only a share of the period (up to
@@ -247,6 +251,72 @@ response (``pwdata`` and ``pstrb`` to ``pslverr`` through the commit
 controller's error decision). It met the estimate by 35.9 ps in the run above,
 and by 1.5 ps in an earlier run with the same constraints, so layout should
 watch it. It is a path from port to port and uses both port budgets.
+
+Timing recovery alone
+---------------------
+
+We synthesized swr_itr alone with ``make synth SYNTH_TOP=swr_itr``, with the
+top-level port delays on its ports, before and after the acquisition was
+normalized by block B's amplitude, split into modules and restructured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (um2)
+     - Acquisition cells
+     - Acquisition area (um2)
+     - Worst slack, ideal clocks (ps)
+     - Worst slack, layout estimate (ps)
+   * - before
+     - 80,669
+     - 8,506
+     - 11,624.2
+     - 44,526
+     - 6,315.0
+     - -403.6
+     - 56.0
+   * - after
+     - 130,705
+     - 13,196
+     - 18,618.2
+     - 94,501
+     - 13,305.3
+     - -161.7
+     - 29.0
+
+The layout estimate meets the clock in both runs. With ideal clocks, the
+latest path before was the sample word from the input port into the block-B
+products, which now enter their registers in carry-save form. After the
+change, 30 endpoint groups still miss with ideal clocks, 21 of them in the
+acquisition:
+
+* the one-iteration CORDIC step (``cordic_q``), -116.4 ps,
+* the reference step's product R0 e (``bank_corr_q``), -98.9 ps,
+* the reciprocal of ``|A|^2`` (``rt_q``), -96.7 ps,
+* the load's products with the normalization (``acc_s_q``, ``acc_f_q``),
+  -94.5 and -45.1 ps,
+* the scaled components and their byte products (``part_s_im_high_q``,
+  ``coarse_s_re_q``, ``coarse_s_im_q``, ``coarse_f_im_q``,
+  ``part_s_re_high_q``), -86.2 to -2.1 ps,
+* the word sums of the correlators (``u_corr_r/word_q``, ``u_corr_b/word_q``),
+  -75.7 and -12.6 ps,
+* the weight sums (``f_q``, ``r_q``, ``s_q``), -68.1 to -25.5 ps,
+* the static gains of tau (``tt_cf_q``, ``tt_q``, ``te_cf_low_q``,
+  ``te_cf_high_q``), -60.0 to -9.1 ps,
+* block A's phase in NCO units (``tht_high_q``, ``tht_low_q``), -31.9 and
+  -14.2 ps.
+
+The other nine are in the NCO (``jt_q`` at -161.7 ps, ``delta_q``,
+``freq_q``, ``pos_q``, ``nco_slot``, ``nco_overrun``) and the loop
+(``loop_nco_freq_trk``, ``loop_nco_phase_trk``, ``term_q``), in logic that the
+acquisition change left as it was. Their slack moved by up to 150 ps between
+runs of the same RTL in these units, as the estimate does in the full design.
+Synthesis builds most adders as ripple chains and re-forms carry-save trees
+written in the RTL, so the products of 14 to 36 bits and the sums of 28 bits
+or more still take 2.0 to 2.2 ns.
 
 Run time
 --------
