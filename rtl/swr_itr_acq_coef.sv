@@ -122,6 +122,18 @@ module swr_itr_acq_coef
   assign ra_c = amp_t'(coef_re >>> 7);
   assign ia_c = amp_t'(coef_im >>> 7);
 
+  // A zero-phase start clears the ready flags only, so its clear does not fan out to
+  // the data registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_ready_q <= 1'b0;
+    end else if (coef_clear) begin
+      sq_ready_q <= 1'b0;
+    end else begin
+      sq_ready_q <= coef_start;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ra_q          <= '0;
@@ -132,21 +144,15 @@ module swr_itr_acq_coef
       coarse_f_im_q <= '0;
       coarse_s_re_q <= '0;
       coarse_s_im_q <= '0;
-      sq_ready_q    <= 1'b0;
-    end else if (coef_clear) begin
-      sq_ready_q <= 1'b0;
-    end else begin
-      sq_ready_q <= coef_start;
-      if (coef_start) begin
-        ra_q          <= ra_c;
-        ia_q          <= ia_c;
-        sq_re_q       <= (2 * AmpW - 1)'(ra_c * ra_c);
-        sq_im_q       <= (2 * AmpW - 1)'(ia_c * ia_c);
-        coarse_f_re_q <= CoarseFW'((30'(ra_c) * $signed({16'd0, gf_q})) >>> 4);
-        coarse_f_im_q <= CoarseFW'((30'(ia_c) * $signed({16'd0, gf_q})) >>> 4);
-        coarse_s_re_q <= CoarseSW'((30'(ra_c) * $signed({15'd0, gs_q})) >>> 4);
-        coarse_s_im_q <= CoarseSW'((30'(ia_c) * $signed({15'd0, gs_q})) >>> 4);
-      end
+    end else if (coef_start) begin
+      ra_q          <= ra_c;
+      ia_q          <= ia_c;
+      sq_re_q       <= (2 * AmpW - 1)'(ra_c * ra_c);
+      sq_im_q       <= (2 * AmpW - 1)'(ia_c * ia_c);
+      coarse_f_re_q <= CoarseFW'((30'(ra_c) * $signed({16'd0, gf_q})) >>> 4);
+      coarse_f_im_q <= CoarseFW'((30'(ia_c) * $signed({16'd0, gf_q})) >>> 4);
+      coarse_s_re_q <= CoarseSW'((30'(ra_c) * $signed({15'd0, gs_q})) >>> 4);
+      coarse_s_im_q <= CoarseSW'((30'(ia_c) * $signed({15'd0, gs_q})) >>> 4);
     end
   end
 
@@ -167,20 +173,36 @@ module swr_itr_acq_coef
       .add_sum(power_c)
   );
 
+  // Leading one by halving, with the five bits below each candidate half carried along,
+  // so the table index falls out of the last step and no shifter follows the search.
+  logic [36:0] window5_c;
+  logic [20:0] window4_c;
+  logic [12:0] window3_c;
+  logic [ 8:0] window2_c;
+  logic [ 6:0] window1_c;
+  logic [ 5:0] window0_c;
+
   always_comb begin
-    lead_c = '0;
-    for (int b = 0; b < PowerW; b++) begin
-      if (power_c[b]) begin
-        lead_c = 5'(b);
-      end
-    end
-    idx_c = 5'((power_c >> (lead_c - 5'd5)) & PowerW'(31));
+    window5_c = {32'(power_c), 5'd0};
+    lead_c[4] = |window5_c[36:21];
+    window4_c = lead_c[4] ? window5_c[36:16] : window5_c[20:0];
+    lead_c[3] = |window4_c[20:13];
+    window3_c = lead_c[3] ? window4_c[20:8] : window4_c[12:0];
+    lead_c[2] = |window3_c[12:9];
+    window2_c = lead_c[2] ? window3_c[12:4] : window3_c[8:0];
+    lead_c[1] = |window2_c[8:7];
+    window1_c = lead_c[1] ? window2_c[8:2] : window2_c[6:0];
+    lead_c[0] = window1_c[6];
+    window0_c = lead_c[0] ? window1_c[6:1] : window1_c[5:0];
+    idx_c     = window0_c[4:0];
   end
+
+  // The last bit of the search is the leading one itself
+  logic unused_window;
+  assign unused_window = window0_c[5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rt_q       <= '0;
-      shift_q    <= '0;
       ok_q       <= 1'b0;
       rt_ready_q <= 1'b0;
     end else if (coef_clear) begin
@@ -189,10 +211,18 @@ module swr_itr_acq_coef
     end else begin
       rt_ready_q <= sq_ready_q;
       if (sq_ready_q) begin
-        rt_q    <= recip(idx_c);
-        shift_q <= lead_c - 5'd3;
-        ok_q    <= power_c >= PowerW'(PowerMin);
+        ok_q <= power_c >= PowerW'(PowerMin);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_q    <= '0;
+      shift_q <= '0;
+    end else if (sq_ready_q) begin
+      rt_q    <= recip(idx_c);
+      shift_q <= lead_c - 5'd3;
     end
   end
 
@@ -435,6 +465,21 @@ module swr_itr_acq_coef
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      part_ready_q <= 1'b0;
+      comp_valid_q <= 1'b0;
+    end else if (coef_clear) begin
+      part_ready_q <= 1'b0;
+      comp_valid_q <= 1'b0;
+    end else begin
+      part_ready_q <= rt_ready_q;
+      if (part_ready_q) begin
+        comp_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       part_f_re_high_q <= '0;
       part_f_re_low_q  <= '0;
       part_f_im_high_q <= '0;
@@ -447,14 +492,8 @@ module swr_itr_acq_coef
       part_r_re_low_q  <= '0;
       part_r_im_high_q <= '0;
       part_r_im_low_q  <= '0;
-      part_ready_q     <= 1'b0;
       comp_q           <= '0;
-      comp_valid_q     <= 1'b0;
-    end else if (coef_clear) begin
-      part_ready_q <= 1'b0;
-      comp_valid_q <= 1'b0;
     end else begin
-      part_ready_q <= rt_ready_q;
       if (rt_ready_q) begin
         part_f_re_high_q <= part_f_re_high_c;
         part_f_re_low_q  <= part_f_re_low_c;
@@ -469,7 +508,6 @@ module swr_itr_acq_coef
         part_r_im_high_q <= part_r_im_high_c;
         part_r_im_low_q  <= part_r_im_low_c;
       end
-
       if (part_ready_q) begin
         comp_q <= '{
             f_re: SWR_ITR_COMP_F_W'($signed(comp_f_re_c) >>> 12),
@@ -479,7 +517,6 @@ module swr_itr_acq_coef
             r_re: SWR_ITR_COMP_R_W'($signed(comp_r_re_c) >>> 4),
             r_im: SWR_ITR_COMP_R_W'($signed(comp_r_im_c) >>> 4)
         };
-        comp_valid_q <= 1'b1;
       end
     end
   end

@@ -123,7 +123,6 @@ module swr_itr_acq_corr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_q       <= '0;
       word_valid_q <= 1'b0;
       word_last_q  <= 1'b0;
     end else if (corr_clear) begin
@@ -132,9 +131,14 @@ module swr_itr_acq_corr
     end else begin
       word_valid_q <= prod_valid_q;
       word_last_q  <= prod_last_q;
-      if (prod_valid_q) begin
-        word_q <= word_c;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q <= '0;
+    end else if (prod_valid_q) begin
+      word_q <= word_c;
     end
   end
 
@@ -153,20 +157,32 @@ module swr_itr_acq_corr
     );
   end
 
+  // The block sums clear one cycle after a zero-phase start, from a register, so the
+  // start word's clear does not fan out to them. No word sum arrives that early.
+  logic clear_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q  <= '0;
-      done_q <= 1'b0;
+      clear_q <= 1'b0;
+      done_q  <= 1'b0;
     end else if (corr_clear) begin
-      acc_q  <= '0;
-      done_q <= 1'b0;
+      clear_q <= 1'b1;
+      done_q  <= 1'b0;
     end else begin
-      if (word_valid_q) begin
-        acc_q <= acc_c;
-      end
+      clear_q <= 1'b0;
       if (word_valid_q && word_last_q) begin
         done_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+    end else if (clear_q) begin
+      acc_q <= '0;
+    end else if (word_valid_q) begin
+      acc_q <= acc_c;
     end
   end
 

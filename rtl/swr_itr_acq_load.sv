@@ -74,21 +74,28 @@ module swr_itr_acq_load
   prod_s_t word_s_q;
   logic    ready_q;
 
+  // A zero-phase start clears the ready flag only, so its clear does not fan out to the products.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else if (load_clear) begin
+      ready_q <= 1'b0;
+    end else if (load_word_last) begin
+      ready_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_f_q  <= '0;
       word_f_q <= '0;
       acc_s_q  <= '0;
       word_s_q <= '0;
-      ready_q  <= 1'b0;
-    end else if (load_clear) begin
-      ready_q <= 1'b0;
     end else if (load_word_last) begin
       acc_f_q  <= prod_f_t'(load_acc_f) * prod_f_t'(norm_neg_q);
       word_f_q <= prod_f_t'(load_word_f) * prod_f_t'(norm_neg_q);
       acc_s_q  <= prod_s_t'(load_acc_s) * prod_s_t'(norm_neg_q);
       word_s_q <= prod_s_t'(load_word_s) * prod_s_t'(norm_neg_q);
-      ready_q  <= 1'b1;
     end
   end
 

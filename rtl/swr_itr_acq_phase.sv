@@ -82,7 +82,8 @@ module swr_itr_acq_phase
   logic          [           1:0] align_q;
   cordic_state_t                  step_c;
 
-  // The shifted operands and the angle are selected first, so one add follows the select.
+  // The shifted operands and the angle are selected first, by an AND-OR of the one-hot step,
+  // so one add follows the select.
   always_comb begin
     cordic_t x_shift;
     cordic_t y_shift;
@@ -91,11 +92,13 @@ module swr_itr_acq_phase
     y_shift = '0;
     angle   = '0;
     for (int i = 0; i < Iterations; i++) begin
-      if (step_q[i]) begin
-        x_shift = cordic_q.x >>> i;
-        y_shift = cordic_q.y >>> i;
-        angle   = angle_t'(Angle[i]);
-      end
+      cordic_t x_term;
+      cordic_t y_term;
+      x_term  = cordic_q.x >>> i;
+      y_term  = cordic_q.y >>> i;
+      x_shift = x_shift | (x_term & {CordicW{step_q[i]}});
+      y_shift = y_shift | (y_term & {CordicW{step_q[i]}});
+      angle   = angle | (angle_t'(Angle[i]) & {AngleW{step_q[i]}});
     end
     if (cordic_q.y[CordicW-1]) begin
       step_c.x  = cordic_q.x - y_shift;
@@ -108,10 +111,11 @@ module swr_itr_acq_phase
     end
   end
 
+  // A zero-phase start clears the control only, so the start word's clear does not
+  // fan out to the data registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_q    <= '0;
-      cordic_q   <= '0;
       step_q     <= '0;
       th_ready_q <= 1'b0;
     end else if (phase_clear) begin
@@ -122,11 +126,18 @@ module swr_itr_acq_phase
       step_q     <= {step_q[Iterations-2:0], phase_start};
       th_ready_q <= step_q[Iterations-1];
       if (phase_start) begin
-        align_q  <= fold_q_c;
-        cordic_q <= '{x: cordic_t'(fold_x_c), y: cordic_t'(fold_y_c), th: '0};
-      end else if (step_q != '0) begin
-        cordic_q <= step_c;
+        align_q <= fold_q_c;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_q <= '0;
+    end else if (phase_start) begin
+      cordic_q <= '{x: cordic_t'(fold_x_c), y: cordic_t'(fold_y_c), th: '0};
+    end else if (step_q != '0) begin
+      cordic_q <= step_c;
     end
   end
 
@@ -140,23 +151,31 @@ module swr_itr_acq_phase
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tht_high_q  <= '0;
-      tht_low_q   <= '0;
       tht_part_q  <= 1'b0;
-      tht_q       <= '0;
       tht_valid_q <= 1'b0;
     end else if (phase_clear) begin
       tht_part_q  <= 1'b0;
       tht_valid_q <= 1'b0;
     end else begin
       tht_part_q <= th_ready_q;
+      if (tht_part_q) begin
+        tht_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tht_high_q <= '0;
+      tht_low_q  <= '0;
+      tht_q      <= '0;
+    end else begin
       if (th_ready_q) begin
         tht_high_q <= (AngleW + 10)'(cordic_q.th) * $signed({10'd0, phase_tau[TAU_W-1:8]});
         tht_low_q  <= (AngleW + 9)'(cordic_q.th) * $signed({10'd0, phase_tau[7:0]});
       end
       if (tht_part_q) begin
         tht_q <= SWR_ITR_THT_W'(((36'(tht_high_q) <<< 8) + 36'(tht_low_q)) >>> 8);
-        tht_valid_q <= 1'b1;
       end
     end
   end
