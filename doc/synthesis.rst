@@ -279,44 +279,43 @@ normalized by block B's amplitude, split into modules and restructured:
      - -403.6
      - 56.0
    * - after
-     - 130,705
-     - 13,196
-     - 18,618.2
-     - 94,501
-     - 13,305.3
-     - -161.7
-     - 29.0
+     - 130,502
+     - 13,199
+     - 18,591.6
+     - 94,371
+     - 13,285.7
+     - -140.8
+     - 17.0
 
 The layout estimate meets the clock in both runs. With ideal clocks, the
 latest path before was the sample word from the input port into the block-B
 products, which now enter their registers in carry-save form. After the
-change, 30 endpoint groups still miss with ideal clocks, 21 of them in the
+change, 30 endpoint groups still miss with ideal clocks, 20 of them in the
 acquisition:
 
-* the one-iteration CORDIC step (``cordic_q``), -116.4 ps,
-* the reference step's product R0 e (``bank_corr_q``), -98.9 ps,
-* the reciprocal of ``|A|^2`` (``rt_q``), -96.7 ps,
-* the load's products with the normalization (``acc_s_q``, ``acc_f_q``),
-  -94.5 and -45.1 ps,
-* the scaled components and their byte products (``part_s_im_high_q``,
-  ``coarse_s_re_q``, ``coarse_s_im_q``, ``coarse_f_im_q``,
-  ``part_s_re_high_q``), -86.2 to -2.1 ps,
-* the word sums of the correlators (``u_corr_r/word_q``, ``u_corr_b/word_q``),
-  -75.7 and -12.6 ps,
-* the weight sums (``f_q``, ``r_q``, ``s_q``), -68.1 to -25.5 ps,
-* the static gains of tau (``tt_cf_q``, ``tt_q``, ``te_cf_low_q``,
-  ``te_cf_high_q``), -60.0 to -9.1 ps,
-* block A's phase in NCO units (``tht_high_q``, ``tht_low_q``), -31.9 and
-  -14.2 ps.
+* the reciprocal of ``|A|^2`` (``rt_q``), -137.3 ps,
+* the load's products with the normalization (``acc_f_q``, ``word_f_q``,
+  ``acc_s_q``, ``word_s_q``), -127.7 to -36.5 ps,
+* the weight sums (``s_q``, ``r_q``), -94.5 and -67.2 ps,
+* the reference step's product R0 e (``bank_corr_q``), -93.6 ps,
+* block A's phase in NCO units (``tht_high_q``), -82.4 ps,
+* the scaled components and their byte products (``coarse_f_re_q``,
+  ``part_s_im_high_q``, ``coarse_s_re_q``, ``part_s_re_low_q``,
+  ``coarse_f_im_q``, ``coarse_s_im_q``, ``part_s_im_low_q``), -76.0 to
+  -2.4 ps,
+* the word sum of block B (``u_corr_b/word_q``), -36.1 ps,
+* the static gains of tau (``tt_cf_q``, ``tt_q``, ``te_cf_high_q``), -25.6 to
+  -3.9 ps.
 
-The other nine are in the NCO (``jt_q`` at -161.7 ps, ``delta_q``,
-``freq_q``, ``pos_q``, ``nco_slot``, ``nco_overrun``) and the loop
-(``loop_nco_freq_trk``, ``loop_nco_phase_trk``, ``term_q``), in logic that the
-acquisition change left as it was. Their slack moved by up to 150 ps between
-runs of the same RTL in these units, as the estimate does in the full design.
+The other ten are in the NCO (``jt_q`` at -140.8 ps, ``freq_q``,
+``delta_q``, ``sector_bits_q``, ``nco_overrun``, ``nco_slot``, ``pos_q``) and
+the loop (``term_q``, ``loop_nco_phase_trk``, ``loop_nco_freq_trk``), in logic
+that the acquisition change left as it was. Between runs of the same RTL in
+these units, and after small changes elsewhere in the acquisition, single
+groups moved by up to 150 ps, as the estimate does in the full design.
 Synthesis builds most adders as ripple chains and re-forms carry-save trees
-written in the RTL, so the products of 14 to 36 bits and the sums of 28 bits
-or more still take 2.0 to 2.2 ns.
+and carry-select adders written in the RTL, so the products of 14 to 32 bits
+and the sums of 28 bits or more still take 2.0 to 2.2 ns with ideal clocks.
 
 Run time
 --------
