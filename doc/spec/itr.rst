@@ -380,11 +380,12 @@ samples of word u, the sums are
 * ``SR = sum x_n * gR`` over the samples of words 13 to 16 (s33).
 
 With ``M2 >= 2^13`` the weights and the sums fit these widths, and the sums are
-exact apart from the floor of each word's share. SF and SS are the quadrature part of block B's correlation
-turned back by block A's, over ``|A|^2``, with the gains of the frequency and
-of the step. SR is the in-phase part of the same product for the first four
-words, so ``SR / 2^26`` is 4/3 times the ratio of block B's sample amplitude
-to block A's, times the cosine of their phase difference.
+exact apart from the floor of each word's share. SF and SS are the quadrature
+part of block B's correlation turned back by block A's, over ``|A|^2``, with
+the gains of the frequency and of the step. SR is the in-phase part of the
+same product for the first four words, so ``SR / 2^26`` is 4/3 times the ratio
+of block B's sample amplitude to block A's, times the cosine of their phase
+difference.
 
 **Normalization.** The amplitude ratio selects
 
