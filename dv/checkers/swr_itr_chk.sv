@@ -20,6 +20,9 @@ module swr_itr_chk
     input logic                 acq_norm_ready,
     input logic                 acq_phase_ready,
     input logic                 acq_b_last,
+    input logic                 acq_push,
+    input logic          [ 4:0] acq_word,
+    input logic                 acq_comp_valid,
     input logic          [ 4:0] pack_held,
     input logic          [ 1:0] pack_fill,
     input logic          [ 1:0] pack_push,
@@ -138,6 +141,11 @@ module swr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd4);
 
   // Block B's last word is multiplied by the normalization, and the load adds block A's phase.
+  // Word 11's push forms the products of word 13's weights, the first of block B.
+  scaled_components_before_block_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_push && acq_word == 5'd11 |-> acq_comp_valid);
+
   normalization_before_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
     acq_b_last |-> acq_norm_ready && acq_phase_ready);
