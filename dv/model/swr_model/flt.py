@@ -57,8 +57,8 @@ class FltConfig:
     # timing recovery
     tau: float = 1.001
     phases: int = INTERP_PHASES
-    acq_block_a: tuple = (16, 48)    # samples since the zero-phase start, end exclusive
-    acq_block_b: tuple = (112, 160)
+    acq_block_a: tuple = (16, 40)    # samples since the zero-phase start, end exclusive
+    acq_block_b: tuple = (104, 152)
     acq_load_bit: int = 160          # first instant after the load
     acq_freq_delay_words: int = 2    # the loaded frequency reaches the instants this many words later
     acq_delay_words: int = 7         # preamble loop, error to NCO
@@ -126,15 +126,20 @@ def block_correlation(x, start, stop, tau):
     return np.sum(x[n] * np.exp(-2j * np.pi * (n / (4.0 * tau) - 0.125)))
 
 
-def feed_forward(x, tau, block_a=(16, 48), block_b=(112, 160), load_bit=160):
+def feed_forward(x, tau, block_a=(16, 40), block_b=(104, 152), load_bit=160, ratio_stop=None):
     """Alignment q, phase of block A in T, drift in samples per bit and the phase of load_bit in samples.
 
-    The drift is the imaginary part of block B's correlation turned back by block
-    A's, over |A|^2 and scaled by the block lengths, which is the phase
-    difference of the blocks for small differences at a constant amplitude.
+    Block B's correlation is turned back by block A's. Its quadrature part over
+    its in-phase part is the tangent of the blocks' phase difference, with the
+    in-phase part taken from the start of block B up to ratio_stop (four words
+    by default) and scaled to the whole block. A gain change between the blocks
+    scales both parts and drops out.
     """
+    if ratio_stop is None:
+        ratio_stop = block_b[0] + 32
     a = block_correlation(x, *block_a, tau)
     b = block_correlation(x, *block_b, tau)
+    r = block_correlation(x, block_b[0], ratio_stop, tau)
     if a.real >= abs(a.imag):
         q = 0
     elif a.imag >= abs(a.real):
@@ -146,8 +151,13 @@ def feed_forward(x, tau, block_a=(16, 48), block_b=(112, 160), load_bit=160):
     theta = 2.0 / np.pi * np.angle(a * (-1j) ** q)
     centre_a = 0.5 * (block_a[0] + block_a[1] - 1)
     span = 0.5 * (block_b[0] + block_b[1] - 1) - centre_a
-    lengths = (block_a[1] - block_a[0]) / (block_b[1] - block_b[0])
-    difference = 2.0 / np.pi * lengths * (b * np.conj(a)).imag / abs(a) ** 2
+    length_a = block_a[1] - block_a[0]
+    quadrature = (b * np.conj(a)).imag * length_a / (block_b[1] - block_b[0])
+    ratio = (r * np.conj(a)).real * length_a / (ratio_stop - block_b[0]) / abs(a) ** 2
+
+    # the ratio is held to 0.5 to 2, as in the fixed-point acquisition
+    ratio = min(max(ratio, 0.5), 2.0)
+    difference = 2.0 / np.pi * quadrature / abs(a) ** 2 / ratio
     drift = tau**2 * difference / span
     phase = tau * (theta + (load_bit * tau - centre_a) / span * difference)
     return q, theta, drift, phase

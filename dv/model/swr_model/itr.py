@@ -14,13 +14,16 @@ FREQ_W = 24
 D_W = 27
 PREAMBLE_BITS = 192
 TAIL_BITS = 32
-BLOCK_A = (2, 6)              # sample words, end exclusive
-BLOCK_B = (14, 20)
+BLOCK_A = (2, 5)              # sample words, end exclusive
+BLOCK_B = (13, 19)
+BLOCK_RATIO = (13, 17)        # the part of block B that gives the amplitude ratio
 LOAD_FIRST_BIT = 153
 LEVELS = (1, 1, -1, -1)
 CORDIC_ANGLES = (32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81)
-BLOCK_GAIN = 68466            # 2^24 (2/pi) (32/48) / 104
-MIN_M2 = 1 << 14
+BLOCK_GAIN = 53404            # 2^24 (2/pi) (24/48) / 100
+MIN_M2 = 1 << 13
+RATIO_FIRST = 21              # SR >>> 21 of a ratio of 0.5
+RATIO_LAST = 85
 FOLD_SWAP = {0: lambda r, i: (r, i), 1: lambda r, i: (i, -r), 2: lambda r, i: (-r, -i), 3: lambda r, i: (-i, r)}
 
 
@@ -60,6 +63,7 @@ TABLE = interp_table()
 RT7 = [rha(2**16 * 128 / (128 + i + 0.5)) for i in range(128)]
 COS = [rha(127 * math.cos(2 * math.pi * p / 256)) for p in range(256)]
 SIN = [rha(127 * math.sin(2 * math.pi * p / 256)) for p in range(256)]
+RATIO_TABLE = [rha(2**17 / (6 * (k + RATIO_FIRST) + 3)) for k in range(RATIO_LAST - RATIO_FIRST + 1)]
 
 
 def reference_frequency(tau30):
@@ -98,7 +102,7 @@ def cordic(x0, y0, iterations=10):
 
 
 def block_a_result(real, imag, tau30):
-    """Alignment, phase and the block-B coefficients from block A's correlation."""
+    """Alignment, phase and the scaled components of block A for the block-B weights."""
     q, (x0, y0) = fold(real, imag)
     theta = cordic(x0, y0)
     ra, ia = real >> 7, imag >> 7
@@ -113,19 +117,40 @@ def block_a_result(real, imag, tau30):
     reciprocal = rha(2**21 / (32 + index + 0.5))
     tau16 = tau30 >> 14
     tt = (tau16 * tau16) >> 16
-    te = 160 * tt - ((63 * tau16) >> 1)
+    te = 160 * tt - ((55 * tau16) >> 1)
     gain_f = (tt * BLOCK_GAIN) >> 16
     gain_s = (te * BLOCK_GAIN) >> 22
-    result.update(lead=lead, reciprocal=reciprocal, kf=(gain_f * reciprocal) >> 20,
-                  ks=(gain_s * reciprocal) >> 20, tht=(theta * tau16) >> 8)
+
+    def scaled(component, gain):
+        return (((component * gain) >> 8) * reciprocal) >> 12
+
+    result.update(lead=lead, reciprocal=reciprocal, gain_f=gain_f, gain_s=gain_s,
+                  real_f=scaled(ra, gain_f), imag_f=scaled(ia, gain_f), real_s=scaled(ra, gain_s),
+                  imag_s=scaled(ia, gain_s), real_r=(ra * reciprocal) >> 4, imag_r=(ia * reciprocal) >> 4,
+                  tht=(theta * tau16) >> 8)
     return result
 
 
 def block_b_weights(result, p):
-    """Frequency and phase weights of one block-B sample with table index p."""
-    projection = (-(SIN[p] * result["ra"] + COS[p] * result["ia"])) >> 6
-    shift = result["lead"] - 9
-    return floor_shift(projection * result["kf"], shift), floor_shift(projection * result["ks"], shift)
+    """Frequency, step and amplitude-ratio weights of one block-B sample with table index p."""
+    lead = result["lead"]
+    weight_f = (-(SIN[p] * result["real_f"] + COS[p] * result["imag_f"])) >> (lead - 3)
+    weight_s = (-(SIN[p] * result["real_s"] + COS[p] * result["imag_s"])) >> (lead - 3)
+    weight_r = (COS[p] * result["real_r"] - SIN[p] * result["imag_r"]) >> (lead - 7)
+    return weight_f, weight_s, weight_r
+
+
+def ratio_reciprocal(sum_r):
+    """2^9 over the amplitude ratio of block B to block A, clipped to ratios of 0.5 to 2."""
+    index = min(max(sum_r >> 21, RATIO_FIRST), RATIO_LAST)
+    return RATIO_TABLE[index - RATIO_FIRST]
+
+
+def feed_forward_load(result, sum_f, sum_s, sum_r):
+    """Frequency and phase step that the load writes before saturation."""
+    reciprocal = ratio_reciprocal(sum_r)
+    return {"nr": reciprocal, "fest": (-reciprocal * sum_f) >> 9,
+            "step": ((-reciprocal * sum_s) >> 9) - result["tht"]}
 
 
 # UNIT MODEL
@@ -218,7 +243,7 @@ class Itr:
         self.sample_words = 0
         self.acq_bits = 0
         self.block_a = [0, 0]
-        self.block_b = [0, 0]
+        self.block_b = [0, 0, 0]
         self.coefficients = None
         self.q = 0
         self.ff = None
@@ -461,18 +486,21 @@ class Itr:
                 self.coefficients = block_a_result(*self.block_a, self.params.tau30)
                 self.q = self.coefficients["q"]
         elif BLOCK_B[0] <= word < BLOCK_B[1]:
-            if "kf" in self.coefficients:
+            if "lead" in self.coefficients:
                 for lane, x in enumerate(samples):
                     p = reference_index(8 * word + lane, self.reference)
-                    weight_f, weight_s = block_b_weights(self.coefficients, p)
+                    weight_f, weight_s, weight_r = block_b_weights(self.coefficients, p)
                     self.block_b[0] += x * weight_f
                     self.block_b[1] += x * weight_s
+                    if word < BLOCK_RATIO[1]:
+                        self.block_b[2] += x * weight_r
 
-            # the lane sums of the last word join the accumulator two cycles after it enters
+            # the last word's sum and its product with NR join the load three cycles after it enters
             if word == BLOCK_B[1] - 1:
-                self.ff = dict(self.coefficients, ready=cycle + 2)
-                if "kf" in self.coefficients:
-                    self.ff.update(fest=self.block_b[0], step=self.coefficients["tht"] + self.block_b[1])
+                self.ff = dict(self.coefficients, ready=cycle + 3)
+                if "lead" in self.coefficients:
+                    self.ff.update(sf=self.block_b[0], ss=self.block_b[1], sr=self.block_b[2])
+                    self.ff.update(feed_forward_load(self.coefficients, *self.block_b))
                 self.acq.append(self.ff)
 
     def _acquire(self, cycle, bits):
@@ -522,8 +550,8 @@ class Itr:
 
         # the feed-forward load replaces the loop updates at its edge
         if load:
-            self.D = sat(-load["step"], D_W)
-            self.freq = self._fsat(-load["fest"])
+            self.D = sat(load["step"], D_W)
+            self.freq = self._fsat(load["fest"])
             return
         self.D = sat((0 if self.decided else self.D) + correction, D_W)
         if deltas:

@@ -50,6 +50,32 @@ def test_feed_forward_on_a_clean_preamble(ppm, phase):
     assert np.min(np.abs(sector.bit_time - corrected)) < 0.02
 
 
+@pytest.mark.parametrize("ppm,gain", [(1000.0, 0.8), (-1000.0, 0.8), (1000.0, 1.2), (-1000.0, 1.2)])
+def test_feed_forward_ignores_a_gain_step_between_the_blocks(ppm, gain):
+    config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, ppm=ppm, phase=0.4)
+    sector = channel.readback(config=config, rng=np.random.default_rng(8), data_len=64)
+    x = sector.adc / config.adc_peak
+    flat = flt.feed_forward(x, config.tau)
+    stepped = x.copy()
+    stepped[80:] *= gain
+    q, theta, drift, shift = flt.feed_forward(stepped, config.tau)
+    assert (q, theta) == (flat[0], pytest.approx(flat[1]))
+    assert drift == pytest.approx(flat[2], abs=2e-6)
+    assert shift == pytest.approx(flat[3], abs=1e-3)
+    assert drift == pytest.approx(config.tau - sector.tau_true, abs=1e-4)
+
+
+def test_feed_forward_ratio_is_clipped():
+    config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, ppm=500.0, phase=0.2)
+    sector = channel.readback(config=config, rng=np.random.default_rng(9), data_len=64)
+    x = sector.adc / config.adc_peak
+    flat = flt.feed_forward(x, config.tau)
+    loud = x.copy()
+    loud[80:] *= 4.0
+    _, _, drift, _ = flt.feed_forward(loud, config.tau)
+    assert drift == pytest.approx(2.0 * flat[2], rel=0.02)
+
+
 def test_acquisition_error_is_small_at_high_snr():
     errors = flt.acquisition_error(35.0, 1000.0, trials=8)
     assert np.sqrt(np.mean(errors**2)) < 0.03

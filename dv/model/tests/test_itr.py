@@ -150,25 +150,91 @@ def test_reference_tables():
     assert itr.reference_index(1, 1 << 22) == 32
 
 
-def test_block_b_weights_measure_the_phase_difference():
-    """Block B turned by d radians from block A gives fest near tau^2 (2/pi) sin(d) / 104."""
-    tau = 1.001
+def newton_error(tau16):
+    r0 = itr.RT7[(tau16 >> 9) & 127]
+    return ((tau16 * r0) >> 14) - (1 << 18)
+
+
+def test_reference_newton_step_stays_near_one():
+    """E depends on tau30 only through tau16, so every tau16 of [1, 2) covers every tau30."""
+    worst = max(abs(newton_error(tau16)) for tau16 in range(1 << 16, 1 << 17))
+    assert worst <= 1020
+
+
+def test_ratio_table():
+    assert len(itr.RATIO_TABLE) == 65
+    assert itr.RATIO_TABLE[0] == 1016 and itr.RATIO_TABLE[-1] == 256
+    assert all(a > b for a, b in zip(itr.RATIO_TABLE, itr.RATIO_TABLE[1:]))
+    assert itr.ratio_reciprocal(0) == 1016 and itr.ratio_reciprocal(-(1 << 30)) == 1016
+    assert itr.ratio_reciprocal(1 << 30) == 256
+
+
+def two_block_sums(tau, turn, gain=1.0, amplitude=300.0, phase=0.3, step_sample=104):
+    """Block sums of a 2T tone turned by ``turn`` radians and scaled by ``gain`` from ``step_sample`` on."""
     tau30 = int(round(tau * 2**30))
     freq = itr.reference_frequency(tau30)
-    amplitude, phase = 300.0, 0.3
     samples = np.arange(160)
     cycles = samples * freq / 2**24 - 0.125
+    scale = np.where(samples >= step_sample, gain, 1.0)
+    x = np.round(scale * amplitude * np.cos(2 * np.pi * cycles + phase + (samples >= 104) * turn)).astype(int)
+    real = sum(int(x[n]) * itr.COS[itr.reference_index(n, freq)] for n in range(16, 40))
+    imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, freq)] for n in range(16, 40))
+    result = itr.block_a_result(real, imag, tau30)
+    sums = [0, 0, 0]
+    for n in range(104, 152):
+        weights = itr.block_b_weights(result, itr.reference_index(n, freq))
+        sums[0] += int(x[n]) * weights[0]
+        sums[1] += int(x[n]) * weights[1]
+        if n < 136:
+            sums[2] += int(x[n]) * weights[2]
+    return result, sums
+
+
+@pytest.mark.parametrize("gain", [1.0, 0.8, 1.2, 0.55, 1.9])
+def test_block_b_normalized_difference(gain):
+    """(NR * SF) >>> 9 is tau^2 (2/pi) tan(d) / 100 for block B turned by d radians, whatever its gain."""
+    tau = 1.001
     for turn in (-0.2, 0.0, 0.15):
-        x = np.round(amplitude * np.cos(2 * np.pi * cycles + phase + (samples >= 112) * turn)).astype(int)
-        real = sum(int(x[n]) * itr.COS[itr.reference_index(n, freq)] for n in range(16, 48))
-        imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, freq)] for n in range(16, 48))
-        result = itr.block_a_result(real, imag, tau30)
-        fest = 0
-        for n in range(112, 160):
-            weight_f, _ = itr.block_b_weights(result, itr.reference_index(n, freq))
-            fest += int(x[n]) * weight_f
-        expected = tau**2 * (2 / np.pi) * np.sin(turn) / 104 * 2**30
-        assert fest == pytest.approx(expected, abs=0.03 * 2**30 / 104)
+        result, sums = two_block_sums(tau, turn, gain)
+        reciprocal = itr.ratio_reciprocal(sums[2])
+        assert reciprocal == pytest.approx(512 / (gain * np.cos(turn)), rel=0.03)
+        estimate = (reciprocal * sums[0]) >> 9
+        expected = tau**2 * (2 / np.pi) * np.tan(turn) / 100 * 2**30
+        assert estimate == pytest.approx(expected, abs=0.02 * 2**30 / 100)
+
+
+def test_block_b_step_extrapolates_to_bit_160():
+    tau = 1.001
+    turn = 0.1
+    result, sums = two_block_sums(tau, turn, gain=1.2)
+    load = itr.feed_forward_load(result, *sums)
+    difference = (2 / np.pi) * np.tan(turn)
+    expected = -(160 * tau - 27.5) / 100 * difference * tau * 2**24 - result["tht"]
+    assert load["step"] == pytest.approx(expected, abs=0.01 * 2**24)
+    assert load["fest"] == (-load["nr"] * sums[0]) >> 9
+
+
+@pytest.mark.parametrize("gain,clipped", [(3.0, 256), (0.3, 1016)])
+def test_ratio_outside_range_is_clipped(gain, clipped):
+    _, sums = two_block_sums(1.001, 0.05, gain)
+    assert itr.ratio_reciprocal(sums[2]) == clipped
+
+
+def test_gain_step_late_in_block_b_is_not_removed():
+    """A step inside words 17 and 18 is outside the ratio, so those words' share of SF scales with it."""
+    tau = 1.001
+    _, flat = two_block_sums(tau, 0.15)
+    _, late = two_block_sums(tau, 0.15, gain=1.5, step_sample=136)
+    assert late[2] == flat[2]
+    assert late[0] != flat[0]
+
+
+def test_block_a_coefficients_at_the_amplitude_limit():
+    assert itr.MIN_M2 == 1 << 13
+    weak = itr.block_a_result(127 * 90, 127 * 10, 1 << 30)
+    assert weak["m2"] < itr.MIN_M2 and "lead" not in weak
+    strong = itr.block_a_result(127 * 100, 127 * 20, 1 << 30)
+    assert strong["m2"] >= itr.MIN_M2 and strong["lead"] == 13
 
 
 def test_fold():
@@ -199,7 +265,30 @@ def test_feed_forward_load(ppm, seed):
     model.run(sample_words(x))
     drift = (sector.tau_true - 1.001) * 2**30
     assert model.load_first_bit == 160
-    assert -model.acq[0]["fest"] == pytest.approx(drift, rel=0.25)
+    assert model.acq[0]["fest"] == pytest.approx(drift, rel=0.25)
+    assert abs(phase_error(model, sector, 160)) < 0.05
+
+
+def stepped_sector(snr, ppm, seed, gain, step_word=10):
+    """ADC words with the analog gain changed by ``gain`` from ``step_word`` on."""
+    config = channel.ChannelConfig(snr_db=snr, ppm=ppm, quantize=False)
+    sector = channel.readback(config=config, rng=np.random.default_rng(seed), data_len=64)
+    analog = sector.adc.reshape(-1, 8).copy()
+    analog[step_word:] *= gain
+    words = fixed.sat(np.floor(analog + 0.5).astype(np.int64), config.adc_width)
+    x = np.concatenate([fe.correct_word(row, 0, 1024, 0) for row in words])
+    return sector, x
+
+
+@pytest.mark.parametrize("ppm,gain,seed", [(1000, 0.8, 21), (-1000, 0.8, 22), (1000, 1.2, 23), (-1000, 1.2, 24)])
+def test_feed_forward_load_with_a_gain_step(ppm, gain, seed):
+    """A 20 % gain step between the blocks is not taken as a frequency error."""
+    sector, x = stepped_sector(30.0, ppm, seed, gain)
+    model = itr.Itr([bank(acq=(4, 0))] * 3)
+    model.run(sample_words(x))
+    drift = (sector.tau_true - 1.001) * 2**30
+    assert model.acq[0]["nr"] == pytest.approx(512 / gain, rel=0.08)
+    assert model.acq[0]["fest"] == pytest.approx(drift, rel=0.25)
     assert abs(phase_error(model, sector, 160)) < 0.05
 
 
