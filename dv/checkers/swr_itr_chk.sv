@@ -17,8 +17,9 @@ module swr_itr_chk
     input swr_banks_t           cfg_banks,
     input logic                 acq_load,
     input logic          [ 1:0] acq_bank,
-    input logic                 acq_preset,
-    input logic                 acq_b_group,
+    input logic                 acq_norm_ready,
+    input logic                 acq_phase_ready,
+    input logic                 acq_b_last,
     input logic          [ 4:0] pack_held,
     input logic          [ 1:0] pack_fill,
     input logic          [ 1:0] pack_push,
@@ -112,7 +113,7 @@ module swr_itr_chk
     nco_load && acq_nco_enable |-> acq_nco_ready);
 
   // ACQUISITION REFERENCE AND SUMS
-  // The reference step of a bank trails its tau by four cycles.
+  // The reference step of a bank trails its tau by five cycles.
   logic [SWR_BANKS-1:0][2:0] tau_age_q;
   logic [SWR_BANKS-1:0][SWR_ITR_TAU_W-1:0] tau_last_q;
   logic [2:0] load_age;
@@ -129,15 +130,17 @@ module swr_itr_chk
     end
   end
 
-  // age 3 here and no change now means four cycles with the same tau up to the load
+  // age 4 here and no change now means five cycles with the same tau up to the load
   assign load_age = (acq_bank < 2'd3) && (cfg_banks[acq_bank].itr.tau == tau_last_q[acq_bank]) ?
       tau_age_q[acq_bank] : 3'd0;
 
   bank_tau_settled_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd4);
 
-  phase_preset_apart_from_block_b :
-  assert property (@(posedge clk) disable iff (!rst_n) !(acq_preset && acq_b_group));
+  // Block B's last word is multiplied by the normalization, and the load adds block A's phase.
+  normalization_before_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_b_last |-> acq_norm_ready && acq_phase_ready);
 
   // BANK IN USE
   // Active and draining banks are write-protected, so the parameters loaded on a
