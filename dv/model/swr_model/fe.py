@@ -139,8 +139,10 @@ class FrontEnd:
         if self._seq_at(edge) == seq:
             values = (self.baseline, self.gain)
         else:
-            held = [item for item in self.start_history if item[0] <= edge]
-            values = (floor_shift(held[-1][2], 8), held[-1][3] >> 12)
+            # the state at the start of the sector that followed it, however many started since
+            starts = [index for index, item in enumerate(self.start_history) if item[0] < edge and item[1] == seq]
+            following = self.start_history[starts[-1] + 1]
+            values = (floor_shift(following[2], 8), following[3] >> 12)
         self.snapshots.append({"cycle": edge + 1, "seq": seq, "bank": bank, "base": values[0], "gain": values[1]})
 
     def cycle(self, cycle, adc_valid, adc, read_gate, servo_gate, sector=None, erase=0):

@@ -258,6 +258,9 @@ class Itr:
         self.pb = self.decided_bits + PREAMBLE_BITS
 
     def _open(self, ctl):
+        # the older sector's snapshot takes the frequency its loop held when this sos came
+        if self.sector is not None and "held_freq" not in self.sector:
+            self.sector["held_freq"] = self.freq_of_cycle
         self.open, self.closed = True, False
         status = STATUS.zero()
         status["bank_miss"] = ctl["status"]["bank_miss"]
@@ -299,6 +302,7 @@ class Itr:
 
     def _cycle(self, cycle, words, returned):
         self.decided = False
+        self.freq_of_cycle = self.freq
         decision, self.pending_decision = self.pending_decision, None
         if decision and decision[0] == cycle:
             self._decide(cycle, flush=decision[1])
@@ -338,7 +342,8 @@ class Itr:
         word["cycle"] = cycle
         self.output.append(word)
         if ctl["close"] and ctl["snap_en"]:
-            self.snapshots.append({"cycle": cycle + 1, "seq": ctl["seq"], "bank": ctl["bank"], "freq": self.freq})
+            freq = sector.get("held_freq", self.freq_of_cycle)
+            self.snapshots.append({"cycle": cycle + 1, "seq": ctl["seq"], "bank": ctl["bank"], "freq": freq})
 
     def _ctl(self, sector, empty, **fields):
         ctl = CTL.zero()

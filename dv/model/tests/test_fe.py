@@ -121,3 +121,37 @@ def test_load_wins_and_snapshot():
     assert model.snapshots == [
         {"cycle": 6, "seq": 1, "bank": 0, "base": ((5 << 8) + ((16 << 8) >> 2)) >> 8, "gain": 1024}
     ]
+
+
+def test_snapshot_after_two_later_starts_holds_the_first_following_start():
+    """Sector 1's close returns after sectors 2 and 3 have started: its entry is the state at sector 2's start."""
+    banks = [bank(base_en=1, gain_en=1, base_init=5, gain_init=1000), bank(base_en=1, base_init=-7, gain_init=1100),
+             bank(base_en=1, base_init=9, gain_init=1200)]
+    model = fe.FrontEnd(banks)
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=1, bank_index=0))
+    model.feedback(2, fb_word(1, [3] * 8))
+    for cycle in range(1, 6):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    model.cycle(6, 0, [0] * 8, 0, 0)
+    base_at_close = ((5 << 8) + ((24 << 8) >> 2)) >> 8
+    gain_at_close = model.gain
+    model.cycle(7, 1, [0] * 8, 1, 0, sector(seq=2, bank_index=1))
+    model.feedback(8, fb_word(2, [4] * 8))
+    for cycle in range(8, 12):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    model.cycle(12, 0, [0] * 8, 0, 0)
+    model.cycle(13, 1, [0] * 8, 1, 0, sector(seq=3, bank_index=2))
+    model.feedback(14, fb_word(1, [0] * 8, close=1, snap_en=1, preamble=0))
+    for cycle in range(14, 20):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    assert model.snapshots == [{"cycle": 17, "seq": 1, "bank": 0, "base": base_at_close, "gain": gain_at_close}]
+
+
+def test_snapshot_when_the_next_start_comes_after_the_return():
+    model = fe.FrontEnd([bank(base_en=1, base_init=5), bank(base_en=1, base_init=-7), bank()])
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=1, bank_index=0))
+    model.feedback(3, fb_word(1, [2] * 8, close=1, snap_en=1))
+    for cycle in range(1, 6):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    model.cycle(6, 1, [0] * 8, 1, 0, sector(seq=2, bank_index=1))
+    assert model.snapshots == [{"cycle": 6, "seq": 1, "bank": 0, "base": ((5 << 8) + (16 << 6)) >> 8, "gain": 1024}]

@@ -440,3 +440,16 @@ def test_zero_phase_start_drops_updates_in_flight():
     assert [(w["ctl"]["seq"], w["ctl"]["status"]["abort_rg"]) for w in closes] == [(1, 1)]
     starts = [w for w in out if w["ctl"]["sos"]]
     assert [w["ctl"]["seq"] for w in starts] == [1, 2] and starts[1]["cycle"] > closes[0]["cycle"]
+
+
+@pytest.mark.parametrize("gap", range(1, 26, 3))
+def test_snapshot_holds_the_frequency_at_the_next_sos(gap):
+    """The next sector's zero-phase start clears freq, and the older snapshot keeps the value before it."""
+    model, out = aborted_run(restart_gap=gap)
+    close = next(w for w in out if w["ctl"]["close"] and w["ctl"]["seq"] == 1)
+    sos_cycle = 60 + gap
+    settled = sum(-((u["error"] << 16) >> 4) for u in model.updates
+                  if u["edge"] < min(sos_cycle, close["cycle"]))
+    assert [s["seq"] for s in model.snapshots] == [1]
+    assert model.snapshots[0]["freq"] == settled
+    assert model.snapshots[0]["cycle"] == close["cycle"] + 1
