@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from . import det, eq, fe, itr
+from . import ddnp, det, eq, fe, itr, lts
 
 LANES = 8
 LLR_MASK = (1 << 6) - 1
@@ -80,7 +80,7 @@ def _fe_words(banks, rows, feedback):
     return out, model
 
 
-def _sample_chain(banks, rows, rounds):
+def _settled_chain(banks, rows, rounds):
     """Front end, timing recovery and equalizer closed through the loop feedback.
 
     The models take the feedback as an input, so the run is repeated with the
@@ -97,9 +97,50 @@ def _sample_chain(banks, rows, rounds):
         new_feedback = [(word.fb_cycle, {"ctl": word.ctl, "ahat": word.ahat, "y": word.y, "err": word.err})
                         for word in emitted if word.release is not None]
         if new_feedback == feedback:
-            return fe_out, itr_words, itr_model, emitted
+            return fe_out, itr_words, emitted, (fe_model, itr_model, eq_model)
         feedback = new_feedback
     raise AssertionError(f"loop feedback did not settle in {rounds} rounds")
+
+
+def _sample_chain(banks, rows, rounds):
+    fe_out, itr_words, emitted, models = _settled_chain(banks, rows, rounds)
+    return fe_out, itr_words, models[1], emitted
+
+
+# DECISION STREAM
+
+
+def decision_stream(banks, eq_words, decisions, tgt_updates=()):
+    """DDNP working copies and the LTS loop run on the decision words.
+
+    Returns the two models after their runs, so ``copies.snaps`` and
+    ``loop.snaps`` hold the save-buffer entries of each sector with ``snap_en``.
+    The decisions come from the detector model, whose tables stay as loaded, so
+    a sector whose table adapts must keep every hard decision and every nonzero
+    LLR of the design. LTS updates are not fed back to the equalizer or the
+    tables, so the LTS loop must be off.
+    """
+    copies = ddnp.Copies(banks)
+    loop = lts.LtsModel(banks)
+    events = [(cycle, 0, order, "ctl", ctl) for order, (cycle, ctl, _) in enumerate(eq_words)]
+    events += [(update["cycle"], 1, order, "target", update) for order, update in enumerate(tgt_updates)]
+    for order, word in enumerate(decisions):
+        assert word["cycle"] is not None, "the detector model has no cycle for a decision word"
+        events.append((word["cycle"], 2, order, "word", word))
+    for cycle, _, _, kind, item in sorted(events, key=lambda event: event[:3]):
+        if kind == "ctl":
+            copies.ctl(cycle, item)
+            loop.ctl(cycle, item)
+        elif kind == "target":
+            update = {"valid": 1, "bank": item["bank"], "tgt": [int(v) & 0x3FF for v in item["tgt"]]}
+            copies.target(cycle, update)
+            loop.target(cycle, update)
+        else:
+            copies.decision(cycle, item)
+            loop.decision(cycle, item)
+    assert not loop.updates, "the LTS loop ran, and its updates are not fed back here"
+    copies.finish()
+    return copies, loop
 
 
 # WHOLE CHAIN
@@ -113,17 +154,19 @@ class ChainResult:
     syncs: list
     decisions: list
     sectors: list
+    snapshots: dict = field(default_factory=dict)   # per unit, keyed by sector number
 
 
 def run(banks, rows, rounds=64):
-    """Whole read channel from the ADC rows to the output beats, loops frozen.
+    """Whole read channel from the ADC rows to the output beats and the save-buffer entries.
 
     ``rows`` holds one dict a cycle with the inputs that the front end sees
     (valid, adc, rg, sg) and, on a sector start, the commit decision as an
-    unpacked swr_sector_t in ``sector``. DDNP and LTS adaptation must be off in
-    the banks, because the detector model builds its tables at each bank load.
+    unpacked swr_sector_t in ``sector``. The beats are exact only with DDNP and
+    LTS adaptation off, because the detector model builds its tables at each bank
+    load; see decision_stream for the entries of a sector whose table adapts.
     """
-    fe_out, itr_words, itr_model, emitted = _sample_chain(banks, rows, rounds)
+    fe_out, itr_words, emitted, (fe_model, itr_model, eq_model) = _settled_chain(banks, rows, rounds)
     detector = det.DetModel(banks)
     words = {}
     for word in emitted:
@@ -140,8 +183,16 @@ def run(banks, rows, rounds=64):
             detector.step(cycle, word, sync if index == 0 else None)
     decisions, _, _, _ = detector.finish()
     eq_words = [(word.det_cycle, word.ctl, word.y) for word in emitted]
+    copies, loop = decision_stream(banks, eq_words, decisions, eq_model.tgt_updates)
+    snapshots = {
+        "fe": {snap["seq"]: snap for snap in fe_model.snapshots},
+        "itr": {snap["seq"]: snap for snap in itr_model.snapshots},
+        "eq": {snap["seq"]: snap for snap in eq_model.snapshots},
+        "ddnp": {seq: {"bank": bank, "entries": entries} for seq, bank, entries in copies.snaps},
+        "lts": {seq: {"bank": bank, "est": est} for seq, bank, est in loop.snaps},
+    }
     return ChainResult(fe_out, itr_words, eq_words, list(itr_model.sync_events), decisions,
-                       sector_beats(decisions))
+                       sector_beats(decisions), snapshots)
 
 
 def sector_start(seq, bank, bank_load, bank_miss=0, snap_en=0):
