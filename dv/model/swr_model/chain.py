@@ -117,28 +117,35 @@ def decision_stream(banks, eq_words, decisions, tgt_updates=()):
     ``loop.snaps`` hold the save-buffer entries of each sector with ``snap_en``.
     The decisions come from the detector model, whose tables stay as loaded, so
     a sector whose table adapts must keep every hard decision and every nonzero
-    LLR of the design. LTS updates are not fed back to the equalizer or the
-    tables, so the LTS loop must be off.
+    LLR of the design. The LTS updates reach the DDNP copies but not the
+    equalizer model, so a bank whose LTS loop runs must have the loops that use
+    the equalizer error off (timing tracking, LMS and target adaptation).
     """
-    copies = ddnp.Copies(banks)
-    loop = lts.LtsModel(banks)
     events = [(cycle, 0, order, "ctl", ctl) for order, (cycle, ctl, _) in enumerate(eq_words)]
     events += [(update["cycle"], 1, order, "target", update) for order, update in enumerate(tgt_updates)]
     for order, word in enumerate(decisions):
         assert word["cycle"] is not None, "the detector model has no cycle for a decision word"
         events.append((word["cycle"], 2, order, "word", word))
-    for cycle, _, _, kind, item in sorted(events, key=lambda event: event[:3]):
-        if kind == "ctl":
-            copies.ctl(cycle, item)
-            loop.ctl(cycle, item)
-        elif kind == "target":
-            update = {"valid": 1, "bank": item["bank"], "tgt": [int(v) & 0x3FF for v in item["tgt"]]}
-            copies.target(cycle, update)
-            loop.target(cycle, update)
-        else:
-            copies.decision(cycle, item)
-            loop.decision(cycle, item)
-    assert not loop.updates, "the LTS loop ran, and its updates are not fed back here"
+    events.sort(key=lambda event: event[:3])
+
+    # the loop first, because its updates go into the copies
+    loop = lts.LtsModel(banks)
+    copies = ddnp.Copies(banks)
+    for model in (loop, copies):
+        for cycle, _, _, kind, item in events:
+            if kind == "ctl":
+                model.ctl(cycle, item)
+            elif kind == "target":
+                model.target(cycle, {"valid": 1, "bank": item["bank"], "tgt": [int(v) & 0x3FF for v in item["tgt"]]})
+            else:
+                model.decision(cycle, item)
+        if model is loop:
+            for update in loop.updates:
+                copies.estimates_update(update.cycle, {"valid": 1, "bank": update.bank, "est": list(update.est)})
+    for update in loop.updates:
+        used = banks[update.bank]
+        assert not (used["itr"]["trk_kp_shift"] or used["itr"]["trk_ki_shift"] or used["eq"]["lms_en"]
+                    or used["eq"]["tgt_en"]), f"bank {update.bank} runs the LTS loop with loops on the error"
     copies.finish()
     return copies, loop
 
