@@ -12,7 +12,7 @@ import test_top  # noqa: E402
 import topenv  # noqa: E402
 from topenv import SectorPlan, idle_row, make_bank, model_rows, port_sectors, sector_rows  # noqa: E402
 from swr_model import chain, channel, ddnp, det_stream  # noqa: E402
-from swr_model.fixed import PKG, bank_words  # noqa: E402
+from swr_model.fixed import PKG, bank_words, wrap  # noqa: E402
 
 HEADS = ((3, 5), (7, 12), (11, 40))
 SAVE_WORDS = 74
@@ -36,6 +36,16 @@ def live_bank(index, data_words, adapt=False):
     bank["eq"]["fir"][0] = index + 1
     if adapt:
         bank["ddnp"]["ctl"].update(mean_en=1, pred_en=1, var_en=1, mean_shift=0, var_shift=2)
+    return bank
+
+
+def adapting_bank(data_words):
+    """Bank 0 with DDNP adaptation and the LTS loop, and the loops on the equalizer error frozen."""
+    head, zone = HEADS[0]
+    bank = topenv.frozen_bank(test_top.FIR, test_top.TARGET, head=head, zone=zone, data_words=data_words,
+                              llr_shift=1, lts_est=[3, 253, 0, 2, 3, 253, 1, 255])
+    bank["ddnp"]["ctl"].update(mean_en=1, pred_en=1, var_en=1, mean_shift=0, var_shift=2)
+    bank["lts"].update(en=1, shift=8)
     return bank
 
 
@@ -154,6 +164,10 @@ async def read_buffer(env, buffer, seq, limit=200):
     raise AssertionError(f"watchdog: save buffer {buffer} never held sector {seq} complete")
 
 
+def table_entries(value):
+    return [ddnp.ENTRY.unpack(word) for word in PKG["swr_ddnp_snap_t"].unpack(value)["table_bits"]]
+
+
 def compare_save(words, want, what):
     """Per-unit differences between a read save buffer and the model's entries."""
     problems = []
@@ -166,7 +180,13 @@ def compare_save(words, want, what):
         if seen != expected:
             value = sum(w << (32 * i) for i, w in enumerate(seen))
             model = sum(w << (32 * i) for i, w in enumerate(expected))
-            detail = "" if unit == "ddnp" else f" {PKG[name].unpack(value)}, expected {PKG[name].unpack(model)}"
+            if unit == "ddnp":
+                seen_entries, want_entries = table_entries(value), table_entries(model)
+                wrong = [p for p in range(ddnp.PATTERNS) if seen_entries[p] != want_entries[p]]
+                detail = (f" in {len(wrong)} patterns, first {wrong[0]}: {seen_entries[wrong[0]]}, "
+                          f"expected {want_entries[wrong[0]]}")
+            else:
+                detail = f" {PKG[name].unpack(value)}, expected {PKG[name].unpack(model)}"
             problems.append(f"{what}: {unit} entry differs{detail}")
         offset += count
     return problems
@@ -252,8 +272,9 @@ async def test_reload_in_first_idle_cycle(dut):
 async def test_complete_in_first_idle_cycle_and_start_next(dut):
     """COMPLETE in the first idle cycle and a sector on the bank in the next: it loads the registers, not the adapted copy."""
     env = await test_top.started(dut, 42)
-    banks = [live_bank(0, 256, adapt=True), live_bank(1, 16), live_bank(2, 16)]
-    plans = [plan_on(0, 1024, 410, gap=2), plan_on(1, 128, 411, lead=1), plan_on(0, 2048, 412, phase=0.7)]
+    banks = [adapting_bank(256), live_bank(1, 16), live_bank(2, 16)]
+    plans = [plan_on(0, 2048, 410, phase=0.05, gap=2), plan_on(1, 128, 411, lead=1),
+             plan_on(0, 2048, 412, phase=0.1)]
     done = await pair_then_drain(env, banks, plans[0], plans[1])
 
     idle = done + IDLE_AFTER_DONE
@@ -272,6 +293,9 @@ async def test_complete_in_first_idle_cycle_and_start_next(dut):
     problems = [] if error == 0 else [f"COMPLETE in cycle {idle} (sector done {done} + {IDLE_AFTER_DONE}) refused"]
     if active != 0:
         problems.append(f"active bank {active} after the sector on bank 0, states {states}")
+    for seq in (0, 2):
+        assert expected.snapshots["lts"][seq]["est"] != [wrap(v, 8) for v in banks[0]["lts"]["est"]], \
+            f"the model's LTS estimates did not move in sector {seq}"
     problems += compare_save(saved, expected_save(expected.snapshots, 0), "adapted sector 0")
     problems += compare_save(later[1], expected_save(expected.snapshots, 1), "sector 1")
     problems += compare_save(later[0], expected_save(expected.snapshots, 2), "sector 2, started the cycle after")
