@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from . import det, eq, fe, itr, tad
+from . import ddnp, det, eq, fe, itr, lts, tad
 
 LANES = 8
 LLR_MASK = (1 << 6) - 1
@@ -122,6 +122,49 @@ def _sample_chain(banks, rows, rounds):
     return settled.fe_out, settled.itr_words, settled.itr_model, settled.emitted
 
 
+# DECISION STREAM
+
+
+def decision_stream(banks, eq_words, decisions, tgt_updates=()):
+    """DDNP working copies and the LTS loop run on the decision words.
+
+    Returns the two models after their runs, so ``copies.snaps`` and
+    ``loop.snaps`` hold the save-buffer entries of each sector with ``snap_en``.
+    The decisions come from the detector model, whose tables stay as loaded, so
+    a sector whose table adapts must keep every hard decision and every nonzero
+    LLR of the design. The LTS updates reach the DDNP copies but not the
+    equalizer model, so a bank whose LTS loop runs must have the loops that use
+    the equalizer error off (timing tracking, LMS and target adaptation).
+    """
+    events = [(cycle, 0, order, "ctl", ctl) for order, (cycle, ctl, _) in enumerate(eq_words)]
+    events += [(update["cycle"], 1, order, "target", update) for order, update in enumerate(tgt_updates)]
+    for order, word in enumerate(decisions):
+        assert word["cycle"] is not None, "the detector model has no cycle for a decision word"
+        events.append((word["cycle"], 2, order, "word", word))
+    events.sort(key=lambda event: event[:3])
+
+    # the loop first, because its updates go into the copies
+    loop = lts.LtsModel(banks)
+    copies = ddnp.Copies(banks)
+    for model in (loop, copies):
+        for cycle, _, _, kind, item in events:
+            if kind == "ctl":
+                model.ctl(cycle, item)
+            elif kind == "target":
+                model.target(cycle, {"valid": 1, "bank": item["bank"], "tgt": [int(v) & 0x3FF for v in item["tgt"]]})
+            else:
+                model.decision(cycle, item)
+        if model is loop:
+            for update in loop.updates:
+                copies.estimates_update(update.cycle, {"valid": 1, "bank": update.bank, "est": list(update.est)})
+    for update in loop.updates:
+        used = banks[update.bank]
+        assert not (used["itr"]["trk_kp_shift"] or used["itr"]["trk_ki_shift"] or used["eq"]["lms_en"]
+                    or used["eq"]["tgt_en"]), f"bank {update.bank} runs the LTS loop with loops on the error"
+    copies.finish()
+    return copies, loop
+
+
 # WHOLE CHAIN
 
 
@@ -134,7 +177,7 @@ class ChainResult:
     decisions: list
     sectors: list
     feedback: list = field(default_factory=list)   # (cycle, swr_fb_word_t dict) of eq_loop_fb
-    snapshots: dict = field(default_factory=dict)  # fe, itr and eq snapshot records
+    snapshots: dict = field(default_factory=dict)  # per unit, keyed by sector number
     tad: object = None
 
 
@@ -147,12 +190,13 @@ def run_with_tad(banks, rows, rounds=64):
 
 
 def run(banks, rows, rounds=64):
-    """Whole read channel from the ADC rows to the output beats, loops frozen.
+    """Whole read channel from the ADC rows to the output beats and the save-buffer entries.
 
     ``rows`` holds one dict a cycle with the inputs that the front end sees
     (valid, adc, rg, sg) and, on a sector start, the commit decision as an
-    unpacked swr_sector_t in ``sector``. DDNP and LTS adaptation must be off in
-    the banks, because the detector model builds its tables at each bank load.
+    unpacked swr_sector_t in ``sector``. The beats are exact only with DDNP and
+    LTS adaptation off, because the detector model builds its tables at each bank
+    load; see decision_stream for the entries of a sector whose table adapts.
     """
     settled = _settle(banks, rows, rounds)
     fe_out, itr_words, itr_model, emitted = settled.fe_out, settled.itr_words, settled.itr_model, settled.emitted
@@ -172,7 +216,14 @@ def run(banks, rows, rounds=64):
             detector.step(cycle, word, sync if index == 0 else None)
     decisions, _, _, _ = detector.finish()
     eq_words = [(word.det_cycle, word.ctl, word.y) for word in emitted]
-    snapshots = {"fe": settled.fe_model.snapshots, "itr": itr_model.snapshots, "eq": settled.eq_model.snapshots}
+    copies, loop = decision_stream(banks, eq_words, decisions, settled.eq_model.tgt_updates)
+    snapshots = {
+        "fe": {snap["seq"]: snap for snap in settled.fe_model.snapshots},
+        "itr": {snap["seq"]: snap for snap in itr_model.snapshots},
+        "eq": {snap["seq"]: snap for snap in settled.eq_model.snapshots},
+        "ddnp": {seq: {"bank": bank, "entries": entries} for seq, bank, entries in copies.snaps},
+        "lts": {seq: {"bank": bank, "est": est} for seq, bank, est in loop.snaps},
+    }
     return ChainResult(fe_out, itr_words, eq_words, list(itr_model.sync_events), decisions,
                        sector_beats(decisions), settled.feedback, snapshots)
 

@@ -205,7 +205,7 @@ def assert_loops_in_range(save, expected, seq, bank):
     fe_snap = PKG["swr_fe_snap_t"].unpack(save[2])
     freq = PKG["swr_itr_snap_t"].unpack(save[3])["freq"]
     eq_snap = PKG["swr_eq_snap_t"].unpack(words_value(save[4:8]))
-    model = {kind: [s for s in records if s["seq"] == seq][-1] for kind, records in expected.snapshots.items()}
+    model = {kind: expected.snapshots[kind][seq] for kind in ("fe", "itr", "eq")}
     fir = [fixed_signed(t, 10) for t in eq_snap["fir"]]
     tgt = [fixed_signed(g, 10) for g in eq_snap["tgt"]]
     seen = {"gain": fe_snap["gain"], "base": fe_snap["base"], "freq": freq, "fir": fir, "tgt": tgt}
