@@ -22,7 +22,8 @@ COUNTER_NAMES = ("CNT_OVERFLOW", "CNT_REC_LOST", "CNT_SNAP_SKIP", "CNT_BANK_MISS
 STATUS_BITS = {"no_sync": 0, "abort_rg": 1, "abort_sg": 2, "overflow": 3, "itr_overrun": 4,
                "bank_miss": 5, "erasures": 6, "record_lost": 7}
 IRQ = {"SECTOR_DONE": 0, "SECTOR_ERR": 1, "OVERFLOW": 2, "RECORD_LOST": 3, "BANK_SWITCH": 4,
-       "BANK_IDLE": 5, "BANK_MISS": 6, "SNAP_DONE": 7, "SNAP_SKIP": 8}
+       "BANK_IDLE": 5, "BANK_MISS": 6, "SNAP_DONE": 7, "SNAP_SKIP": 8, "TAD_EVENT": 9}
+IRQ_MASK = (1 << len(IRQ)) - 1
 
 DOC = Doc()
 LAYOUT = Layout()
@@ -314,6 +315,8 @@ class CfgModel:
             return self.lts["bank"] | self.lts["valid"] << 8
         if name.startswith("MON_"):
             return self.mon_register(name) if self.mon else 0
+        if name in ("TAD_SECTOR", "TAD_WORDS"):
+            return 0  # the testbench ties the defect detector's record to zero
         raise KeyError(name)
 
     def outputs(self, inputs):
@@ -357,13 +360,13 @@ class CfgModel:
             elif index == "CTRL" and inputs.pstrb & 1:
                 self.snap_enable = inputs.pwdata & 1
             elif index == "IRQ_ENABLE":
-                mask = strobe & 0x1FF
+                mask = strobe & IRQ_MASK
                 self.irq_enable = (self.irq_enable & ~mask) | (inputs.pwdata & mask)
             elif index == "CMD":
                 cmd = data
         irq_clear = 0
         if write_fire and self.decode(inputs.paddr) == ("reg", "IRQ_STATUS"):
-            irq_clear = self.strobed(inputs) & 0x1FF
+            irq_clear = self.strobed(inputs) & IRQ_MASK
 
         # Commit
         next_state = list(self.state)

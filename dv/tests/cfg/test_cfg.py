@@ -314,7 +314,7 @@ async def strobes(dut):
     await env.write(bank_base(2) + 12, 0xAABBCCDD, strb=0b0101)
     assert await env.read(bank_base(2) + 12) == 0x11BB33DD
     await env.write(ADDRESS["IRQ_ENABLE"], 0xFFFFFFFF, strb=0b0010)
-    assert await env.read(ADDRESS["IRQ_ENABLE"]) == 0x100
+    assert await env.read(ADDRESS["IRQ_ENABLE"]) == 0x300
     await env.write(ADDRESS["CTRL"], 0, strb=0b1110)
     assert await env.read(ADDRESS["CTRL"]) == 1
     await env.program(0, 1, 1)
