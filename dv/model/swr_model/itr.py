@@ -118,11 +118,11 @@ def block_a_result(real, imag, tau30):
     tau16 = tau30 >> 14
     tt = (tau16 * tau16) >> 16
     te = 160 * tt - ((55 * tau16) >> 1)
-    gain_f = (tt * BLOCK_GAIN) >> 16
-    gain_s = (te * BLOCK_GAIN) >> 22
+    gain_f = (tt * BLOCK_GAIN) >> 20
+    gain_s = (te * BLOCK_GAIN) >> 26
 
     def scaled(component, gain):
-        return (((component * gain) >> 8) * reciprocal) >> 12
+        return (((component * gain) >> 4) * reciprocal) >> 12
 
     result.update(lead=lead, reciprocal=reciprocal, gain_f=gain_f, gain_s=gain_s,
                   real_f=scaled(ra, gain_f), imag_f=scaled(ia, gain_f), real_s=scaled(ra, gain_s),
@@ -149,8 +149,8 @@ def ratio_reciprocal(sum_r):
 def feed_forward_load(result, sum_f, sum_s, sum_r):
     """Frequency and phase step that the load writes before saturation."""
     reciprocal = ratio_reciprocal(sum_r)
-    return {"nr": reciprocal, "fest": (-reciprocal * sum_f) >> 9,
-            "step": ((-reciprocal * sum_s) >> 9) - result["tht"]}
+    return {"nr": reciprocal, "fest": (-reciprocal * sum_f) >> 5,
+            "step": ((-reciprocal * sum_s) >> 5) - result["tht"]}
 
 
 # UNIT MODEL
@@ -496,13 +496,18 @@ class Itr:
                 self.q = self.coefficients["q"]
         elif BLOCK_B[0] <= word < BLOCK_B[1]:
             if "lead" in self.coefficients:
+                word_f = word_s = 0
                 for lane, x in enumerate(samples):
                     p = reference_index(8 * word + lane, self.reference)
                     weight_f, weight_s, weight_r = block_b_weights(self.coefficients, p)
-                    self.block_b[0] += x * weight_f
-                    self.block_b[1] += x * weight_s
+                    word_f += x * weight_f
+                    word_s += x * weight_s
                     if word < BLOCK_RATIO[1]:
                         self.block_b[2] += x * weight_r
+
+                # each word's share of SF and SS is floored by 2^4
+                self.block_b[0] += word_f >> 4
+                self.block_b[1] += word_s >> 4
 
             # the last word's sum and its product with NR join the load three cycles after it enters
             if word == BLOCK_B[1] - 1:

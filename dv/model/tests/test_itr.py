@@ -181,24 +181,28 @@ def two_block_sums(tau, turn, gain=1.0, amplitude=300.0, phase=0.3, step_sample=
     imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, freq)] for n in range(16, 40))
     result = itr.block_a_result(real, imag, tau30)
     sums = [0, 0, 0]
-    for n in range(104, 152):
-        weights = itr.block_b_weights(result, itr.reference_index(n, freq))
-        sums[0] += int(x[n]) * weights[0]
-        sums[1] += int(x[n]) * weights[1]
-        if n < 136:
-            sums[2] += int(x[n]) * weights[2]
+    for word in range(13, 19):
+        word_f = word_s = 0
+        for n in range(8 * word, 8 * word + 8):
+            weights = itr.block_b_weights(result, itr.reference_index(n, freq))
+            word_f += int(x[n]) * weights[0]
+            word_s += int(x[n]) * weights[1]
+            if n < 136:
+                sums[2] += int(x[n]) * weights[2]
+        sums[0] += word_f >> 4
+        sums[1] += word_s >> 4
     return result, sums
 
 
 @pytest.mark.parametrize("gain", [1.0, 0.8, 1.2, 0.55, 1.9])
 def test_block_b_normalized_difference(gain):
-    """(NR * SF) >>> 9 is tau^2 (2/pi) tan(d) / 100 for block B turned by d radians, whatever its gain."""
+    """(NR * SF) >>> 5 is tau^2 (2/pi) tan(d) / 100 for block B turned by d radians, whatever its gain."""
     tau = 1.001
     for turn in (-0.2, 0.0, 0.15):
         result, sums = two_block_sums(tau, turn, gain)
         reciprocal = itr.ratio_reciprocal(sums[2])
         assert reciprocal == pytest.approx(512 / (gain * np.cos(turn)), rel=0.03)
-        estimate = (reciprocal * sums[0]) >> 9
+        estimate = (reciprocal * sums[0]) >> 5
         expected = tau**2 * (2 / np.pi) * np.tan(turn) / 100 * 2**30
         assert estimate == pytest.approx(expected, abs=0.02 * 2**30 / 100)
 
@@ -211,7 +215,7 @@ def test_block_b_step_extrapolates_to_bit_160():
     difference = (2 / np.pi) * np.tan(turn)
     expected = -(160 * tau - 27.5) / 100 * difference * tau * 2**24 - result["tht"]
     assert load["step"] == pytest.approx(expected, abs=0.01 * 2**24)
-    assert load["fest"] == (-load["nr"] * sums[0]) >> 9
+    assert load["fest"] == (-load["nr"] * sums[0]) >> 5
 
 
 @pytest.mark.parametrize("gain,clipped", [(3.0, 256), (0.3, 1016)])
