@@ -129,6 +129,8 @@ module swr_det_framer
   logic        [       DET_SLOTS-1:0][       1:0][DET_NBITS_W-1:0] nbits_q;
   logic        [         HISTORY-1:0][WORD_W-1:0]                  history_q;
   logic                                                            replay_q;
+  logic                                                            replay_closed_q;
+  swr_ctl_t                                                        replay_close_q;
   logic signed [                 6:0]                              replay_since_q;
 
   // WORD EVENTS
@@ -150,6 +152,17 @@ module swr_det_framer
   assign closing = word_ctl_q.valid && word_ctl_q.close && sector_live;
   assign raw_number = sos ? '0 : raw_count_q;
   assign raw_after = raw_number + SWR_WCNT_W'(has_samples);
+
+  // CLOSE WITH THE SYNC POSITION
+  // A sync position that comes with its sector's close still opens window 1 from the history in
+  // the next cycle, so the close waits for that cycle and leaves behind window 1. The word then in
+  // the register belongs to no window of the closed sector.
+  logic [WIN_W-1:0] sync_windows;
+  logic defer_close;
+  logic replay_word;
+
+  assign defer_close = sync_now && closing && (sync_windows > WIN_W'(1));
+  assign replay_word = has_samples && !replay_closed_q;
 
   // PARAMETER LOAD
   logic [SWR_DATA_WORDS_W-1:0] data_words_now;
@@ -197,7 +210,6 @@ module swr_det_framer
   logic [DET_DELAY_ADDR_W-1:0] sync_delay_start;
   logic signed [DET_DELAY_ADDR_W+1:0] delay_back;
   logic view_replay;
-  logic [WIN_W-1:0] sync_windows;
 
   always_comb begin
     since_before_small = view_replay ? replay_since_q : sync_since_q;
@@ -220,6 +232,7 @@ module swr_det_framer
   // Rows from 16 on are window 1's rows 0 on. The shift leaves this cycle's word out of its amount
   // to keep the word's valid bit off the long path. It follows the replay flag, not sync_now, as
   // the view serves only the sync cycle and the replay cycle after it, which never coincide.
+  logic [SWR_WCNT_W-1:0] known_words;
   logic [HISTORY:0][WORD_W-1:0] view_oldest_first;
   logic [HISTORY:0] known_oldest_first;
   logic signed [SHIFT_W+1:0] view_shift_wide;
@@ -234,10 +247,10 @@ module swr_det_framer
   always_comb begin
     for (int index = 0; index < HISTORY; index++) begin
       view_oldest_first[index]  = history_q[HISTORY-1-index];
-      known_oldest_first[index] = 32'(raw_number) > HISTORY - 1 - index;
+      known_oldest_first[index] = 32'(known_words) > HISTORY - 1 - index;
     end
     view_oldest_first[HISTORY] = word_smp_q;
-    known_oldest_first[HISTORY] = has_samples;
+    known_oldest_first[HISTORY] = replay_word;
     view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_before_small) +
         (SHIFT_W + 2)'(sync_late_lane);
     if (view_shift_wide < 0) begin
@@ -251,7 +264,8 @@ module swr_det_framer
     known_shifted = known_oldest_first >> view_shift;
   end
 
-  assign view_replay = replay_q && !sos;
+  assign view_replay = replay_q;
+  assign known_words = replay_closed_q ? raw_count_q : raw_number;
   assign view_split = view_replay ? split_q : sync_split;
   assign sync_low_lanes = SWR_LANES'((9'd1 << view_split) - 1'b1);
 
@@ -297,12 +311,12 @@ module swr_det_framer
 
   assign synced_open = synced_before && cur_open_q;
   assign live = synced_q && cur_open_q && in_sector_q && word_live_q;
-  assign live_rel = has_samples ? rel_q + rel_t'(8) : rel_q;
+  assign live_rel = replay_word ? rel_q + rel_t'(8) : rel_q;
   assign cur_first = rel_q + rel_t'(WARM_OFFSET);
   assign cur_row = cur_first >>> 3;
   assign next_row = cur_row - rel_t'(16);
-  assign next_opens = synced_open && (has_samples || replay_q) && !next_open_q &&
-      (windows_left_q != '0) && (live_rel > rel_t'(NEXT_OFFSET));
+  assign next_opens = ((synced_open && (has_samples || replay_q)) || replay_closed_q) &&
+      !next_open_q && (windows_left_q != '0) && (live_rel > rel_t'(NEXT_OFFSET));
   assign replay_open = next_opens && replay_q;
   assign next_live = next_open_q || ((windows_left_q != '0) && !replay_q &&
                                      (rel_q + rel_t'(8) > rel_t'(NEXT_OFFSET)));
@@ -344,8 +358,8 @@ module swr_det_framer
     localparam int unsigned ROW = position / SWR_LANES;
     localparam int unsigned LANE = position % SWR_LANES;
     if (ROW + 16 < VIEW_ROWS) begin : gen_both
-      assign framer_slot_data[position] = !synced_before ? view_row[ROW][LANE] :
-          second_view_mask[position] ? view_row[ROW+16][LANE] : rotated[LANE];
+      assign framer_slot_data[position] = (!synced_before && !replay_closed_q) ?
+          view_row[ROW][LANE] : second_view_mask[position] ? view_row[ROW+16][LANE] : rotated[LANE];
     end else begin : gen_first
       assign framer_slot_data[position] = !synced_before ? view_row[ROW][LANE] : rotated[LANE];
     end
@@ -390,10 +404,13 @@ module swr_det_framer
 
   // ITEMS
   det_win_t open_win;
+  swr_ctl_t item_sector;
+
+  assign item_sector = replay_closed_q ? sector_q : sector_now;
 
   always_comb begin
     open_win               = '0;
-    open_win.bank          = sector_now.bank;
+    open_win.bank          = item_sector.bank;
     open_win.llr_shift     = llr_shift_q;
     open_win.first         = sync_now;
     open_win.start_state   = start_state_q;
@@ -403,11 +420,11 @@ module swr_det_framer
     framer_item.has_window = (sync_now && (sync_windows != '0)) || next_opens;
     framer_item.slot       = alloc_slot_q;
     framer_item.win        = open_win;
-    framer_item.sector     = sector_now;
+    framer_item.sector     = item_sector;
     framer_item.delay_addr = sync_now ? sync_delay_start : delay_start_q;
     framer_item.lane       = sync_now ? sync_lane_q : lane_q;
-    framer_item.has_close  = closing;
-    framer_item.close      = word_ctl_q;
+    framer_item.has_close  = (closing && !defer_close) || replay_closed_q;
+    framer_item.close      = replay_closed_q ? replay_close_q : word_ctl_q;
   end
 
   assign framer_item_valid = framer_item.has_window || framer_item.has_close;
@@ -438,7 +455,7 @@ module swr_det_framer
       cur_phase_d = next_phase_now;
       next_open_d = 1'b0;
     end
-    if (closing) begin
+    if (closing || replay_closed_q) begin
       cur_open_d  = 1'b0;
       next_open_d = 1'b0;
     end
@@ -472,7 +489,7 @@ module swr_det_framer
       replay_since_q <= '0;
       replay_q       <= 1'b0;
     end else begin
-      replay_q      <= sync_now && !closing;
+      replay_q      <= sync_now;
       data_words_q  <= data_words_now;
       llr_shift_q   <= llr_shift_now;
       start_state_q <= start_state_now;
@@ -524,6 +541,19 @@ module swr_det_framer
     end
   end
 
+  // DEFERRED CLOSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_closed_q <= 1'b0;
+      replay_close_q  <= '0;
+    end else begin
+      replay_closed_q <= defer_close;
+      if (defer_close) begin
+        replay_close_q <= word_ctl_q;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_live_q <= 1'b0;
@@ -564,7 +594,7 @@ module swr_det_framer
               (next_phase_now == 1'(phase))) begin
             fill_q[slot][phase]   <= next_fill;
             nbits_q[slot][phase]  <= next_bits;
-            closed_q[slot][phase] <= closing;
+            closed_q[slot][phase] <= closing || replay_closed_q;
           end
           if (closing && !live && !sync_now) begin
             if (cur_open_q && (cur_slot_q == DET_SLOT_W'(slot)) && (cur_phase_q == 1'(phase))) begin

@@ -134,10 +134,16 @@ warm-up, 32 to 159 the data and 160 to 191 the tail. A radix-4 step ``n`` (0 to
 A window *opens* when the first of its samples reaches the framer. That is the
 sync position for window 0, and for window ``w`` the arrival of data bit
 ``128 w - 34``, which is the first of the two samples that the first step uses
-as history. When data bit 94 has already arrived with the sync position, window
-1 opens in the cycle after it. An open window is launched, runs its forward and
-backward passes and passes the merge exactly once. A window that has not opened
-when its sector closes is never launched.
+as history. An open window is launched, runs its forward and backward passes and
+passes the merge exactly once. A window whose first sample has not arrived when
+its sector closes is never launched.
+
+When data bit 94 has already arrived with the sync position, window 1 is filled
+from the word history in the cycle after the sync position. It counts as open
+from the sync position on, so it is launched even when the sync position comes
+with the sector's close word. The close then takes effect in that next cycle,
+behind window 1, and no data bit that arrived is lost. The word presented in the
+cycle after such a close must not close a sector.
 
 Trellis
 -------
@@ -277,7 +283,7 @@ never arrived.
   window.
 * A window can open on its history samples and then have no data bit when an
   abort closes the sector. It is launched and runs as usual, and the merge sends
-  no data word for it.
+  no data word for it but still spends one cycle on it.
 
 Merge output
 ------------
@@ -370,9 +376,13 @@ Cycle ``c`` is the cycle in which a word is on ``eq_det_word``.
   are written to the reorder buffer at the end of ``t95 + 89``.
 * The merge starts a window in the cycle after its reorder buffer is complete,
   if it has finished the previous window by then, and word ``j`` of the window
-  is on ``det_dec_word`` in ``t95 + 92 + j``. The close word follows in the cycle after
-  the sector's last data word. A close with no data word ahead of it is on
-  ``det_dec_word`` 5 cycles after its word was on ``eq_det_word``.
+  is on ``det_dec_word`` in ``t95 + 92 + j``. A close with no window ahead of it
+  is on ``det_dec_word`` 5 cycles after its word was on ``eq_det_word``.
+* The merge takes one item per cycle. Every data word and every close word takes
+  one cycle, and a window without data words also takes one, in which nothing is
+  sent. The close word takes the cycle after the sector's last window, so it
+  follows the last data word directly unless that window had none, and the next
+  sector's first word comes one cycle after the close word at the earliest.
 
 Without bubbles, the first step of a window with a warm-up is issued on the
 first cycle of its slot's parity that is at least two cycles after the word

@@ -10,6 +10,8 @@ bind swr_det swr_det_chk u_det_chk (
     .back_job_overrun  (back_job_overrun),
     .sync_now          (u_framer.sync_now),
     .since_start_small (u_framer.since_start_small),
+    .closing           (u_framer.closing),
+    .replay_closed     (u_framer.replay_closed_q),
     .cfg_banks         (cfg_banks),
     .word_ctl          (u_framer.word_ctl_q),
     .data_words        (u_framer.data_words_q),

@@ -16,6 +16,8 @@ module swr_det_chk
     input logic        [SWR_ENGINES-1:0] back_job_overrun,
     input logic                          sync_now,
     input logic signed [            6:0] since_start_small,
+    input logic                          closing,
+    input logic                          replay_closed,
     input swr_banks_t                    cfg_banks,
     input swr_ctl_t                      word_ctl,
     input logic [SWR_DATA_WORDS_W-1:0]   data_words,
@@ -111,6 +113,12 @@ module swr_det_chk
   sync_within_history_a :
   assert property (@(posedge clk) disable iff (!rst_n) sync_now |-> (since_start_small <= 7'sd24))
   else $error("sync position %0d words after the data start, history holds 24", since_start_small);
+
+  // A close that came with the sync position is held for one cycle, and the item
+  // of that cycle has room for one close only.
+  deferred_close_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_closed |-> !closing)
+  else $error("a sector closes in the cycle after a close that came with its sync position");
 
   // BANK IN USE
   // Active and draining banks are write-protected, so the framer's loaded fields

@@ -323,7 +323,6 @@ class DetModel:
             decoded = self._decode(sector, windows) if windows else None
             closed_ready = sector.close_cycle + ARRIVAL_DELAY if sector.close_ctl is not None else NEVER
             sector_words = []
-            timing_exact = True
             for row, window in enumerate(windows):
                 samples, erase, arrival, results = decoded
                 slot = window.index % SLOTS
@@ -349,41 +348,37 @@ class DetModel:
                 window.t95 = window.issue[STEPS - 1]
                 slot_free[slot] = window.t95 + SLOT_FREE_AFTER
                 window.merge_start = max(window.t95 + MERGE_READY_AFTER, merge_free)
-                if not timing_exact:
-                    window.merge_start = None
                 hard, soft = results[row]
                 words = math.ceil(window.data_bits / 8)
                 for j in range(words):
-                    cycle = None if window.merge_start is None else window.merge_start + MERGE_OUTPUT_DELAY + j
+                    cycle = window.merge_start + MERGE_OUTPUT_DELAY + j
                     word_number = 16 * window.number + j
                     word = self._data_word(sector, window, hard, soft, samples, erase, word_number)
                     word["cycle"] = cycle
                     window.word_cycles.append(cycle)
                     sector_words.append(word)
-                if window.merge_start is not None:
-                    merge_free = window.merge_start + words
-                if words == 0:
-                    timing_exact = False
+                # the merge takes one item a cycle, and a window without data words still takes one
+                merge_free = window.merge_start + max(words, 1)
                 schedule.append(window)
             if sector_words:
                 sector_words[0]["ctl"]["sos"] = 1
                 sector_words[0]["ctl"]["bank_load"] = _ctl_get(sector.sos_ctl, "bank_load")
             out.extend(sector_words)
-            if sector_words and sector_words[-1]["cycle"] is not None:
+            if sector_words:
                 last_output = sector_words[-1]["cycle"]
             if sector.close_ctl is None:
                 continue
+
+            # the close word has an output cycle of its own, behind the sector's last window
             close = self._close_word(sector, not sector_words)
             if not windows:
                 close["cycle"] = max(sector.close_cycle + CLOSE_ALONE_DELAY, merge_free + MERGE_OUTPUT_DELAY,
                                      last_output + 1)
-            elif timing_exact and sector_words and sector_words[-1]["cycle"] is not None:
-                close["cycle"] = sector_words[-1]["cycle"] + 1
             else:
-                close["cycle"] = None
+                close["cycle"] = merge_free + MERGE_OUTPUT_DELAY
+            merge_free = close["cycle"] - MERGE_OUTPUT_DELAY + 1
             out.append(close)
-            if close["cycle"] is not None:
-                last_output = close["cycle"]
+            last_output = close["cycle"]
             closes.append({"cycle": close["cycle"], "valid": 1, "bank": _ctl_get(sector.close_ctl, "bank"),
                            "seq": _ctl_get(sector.close_ctl, "seq")})
         return out, closes, requests, schedule
