@@ -169,14 +169,39 @@ module swr_det_framer
   logic [3:0] llr_shift_now;
   logic [3:0] start_state_now;
 
+  logic [SWR_DATA_WORDS_W-1:0] load_data_words;
+  logic [3:0] load_llr_shift;
+  logic [3:0] load_start_state;
+
+  // Tag 3 names no bank, and the case keeps the read inside the array.
+  always_comb begin
+    case (word_ctl_q.bank)
+      2'd1: begin
+        load_data_words  = cfg_banks[1].det.data_words;
+        load_llr_shift   = cfg_banks[1].det.llr_shift;
+        load_start_state = cfg_banks[1].itr.sync_pattern[3:0];
+      end
+      2'd2: begin
+        load_data_words  = cfg_banks[2].det.data_words;
+        load_llr_shift   = cfg_banks[2].det.llr_shift;
+        load_start_state = cfg_banks[2].itr.sync_pattern[3:0];
+      end
+      default: begin
+        load_data_words  = cfg_banks[0].det.data_words;
+        load_llr_shift   = cfg_banks[0].det.llr_shift;
+        load_start_state = cfg_banks[0].itr.sync_pattern[3:0];
+      end
+    endcase
+  end
+
   always_comb begin
     data_words_now  = data_words_q;
     llr_shift_now   = llr_shift_q;
     start_state_now = start_state_q;
     if (word_ctl_q.valid && word_ctl_q.bank_load) begin
-      data_words_now  = cfg_banks[word_ctl_q.bank].det.data_words;
-      llr_shift_now   = cfg_banks[word_ctl_q.bank].det.llr_shift;
-      start_state_now = cfg_banks[word_ctl_q.bank].itr.sync_pattern[3:0];
+      data_words_now  = load_data_words;
+      llr_shift_now   = load_llr_shift;
+      start_state_now = load_start_state;
     end
   end
 

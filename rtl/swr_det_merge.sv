@@ -65,6 +65,19 @@ module swr_det_merge
   end
 
   // WORD SELECTION
+  // The per-slot and per-engine inputs are padded to every number their index can take, so a
+  // read never passes their end.
+  localparam int unsigned SLOT_NUMBERS = 1 << DET_SLOT_W;
+  localparam int unsigned ENGINE_NUMBERS = 1 << DET_ENGINE_W;
+
+  logic [SLOT_NUMBERS-1:0] ready_padded;
+  logic [SLOT_NUMBERS-1:0][DET_NBITS_W-1:0] nbits_padded;
+  logic [ENGINE_NUMBERS-1:0][SWR_LANES-1:0][DET_REORDER_W-1:0] rd_data_padded;
+
+  assign ready_padded   = SLOT_NUMBERS'(back_merge_ready);
+  assign nbits_padded   = (SLOT_NUMBERS * DET_NBITS_W)'(back_merge_nbits);
+  assign rd_data_padded = (ENGINE_NUMBERS * SWR_LANES * DET_REORDER_W)'(back_merge_rd_data);
+
   det_item_t head;
   logic head_valid;
   logic window_done_q;
@@ -88,8 +101,8 @@ module swr_det_merge
 
   always_comb begin
     window_phase = head_valid && head.has_window && !window_done_q;
-    window_ready = back_merge_ready[head.slot];
-    window_bits  = back_merge_nbits[head.slot];
+    window_ready = ready_padded[head.slot];
+    window_bits  = nbits_padded[head.slot];
     window_words = DET_WORDS_W'((32'(window_bits) + 7) >> 3);
     bits_left    = window_bits - {word_q[DET_WORDS_W-2:0], 3'b000};
     lanes        = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
@@ -199,7 +212,7 @@ module swr_det_merge
     logic [2*SWR_LANES-1:0][SWR_Y_W:0] source;
     logic [SWR_LANES-1:0][DET_REORDER_W-1:0] decided;
     source = {delay_merge_second, delay_merge_first};
-    decided = back_merge_rd_data[det_engine_of(out_slot_q)];
+    decided = rd_data_padded[det_engine_of(out_slot_q)];
     word_d = '0;
     rel_d = '0;
     word_d.ctl = out_valid_q ? out_ctl_q : '0;

@@ -54,15 +54,20 @@ module swr_det_sched
   end
 
   // LAUNCH
+  // The busy flags are padded to every slot number, so a read never passes their end.
+  localparam int unsigned SLOT_NUMBERS = 1 << DET_SLOT_W;
+
   det_item_t head;
   logic head_valid;
   logic head_parity;
   logic slot_free;
+  logic [SLOT_NUMBERS-1:0] busy_padded;
 
   assign head_valid  = count_q != '0;
   assign head        = queue_q[read_ptr_q];
   assign head_parity = 32'(head.slot) >= SLOTS / 2;
-  assign slot_free   = !engine_busy[head.slot];
+  assign busy_padded = SLOT_NUMBERS'(engine_busy);
+  assign slot_free   = !busy_padded[head.slot];
   assign pop         = head_valid && (!head.has_window || ((head_parity == parity) && slot_free));
 
   always_comb begin

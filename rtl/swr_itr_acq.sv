@@ -673,7 +673,7 @@ module swr_itr_acq
       k = slot_first + swr_itr_bit_t'(j);
       z = signed'(interp_z[j]);
       z_prev = (j == 0) ? last_z_q : signed'(interp_z[(j+SWR_LANES-1)%SWR_LANES]);
-      use_mm = slot_live && (j < int'(interp_slot.count)) &&
+      use_mm = slot_live && (j < 32'(interp_slot.count)) &&
                (slot_first >= swr_itr_bit_t'(LoopFirst)) && (k < swr_itr_bit_t'(PreambleBits));
 
       // Mueller-Muller on the known pattern, a_k = r[(k + q) mod 4]

@@ -74,9 +74,9 @@ module swr_itr_pack
     buf_z     = held_z_q;
     buf_erase = held_erase_q;
     for (int j = 0; j < SWR_LANES; j++) begin
-      if (live && (j < int'(interp_slot.count))) begin
-        buf_z[int'(held_q)+j]     = interp_z[j];
-        buf_erase[int'(held_q)+j] = interp_erase[j];
+      if (live && (j < 32'(interp_slot.count))) begin
+        buf_z[32'(held_q)+j]     = interp_z[j];
+        buf_erase[32'(held_q)+j] = interp_erase[j];
       end
     end
     total = held_q + (live ? HeldW'(interp_slot.count) : '0);
@@ -163,8 +163,8 @@ module swr_itr_pack
           out_c[1].ctl          = base_ctl(sector_q, status_c, 1'b0, 1'b0);
           out_c[1].ctl.preamble = !(synced_q || sync_found);
           for (int j = 0; j < SWR_LANES; j++) begin
-            out_c[1].smp[j]       = (j < int'(held_next)) ? rest_z[j] : '0;
-            out_c[1].ctl.erase[j] = (j < int'(held_next)) && rest_erase[j];
+            out_c[1].smp[j]       = (j < 32'(held_next)) ? rest_z[j] : '0;
+            out_c[1].ctl.erase[j] = (j < 32'(held_next)) && rest_erase[j];
           end
           if (marks && ((words_q + word_idx_t'(push_c[0])) == dend_word)) begin
             out_c[1].ctl.dend = 1'b1;
@@ -267,7 +267,7 @@ module swr_itr_pack
       next = '0;
       n    = 0;
       for (int e = 1; e < Depth; e++) begin
-        if (e < int'(fill_q)) begin
+        if (e < 32'(fill_q)) begin
           next[n] = queue_q[e];
           n++;
         end

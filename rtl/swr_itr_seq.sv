@@ -155,18 +155,38 @@ module swr_itr_seq
   // PARAMETERS
   swr_itr_par_t                        par_q;
   logic         [SWR_DATA_WORDS_W-1:0] data_words_q;
+  swr_itr_par_t                        load_par;
+  logic         [SWR_DATA_WORDS_W-1:0] load_data_words;
+
+  // Tag 3 names no bank, and the case keeps the read inside the array.
+  always_comb begin
+    case (ctl.bank)
+      2'd1: begin
+        load_par        = cfg_banks[1].itr;
+        load_data_words = cfg_banks[1].det.data_words;
+      end
+      2'd2: begin
+        load_par        = cfg_banks[2].itr;
+        load_data_words = cfg_banks[2].det.data_words;
+      end
+      default: begin
+        load_par        = cfg_banks[0].itr;
+        load_data_words = cfg_banks[0].det.data_words;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       par_q        <= '0;
       data_words_q <= '0;
     end else if (load) begin
-      par_q        <= cfg_banks[ctl.bank].itr;
-      data_words_q <= cfg_banks[ctl.bank].det.data_words;
+      par_q        <= load_par;
+      data_words_q <= load_data_words;
     end
   end
 
-  assign seq_nco_tau    = load ? cfg_banks[ctl.bank].itr.tau : par_q.tau;
+  assign seq_nco_tau    = load ? load_par.tau : par_q.tau;
   assign seq_acq_load   = load;
   assign seq_acq_bank   = ctl.bank;
   assign par_itr        = par_q;

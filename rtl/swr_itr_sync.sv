@@ -109,7 +109,7 @@ module swr_itr_sync
   always_comb begin
     len_mask = '0;
     for (int b = 0; b < 32; b++) begin
-      len_mask[b] = b < int'(par_len);
+      len_mask[b] = b < 32'(par_len);
     end
   end
 

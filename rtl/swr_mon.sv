@@ -80,7 +80,7 @@ module swr_mon
     for (int b = 0; b < SWR_MON_BINS; b++) begin
       bins_next[b] = (word_sos_h1 ? '0 : bins_q[b]) + SWR_MON_CNT_W'(word_bins_h1[b]);
     end
-    low_next  = (word_sos_h1 ? '0 : low_q) + SWR_MON_CNT_W'($countones(word_low_h1));
+    low_next  = (word_sos_h1 ? '0 : low_q) + SWR_MON_CNT_W'(lanes_set(word_low_h1));
     bits_next = (word_sos_h1 ? '0 : bits_q) + SWR_MON_CNT_W'(word_bits_h1);
   end
 

@@ -118,7 +118,7 @@ module swr_mon_err
         square_e2[lane] <= lane_en_e1[lane] ? SQ_W'($signed(err_e1[lane]) * $signed(err_e1[lane])) :
             '0;
       end
-      count_e2 <= 4'($countones(lane_en_e1));
+      count_e2 <= lanes_set(lane_en_e1);
     end
   end
 

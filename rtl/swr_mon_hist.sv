@@ -1,6 +1,7 @@
 // Per-word reliability bin counts and the monitor's bank parameters on the decision stream.
 module swr_mon_hist
   import swr_pkg::*;
+  import swr_mon_pkg::*;
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -123,10 +124,10 @@ module swr_mon_hist
         hist_word_seq_h1   <= dec_ctl.seq;
         hist_word_bank_h1  <= dec_ctl.bank;
         for (int b = 0; b < SWR_MON_BINS; b++) begin
-          hist_word_bins_h1[b] <= 4'($countones(lane_bin[b]));
+          hist_word_bins_h1[b] <= lanes_set(lane_bin[b]);
         end
         hist_word_low_h1  <= lane_low;
-        hist_word_bits_h1 <= 4'($countones(lane_counted));
+        hist_word_bits_h1 <= lanes_set(lane_counted);
         hist_thresh_h1    <= thresh;
         hist_signal_db_h1 <= signal_db;
       end

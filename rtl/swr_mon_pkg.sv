@@ -105,4 +105,15 @@ package swr_mon_pkg;
     return LOG_W'(LOG_POSITION[point.position]) + LOG_W'(LOG_FRACTION[point.fraction]);
   endfunction
 
+  // Lanes set in a mask. A sum, unlike $countones, carries an unknown lane
+  // into the count, so simulation shows what the netlist leaves undefined.
+  function automatic logic [3:0] lanes_set(input logic [SWR_LANES-1:0] mask);
+    logic [3:0] count;
+    count = '0;
+    for (int lane = 0; lane < SWR_LANES; lane++) begin
+      count = count + 4'(mask[lane]);
+    end
+    return count;
+  endfunction
+
 endpackage
