@@ -142,8 +142,8 @@ When data bit 94 has already arrived with the sync position, window 1 is filled
 from the word history in the cycle after the sync position. It counts as open
 from the sync position on, so it is launched even when the sync position comes
 with the sector's close word. The close then takes effect in that next cycle,
-behind window 1, and no data bit that arrived is lost. The word presented in the
-cycle after such a close must not close a sector.
+behind window 1, and no data bit that arrived is lost. The cycle after such a
+close must present neither a close word nor a sync position.
 
 Trellis
 -------

@@ -115,10 +115,10 @@ module swr_det_chk
   else $error("sync position %0d words after the data start, history holds 24", since_start_small);
 
   // A close that came with the sync position is held for one cycle, and the item
-  // of that cycle has room for one close only.
+  // of that cycle has room for one close and one window only.
   deferred_close_alone_a :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_closed |-> !closing)
-  else $error("a sector closes in the cycle after a close that came with its sync position");
+  assert property (@(posedge clk) disable iff (!rst_n) replay_closed |-> !closing && !sync_now)
+  else $error("close or sync position in the cycle after a held close");
 
   // BANK IN USE
   // Active and draining banks are write-protected, so the framer's loaded fields
