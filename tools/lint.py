@@ -100,9 +100,9 @@ def slang(flist, top, with_parameters, waivers):
 def elaborate(flist, tops, with_parameters):
     """Synthesis reads the design under the chip rules with latches refused.
 
-    Errors fail the step. Warnings, such as reads past the end of an array
-    (SV-276) or unknown values carried into logic (SV-217), are listed for the
-    designers and do not fail it.
+    Errors and warnings both fail the step. A warning such as a read past the
+    end of an array (SV-276) or an unknown value carried into two-state logic
+    (SV-217) makes simulation and the netlist disagree.
     """
     command = ["gatesyn", "lint", "--rules", "chip", "--no-latches"]
     for top in tops:
@@ -123,10 +123,10 @@ def elaborate(flist, tops, with_parameters):
     for line in errors + warnings:
         print("  " + line)
     if warnings:
-        print(f"  {len(warnings)} warning{'' if len(warnings) == 1 else 's'}, listed for review")
+        print(f"  {len(warnings)} warning{'' if len(warnings) == 1 else 's'}")
     if not ok and not errors:
         print(output)
-    return ok and not errors
+    return ok and not errors and not warnings
 
 
 def main():
