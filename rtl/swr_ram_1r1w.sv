@@ -1,5 +1,7 @@
 // Two-port RAM with one write port and one registered read port.
-module swr_ram_1r1w #(
+module swr_ram_1r1w
+  import swr_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,56 +16,8 @@ module swr_ram_1r1w #(
 );
 
   // MACRO SELECTION
-  // Arrays over MACRO_MIN_BITS go to the register file macros, tiled in width
-  // and depth. The shape with the least total macro area wins.
-  localparam int unsigned MACRO_MIN_BITS = 4097;
-  localparam int unsigned SHAPES = 3;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic longint unsigned shape_area(input int unsigned shape);  // 0.001 um2
-    case (shape)
-      0: return 82413;
-      1: return 229324;
-      default: return 275188;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(input int unsigned size, input int unsigned step);
-    return (size + step - 1) / step;
-  endfunction
-
-  function automatic int unsigned best_shape();
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned     best;
-    best      = 0;
-    best_area = '1;
-    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
-      area = shape_area(shape) * 64'(tiles(DEPTH, shape_depth(shape))) *
-          64'(tiles(WIDTH, shape_width(shape)));
-      if (area < best_area) begin
-        best_area = area;
-        best      = shape;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACRO = (DEPTH * WIDTH) >= MACRO_MIN_BITS;
+  // Arrays over 4,096 bits go to the register file macros, tiled in width and depth.
+  localparam bit USE_MACRO = (DEPTH * WIDTH) >= RAM_MACRO_MIN_BITS;
 
   if (!USE_MACRO) begin : gen_flops
 
@@ -84,12 +38,12 @@ module swr_ram_1r1w #(
 
   end else begin : gen_macro
 
-    localparam int unsigned SHAPE = best_shape();
-    localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+    localparam int unsigned SHAPE = ram_best_shape(RAM_REGFILE, DEPTH, WIDTH);
+    localparam int unsigned MACRO_DEPTH = ram_shape_depth(RAM_REGFILE, SHAPE);
+    localparam int unsigned MACRO_WIDTH = ram_shape_width(RAM_REGFILE, SHAPE);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = ram_tiles(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = ram_tiles(WIDTH, MACRO_WIDTH);
     localparam int unsigned ROW_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 

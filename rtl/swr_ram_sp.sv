@@ -1,5 +1,7 @@
 // Single-port RAM with a registered read, one access a cycle.
-module swr_ram_sp #(
+module swr_ram_sp
+  import swr_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,75 +15,8 @@ module swr_ram_sp #(
 );
 
   // MACRO SELECTION
-  // Arrays over MACRO_MIN_BITS go to the single-port macros, tiled in width
-  // and depth. The shape with the least total macro area wins.
-  localparam int unsigned MACRO_MIN_BITS = 4097;
-  localparam int unsigned SHAPES = 9;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      2: return 64;
-      3: return 64;
-      4: return 128;
-      5: return 256;
-      6: return 256;
-      7: return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      0: return 21;
-      1: return 25;
-      2: return 28;
-      3: return 256;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 256;
-      default: return 39;
-    endcase
-  endfunction
-
-  function automatic longint unsigned shape_area(input int unsigned shape);  // 0.001 um2
-    case (shape)
-      0: return 56435;
-      1: return 67185;
-      2: return 75247;
-      3: return 1517411;
-      4: return 343985;
-      5: return 343985;
-      6: return 365484;
-      7: return 2751883;
-      default: return 3353857;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(input int unsigned size, input int unsigned step);
-    return (size + step - 1) / step;
-  endfunction
-
-  function automatic int unsigned best_shape();
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned     best;
-    best      = 0;
-    best_area = '1;
-    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
-      area = shape_area(shape) * 64'(tiles(DEPTH, shape_depth(shape))) *
-          64'(tiles(WIDTH, shape_width(shape)));
-      if (area < best_area) begin
-        best_area = area;
-        best      = shape;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACRO = (DEPTH * WIDTH) >= MACRO_MIN_BITS;
+  // Arrays over 4,096 bits go to the single-port macros, tiled in width and depth.
+  localparam bit USE_MACRO = (DEPTH * WIDTH) >= RAM_MACRO_MIN_BITS;
 
   if (!USE_MACRO) begin : gen_flops
 
@@ -102,12 +37,12 @@ module swr_ram_sp #(
 
   end else begin : gen_macro
 
-    localparam int unsigned SHAPE = best_shape();
-    localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+    localparam int unsigned SHAPE = ram_best_shape(RAM_SINGLE_PORT, DEPTH, WIDTH);
+    localparam int unsigned MACRO_DEPTH = ram_shape_depth(RAM_SINGLE_PORT, SHAPE);
+    localparam int unsigned MACRO_WIDTH = ram_shape_width(RAM_SINGLE_PORT, SHAPE);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = ram_tiles(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = ram_tiles(WIDTH, MACRO_WIDTH);
     localparam int unsigned ROW_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 

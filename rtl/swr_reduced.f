@@ -6,6 +6,7 @@ rtl/swr_det_pkg.sv
 rtl/swr_ddnp_pkg.sv
 rtl/swr_itr_pkg.sv
 rtl/swr_mon_pkg.sv
+rtl/swr_ram_pkg.sv
 rtl/macros/swr_fakeram_core.sv
 rtl/macros/swr_fakeregfile_core.sv
 rtl/macros/fakeram7_64x21.sv

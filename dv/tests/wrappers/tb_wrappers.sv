@@ -27,6 +27,12 @@ module tb_wrappers (
     input logic rf_wide_rd_en,
     input logic [3:0] rf_wide_rd_addr,
     output logic [399:0] rf_wide_rd_data,
+    input logic rf_decision_wr_en,
+    input logic [7:0] rf_decision_wr_addr,
+    input logic [223:0] rf_decision_wr_data,
+    input logic rf_decision_rd_en,
+    input logic [7:0] rf_decision_rd_addr,
+    output logic [223:0] rf_decision_rd_data,
     input logic sp_small_wr_en,
     input logic sp_small_rd_en,
     input logic [4:0] sp_small_addr,
@@ -46,7 +52,12 @@ module tb_wrappers (
     input logic sp_deep_rd_en,
     input logic [10:0] sp_deep_addr,
     input logic [38:0] sp_deep_wr_data,
-    output logic [38:0] sp_deep_rd_data
+    output logic [38:0] sp_deep_rd_data,
+    input logic sp_buffer_wr_en,
+    input logic sp_buffer_rd_en,
+    input logic [11:0] sp_buffer_addr,
+    input logic [225:0] sp_buffer_wr_data,
+    output logic [225:0] sp_buffer_rd_data
 );
 
   swr_reset_sync u_reset_sync (
@@ -107,6 +118,19 @@ module tb_wrappers (
       .rd_data(rf_wide_rd_data)
   );
 
+  swr_ram_1r1w #(
+      .DEPTH(160),
+      .WIDTH(224)
+  ) u_rf_decision (
+      .clk    (clk),
+      .wr_en  (rf_decision_wr_en),
+      .wr_addr(rf_decision_wr_addr),
+      .wr_data(rf_decision_wr_data),
+      .rd_en  (rf_decision_rd_en),
+      .rd_addr(rf_decision_rd_addr),
+      .rd_data(rf_decision_rd_data)
+  );
+
   swr_ram_sp #(
       .DEPTH(32),
       .WIDTH(16)
@@ -153,6 +177,18 @@ module tb_wrappers (
       .addr   (sp_deep_addr),
       .wr_data(sp_deep_wr_data),
       .rd_data(sp_deep_rd_data)
+  );
+
+  swr_ram_sp #(
+      .DEPTH(2576),
+      .WIDTH(226)
+  ) u_sp_buffer (
+      .clk    (clk),
+      .rd_en  (sp_buffer_rd_en),
+      .wr_en  (sp_buffer_wr_en),
+      .addr   (sp_buffer_addr),
+      .wr_data(sp_buffer_wr_data),
+      .rd_data(sp_buffer_rd_data)
   );
 
 endmodule

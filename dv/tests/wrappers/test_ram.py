@@ -71,7 +71,7 @@ async def random_traffic(dut, port, seed):
     return errors, reads
 
 
-def make_test(name, two_ports, depth, width, macro):
+def make_test(name, two_ports, depth, width, macro, rows, columns):
     async def body(dut):
         await start(dut)
         port = RamPort(dut, name, two_ports, depth, width)
@@ -81,6 +81,9 @@ def make_test(name, two_ports, depth, width, macro):
             assert shape is not None
             scope = shape.gen_row[0].gen_column[0]
             assert hasattr(scope, macro), f"{name} did not select {macro}"
+            assert int(shape.ROWS.value) == rows, f"{name} has {int(shape.ROWS.value)} macro rows"
+            assert int(shape.COLUMNS.value) == columns, \
+                f"{name} has {int(shape.COLUMNS.value)} macro columns"
 
         errors, reads = await random_traffic(dut, port, seed=depth * 1000 + width)
         assert reads > CYCLES // 10, f"only {reads} reads checked"

@@ -2,16 +2,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
-# name, two ports, depth, width, expected macro scope or None for flops
+# name, two ports, depth, width, expected macro scope or None for flops, macro rows and columns
+# The fewest macros win and the smaller area breaks a tie (rf_wide, sp_tiled, sp_wide).
 RAMS = [
-    ("rf_small", True, 16, 12, None),
-    ("rf_tiled", True, 160, 70, "gen_32x46"),
-    ("rf_exact", True, 128, 64, "gen_128x64"),
-    ("rf_wide", True, 12, 400, "gen_32x46"),
-    ("sp_small", False, 32, 16, None),
-    ("sp_tiled", False, 300, 40, "gen_64x21"),
-    ("sp_wide", False, 32, 200, "gen_64x25"),
-    ("sp_deep", False, 2048, 39, "gen_2048x39"),
+    ("rf_small", True, 16, 12, None, 0, 0),
+    ("rf_tiled", True, 160, 70, "gen_128x64", 2, 2),
+    ("rf_exact", True, 128, 64, "gen_128x64", 1, 1),
+    ("rf_wide", True, 12, 400, "gen_64x64", 1, 7),
+    ("rf_decision", True, 160, 224, "gen_128x64", 2, 4),
+    ("sp_small", False, 32, 16, None, 0, 0),
+    ("sp_tiled", False, 300, 40, "gen_256x256", 2, 1),
+    ("sp_wide", False, 32, 200, "gen_64x256", 1, 1),
+    ("sp_deep", False, 2048, 39, "gen_2048x39", 1, 1),
+    ("sp_buffer", False, 2576, 226, "gen_256x256", 11, 1),
 ]
 
 
@@ -39,7 +42,7 @@ class RamPort:
 
 async def start(dut):
     dut.rst_async_n.value = 0
-    for name, two_ports, depth, width, _ in RAMS:
+    for name, two_ports, depth, width, *_ in RAMS:
         RamPort(dut, name, two_ports, depth, width).idle()
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
