@@ -410,6 +410,16 @@ build. Bits that a field table does not list read zero and ignore writes.
      - RO
      - 0x00000000
      - reliability histogram, bins 6 and 7
+   * - 0x0084
+     - TAD_SECTOR
+     - RO
+     - 0x00000000
+     - defect-detector events of the latest sector
+   * - 0x0088
+     - TAD_WORDS
+     - RO
+     - 0x00000000
+     - flagged ADC words of that sector
 
 The save buffers and banks are regions of whole words.
 
@@ -449,6 +459,8 @@ The save buffers and banks are regions of whole words.
 
 Every other address is undefined. In the reduced build ``VERSION`` resets to
 0x00000100 and every ``MON_`` register reads zero.
+In the reduced build ``TAD_SECTOR`` and ``TAD_WORDS`` read zero as well, and
+``IRQ_STATUS.TAD_EVENT`` is never set.
 
 Register fields
 ---------------
@@ -515,7 +527,7 @@ Register fields
    * - BANK_OPEN
      - OPEN0
      - 7:0
-     - sectors of bank 0 started and not yet closed
+     - sectors of bank 0 started and not yet taken off by their close
    * - BANK_OPEN
      - OPEN1
      - 15:8
@@ -600,6 +612,10 @@ Register fields
      - SNAP_SKIP
      - 8
      - a sector's snapshot was skipped
+   * - IRQ_STATUS, IRQ_ENABLE
+     - TAD_EVENT
+     - 9
+     - the defect detector found the start of an event
    * - CNT_DISCARD
      - COUNT
      - 31:0
@@ -680,6 +696,26 @@ Register fields
      - BIN6 to BIN7
      - 15:0, 31:16
      - bits in histogram bins 6 and 7
+   * - TAD_SECTOR
+     - TA
+     - 7:0
+     - thermal-asperity events of the sector, saturating
+   * - TAD_SECTOR
+     - MD
+     - 15:8
+     - media-defect events of the sector, saturating
+   * - TAD_SECTOR
+     - SEQ
+     - 23:16
+     - the sector's sequence number
+   * - TAD_SECTOR
+     - VALID
+     - 24
+     - a sector has ended at the detector since reset
+   * - TAD_WORDS
+     - COUNT
+     - 15:0
+     - flagged ADC words of the sector in ``TAD_SECTOR``, saturating
 
 Bank states are coded 0 idle, 1 complete, 2 active and 3 draining. The LTS
 classes are numbered as in the LTS chapter of the specification.
@@ -898,19 +934,49 @@ writes. Every bank resets to zero.
      - 4
    * - tad
      - 81
-     - TA_THRESH
+     - SAT_COUNT
      - 81
-     - 7:0
+     - 3:0
    * - tad
      - 81
-     - MD_THRESH
+     - SAT_MARGIN
      - 81
-     - 15:8
+     - 6:4
    * - tad
      - 81
-     - HOLD_SAMPLES
+     - JUMP_THRESH
      - 81
-     - 23:16
+     - 11:7
+   * - tad
+     - 81
+     - LEVEL_SHIFT
+     - 81
+     - 14:12
+   * - tad
+     - 81
+     - MD_SHIFT
+     - 81
+     - 16:15
+   * - tad
+     - 81
+     - MD_FRAC
+     - 81
+     - 19:17
+   * - tad
+     - 81
+     - MD_LEN
+     - 81
+     - 23:20
+   * - tad
+     - 81
+     - EXT_BEFORE
+     - 81
+     - 25:24
+   * - tad
+     - 81
+     - EXT_AFTER
+     - 81
+     - 31:26
    * - mon
      - 82
      - MARGIN_THRESH
@@ -935,7 +1001,7 @@ Firmware loads the parameters of the next head and zone into an idle bank and
 marks it complete. The bank then waits for a sector start whose head and zone
 match its ID, becomes active, and carries that sector and the following ones
 until another bank takes over. It is then draining until its last sector has
-closed, and idle again after that.
+passed every unit that uses the bank's state, and idle again after that.
 
 .. list-table::
    :header-rows: 1
@@ -958,7 +1024,7 @@ closed, and idle again after that.
      - refused
    * - draining
      - another bank became active
-     - the first cycle in which its open-sector count is zero
+     - the cycle after the first cycle in which its open-sector count is zero
      - refused
 
 A sector starts on the first cycle in which the gate registers show read gate
@@ -985,13 +1051,34 @@ At a sector start the bank is chosen in this order:
 ``bank_load`` if it is the first sector after reset, if the previous sector had
 no active bank, or if its bank differs from the previous sector's.
 
-Every sector start adds one to the open-sector count of its bank tag, and every
-close leaving the detector takes one from the count of its own tag, in the same
-cycle if both occur. A draining bank becomes idle in the cycle after the first
-cycle in which its count is zero, so a bank stays draining for at least one
-cycle. ``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. Because a bank is
-write-protected from ``CMD.COMPLETE`` until it is idle again, the parameters that
-a sector's units load cannot change while any of its words is in the pipeline.
+Every sector start adds one to the open-sector count of its bank tag. A close
+takes one from the count of its own tag once it has passed every unit that reads
+or writes the bank's state after the equalizer: the detector, the DDNP
+adaptation and snapshot, and the LTS loop with its estimate report and snapshot.
+With the sector's ``fmt_sector_done`` in cycle D, this is at the end of cycle
+D+8, so ``BANK_OPEN`` shows the lower count from cycle D+9. A start and a close
+of one bank at the same clock edge cancel.
+
+A draining bank becomes idle in the cycle after the first cycle in which its
+count is zero, so a bank stays draining for at least one cycle.
+``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. When the last sector of a
+draining bank has its sector done in cycle D, the bank is idle, and
+``BANK_STATE`` and ``IRQ_STATUS.BANK_IDLE`` show it, from cycle D+10.
+
+Firmware may reload a bank from the first cycle in which it is idle. A bank write
+or ``CMD.COMPLETE`` whose access cycle is D+10 or later is accepted, and one in
+cycle D+9 or earlier is refused with ``pslverr``. A ``CMD.COMPLETE`` in cycle
+D+10 makes the bank complete from D+11, and a sector that starts in D+11 can
+activate it. Firmware learns that a bank is idle from ``BANK_STATE``, or from
+``IRQ_STATUS.BANK_IDLE`` and ``irq``, and needs no wait of its own after that.
+
+By then every unit has finished with the bank's last sector: its DDNP table
+adaptation and LTS estimates are final, and its save-buffer entries are written.
+A reload therefore changes neither that sector's adaptation nor its snapshot,
+and the next sector on the bank starts from the reloaded values only. Because a
+bank is write-protected from ``CMD.COMPLETE`` until it is idle again, the
+parameters that a sector's units load cannot change while any of its words is in
+the pipeline.
 
 Bank commands
 -------------

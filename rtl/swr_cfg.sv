@@ -34,6 +34,8 @@ module swr_cfg
     output swr_sector_t cfg_fe_sector,
     output swr_banks_t  cfg_banks,
     input  swr_close_t  det_cfg_close,
+    input  swr_close_t  ddnp_cfg_done,
+    input  swr_close_t  lts_cfg_done,
 
     // Save-buffer writes
     input swr_snap_hdr_t  fe_cfg_snap_hdr,
@@ -62,12 +64,16 @@ module swr_cfg
     input logic        [SWR_SEQ_W-1:0] out_cfg_seq,
     input logic                        out_cfg_discard,
 
+    // Defect detector
+    input swr_tad_report_t tad_cfg_report,
+    input logic            tad_cfg_event,
+
     output logic irq
 );
 
   // ADDRESS MAP
   localparam int unsigned SAVE_WORDS = 74;
-  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned IRQ_BITS = 10;
   localparam int unsigned COUNTERS = 7;
 
   localparam logic [5:0] REG_ID = 6'h00;
@@ -93,6 +99,8 @@ module swr_cfg
   localparam logic [5:0] REG_MON_MARGIN = 6'h1C;
   localparam logic [5:0] REG_MON_HIST0 = 6'h1D;  // to REG_MON_HIST3 at 6'h20
   localparam logic [5:0] REG_MON_HIST3 = 6'h20;
+  localparam logic [5:0] REG_TAD_SECTOR = 6'h21;
+  localparam logic [5:0] REG_TAD_WORDS = 6'h22;
 
   localparam logic [31:0] ID_VALUE = 32'h5357_5243;
   localparam logic [31:0] VERSION_VALUE = {14'd0, MON_EN, TAD_EN, 8'h01, 8'h00};
@@ -126,6 +134,9 @@ module swr_cfg
         REG_ID, REG_VERSION, REG_BANK_STATE, REG_BANK_OPEN, REG_SECTOR_CUR, REG_SECTOR_LAST,
         REG_LTS_EST_LO, REG_LTS_EST_HI, REG_LTS_BANK,
         REG_MON_SEQ, REG_MON_SSE, REG_MON_COUNT, REG_MON_SNR, REG_MON_MARGIN: begin
+          result.known = 1'b1;
+        end
+        REG_TAD_SECTOR, REG_TAD_WORDS: begin
           result.known = 1'b1;
         end
         default: begin
@@ -166,7 +177,6 @@ module swr_cfg
       mask.ddnp.table_bits[p][63:56] = '0;
     end
     mask.lts.rsvd = '0;
-    mask.tad.rsvd = '0;
     return mask;
   endfunction
   /* verilator coverage_on */
@@ -260,6 +270,8 @@ module swr_cfg
       .commit_apb_bank_error  (bank_error),
       .commit_bank_write_en   (bank_write_en),
       .det_cfg_close          (det_cfg_close),
+      .ddnp_cfg_done          (ddnp_cfg_done),
+      .lts_cfg_done           (lts_cfg_done),
       .ctrl_commit_snap_en    (ctrl_snap_en_q),
       .save_commit_busy       (save_busy),
       .cfg_fe_sector          (cfg_fe_sector),
@@ -348,6 +360,7 @@ module swr_cfg
   assign cnt_clear = cmd_valid && !cmd_error && write_data[8];
 
   assign irq_event = {
+    TAD_EN && tad_cfg_event,
     event_skip,
     event_snap_done,
     event_miss,
@@ -501,6 +514,11 @@ module swr_cfg
         REG_MON_COUNT:   read_value = {mon_cfg_result.bits, mon_cfg_result.errors};
         REG_MON_SNR:     read_value = {16'd0, mon_cfg_result.snr};
         REG_MON_MARGIN:  read_value = {11'd0, mon_cfg_result.thresh, mon_cfg_result.low};
+        REG_TAD_SECTOR: begin
+          read_value = TAD_EN ? {7'd0, tad_cfg_report.valid, tad_cfg_report.seq,
+                                 tad_cfg_report.md, tad_cfg_report.ta} : '0;
+        end
+        REG_TAD_WORDS:   read_value = TAD_EN ? {16'd0, tad_cfg_report.words} : '0;
         default: begin
           for (int c = 0; c < COUNTERS; c++) begin
             if (read_decode.reg_index == REG_CNT_FIRST + 6'(c) + 6'(c >= 1)) begin

@@ -32,6 +32,8 @@
 #define SWR_MON_HIST1              0x0078u
 #define SWR_MON_HIST2              0x007Cu
 #define SWR_MON_HIST3              0x0080u
+#define SWR_TAD_SECTOR             0x0084u
+#define SWR_TAD_WORDS              0x0088u
 
 /* RESET VALUES */
 #define SWR_ID_RESET               0x53575243u
@@ -64,6 +66,8 @@
 #define SWR_MON_HIST1_RESET        0x00000000u
 #define SWR_MON_HIST2_RESET        0x00000000u
 #define SWR_MON_HIST3_RESET        0x00000000u
+#define SWR_TAD_SECTOR_RESET       0x00000000u
+#define SWR_TAD_WORDS_RESET        0x00000000u
 #define SWR_VERSION_RESET_REDUCED  0x00000100u
 
 /* REGISTER FIELDS */
@@ -137,6 +141,8 @@
 #define SWR_IRQ_SNAP_DONE_MASK           0x00000080u
 #define SWR_IRQ_SNAP_SKIP_SHIFT          8u
 #define SWR_IRQ_SNAP_SKIP_MASK           0x00000100u
+#define SWR_IRQ_TAD_EVENT_SHIFT          9u
+#define SWR_IRQ_TAD_EVENT_MASK           0x00000200u
 #define SWR_CNT_DISCARD_COUNT_SHIFT      0u
 #define SWR_CNT_DISCARD_COUNT_MASK       0xFFFFFFFFu
 #define SWR_CNT_OVERFLOW_COUNT_SHIFT     0u
@@ -209,6 +215,16 @@
 #define SWR_MON_HIST3_BIN6_MASK          0x0000FFFFu
 #define SWR_MON_HIST3_BIN7_SHIFT         16u
 #define SWR_MON_HIST3_BIN7_MASK          0xFFFF0000u
+#define SWR_TAD_SECTOR_TA_SHIFT          0u
+#define SWR_TAD_SECTOR_TA_MASK           0x000000FFu
+#define SWR_TAD_SECTOR_MD_SHIFT          8u
+#define SWR_TAD_SECTOR_MD_MASK           0x0000FF00u
+#define SWR_TAD_SECTOR_SEQ_SHIFT         16u
+#define SWR_TAD_SECTOR_SEQ_MASK          0x00FF0000u
+#define SWR_TAD_SECTOR_VALID_SHIFT       24u
+#define SWR_TAD_SECTOR_VALID_MASK        0x01000000u
+#define SWR_TAD_WORDS_COUNT_SHIFT        0u
+#define SWR_TAD_WORDS_COUNT_MASK         0x0000FFFFu
 
 /* BANK STATES */
 #define SWR_BANK_STATE_IDLE       0u
@@ -350,15 +366,33 @@
 #define SWR_BANK_LTS_EN_WORD                 80u
 #define SWR_BANK_LTS_EN_SHIFT                4u
 #define SWR_BANK_LTS_EN_MASK                 0x00000010u
-#define SWR_BANK_TAD_TA_THRESH_WORD          81u
-#define SWR_BANK_TAD_TA_THRESH_SHIFT         0u
-#define SWR_BANK_TAD_TA_THRESH_MASK          0x000000FFu
-#define SWR_BANK_TAD_MD_THRESH_WORD          81u
-#define SWR_BANK_TAD_MD_THRESH_SHIFT         8u
-#define SWR_BANK_TAD_MD_THRESH_MASK          0x0000FF00u
-#define SWR_BANK_TAD_HOLD_SAMPLES_WORD       81u
-#define SWR_BANK_TAD_HOLD_SAMPLES_SHIFT      16u
-#define SWR_BANK_TAD_HOLD_SAMPLES_MASK       0x00FF0000u
+#define SWR_BANK_TAD_SAT_COUNT_WORD          81u
+#define SWR_BANK_TAD_SAT_COUNT_SHIFT         0u
+#define SWR_BANK_TAD_SAT_COUNT_MASK          0x0000000Fu
+#define SWR_BANK_TAD_SAT_MARGIN_WORD         81u
+#define SWR_BANK_TAD_SAT_MARGIN_SHIFT        4u
+#define SWR_BANK_TAD_SAT_MARGIN_MASK         0x00000070u
+#define SWR_BANK_TAD_JUMP_THRESH_WORD        81u
+#define SWR_BANK_TAD_JUMP_THRESH_SHIFT       7u
+#define SWR_BANK_TAD_JUMP_THRESH_MASK        0x00000F80u
+#define SWR_BANK_TAD_LEVEL_SHIFT_WORD        81u
+#define SWR_BANK_TAD_LEVEL_SHIFT_SHIFT       12u
+#define SWR_BANK_TAD_LEVEL_SHIFT_MASK        0x00007000u
+#define SWR_BANK_TAD_MD_SHIFT_WORD           81u
+#define SWR_BANK_TAD_MD_SHIFT_SHIFT          15u
+#define SWR_BANK_TAD_MD_SHIFT_MASK           0x00018000u
+#define SWR_BANK_TAD_MD_FRAC_WORD            81u
+#define SWR_BANK_TAD_MD_FRAC_SHIFT           17u
+#define SWR_BANK_TAD_MD_FRAC_MASK            0x000E0000u
+#define SWR_BANK_TAD_MD_LEN_WORD             81u
+#define SWR_BANK_TAD_MD_LEN_SHIFT            20u
+#define SWR_BANK_TAD_MD_LEN_MASK             0x00F00000u
+#define SWR_BANK_TAD_EXT_BEFORE_WORD         81u
+#define SWR_BANK_TAD_EXT_BEFORE_SHIFT        24u
+#define SWR_BANK_TAD_EXT_BEFORE_MASK         0x03000000u
+#define SWR_BANK_TAD_EXT_AFTER_WORD          81u
+#define SWR_BANK_TAD_EXT_AFTER_SHIFT         26u
+#define SWR_BANK_TAD_EXT_AFTER_MASK          0xFC000000u
 #define SWR_BANK_MON_MARGIN_THRESH_WORD      82u
 #define SWR_BANK_MON_MARGIN_THRESH_SHIFT     0u
 #define SWR_BANK_MON_MARGIN_THRESH_MASK      0x0000001Fu
