@@ -705,7 +705,7 @@ module swr_itr_acq
     end
     slot_erased_c = 1'b0;
     for (int j = 0; j < SWR_LANES; j++) begin
-      if ((j < int'(interp_slot.count)) && interp_erase[j]) begin
+      if ((j < 32'(interp_slot.count)) && interp_erase[j]) begin
         slot_erased_c = 1'b1;
       end
     end
