@@ -45,6 +45,13 @@ We use two timing exceptions, and no multicycle path:
 Memories
 --------
 
+Both RAM wrappers take their tiling from ``swr_ram_pkg``. Of the shapes of a
+macro family, the one that needs the fewest macros wins, and the smaller total
+area breaks a tie. We choose for placement rather than for area, because every
+macro adds a halo, pins to route and a place in the floorplan. Every register
+file shape has the same pin timing in its Liberty view, so the 1R1W arrays keep
+their one-cycle read on the largest shape.
+
 .. list-table::
    :header-rows: 1
 
@@ -52,23 +59,28 @@ Memories
      - Wrapper
      - Macro
      - Macros
+     - Macro area (um2)
    * - Decision memories, 6 of 160 rows of 224 bits
      - ``swr_ram_1r1w``
-     - ``fakeregfile_32x46``
-     - 150
+     - ``fakeregfile_128x64``
+     - 48
+     - 13,209.0
    * - Sample delay memory, 2 banks of 160 words of 72 bits
      - ``swr_ram_1r1w``
-     - ``fakeregfile_32x46``
-     - 20
+     - ``fakeregfile_128x64``
+     - 8
+     - 2,201.5
    * - Output beat buffer, 2,576 rows of 226 bits
      - ``swr_ram_sp``
-     - ``fakeram7_64x21``
-     - 451
+     - ``fakeram7_256x256``
+     - 11
+     - 30,270.7
 
-The single-port wrapper picks the tiling of least macro area. For the output
-buffer that is 451 of the smallest macro, which layout will find hard to
-place. Eleven ``fakeram7_256x256`` would hold the same buffer in about 19 %
-more area.
+The counts and areas are taken from the netlist of ``make synth``. A
+least-area tiling would need 150, 20 and 451 macros of the smallest shapes
+(12,362, 1,648 and 25,452 um2 by the Liberty areas), 621 in all. The
+fewest-macro tiling needs 67 for about 6,219 um2 more, most of it in the
+output buffer, where 81 % of the macro bits hold data.
 
 Results
 -------
@@ -79,8 +91,7 @@ Two timings are reported, and we read them differently:
   buffers and the buffering that repair will do. It decides the step, because
   it is the closest we have to layout before layout is set up.
 * The ideal-clock timing takes wires by fan-out and the netlist as written,
-  with a few large nets still unbuffered (the decision-memory read addresses
-  drive 25 macros each). In the units that we synthesized alone it ran 100 to
+  with a few large nets still unbuffered. In the units that we synthesized alone it ran 100 to
   450 ps below the estimate, so we use it to rank units and find paths, not
   to sign off.
 
@@ -94,60 +105,70 @@ Figures from ``make synth`` on the default build:
      - Area (um2)
      - Worst slack, ideal clocks (ps)
    * - swr_fe
-     - 9,527
-     - 1,382.7
-     - -196.5
+     - 9,661
+     - 1,401.3
+     - -205.7
+   * - swr_tad
+     - 1,769
+     - 261.8
+     - -26.3
    * - swr_itr
-     - 79,363
-     - 11,476.6
-     - -260.6
+     - 80,521
+     - 11,642.4
+     - -259.3
    * - swr_eq
-     - 50,001
-     - 7,183.2
-     - -109.0
+     - 50,000
+     - 7,215.9
+     - -172.2
    * - swr_det
-     - 269,800
-     - 52,221.4
-     - -83.0
+     - 279,814
+     - 56,185.4
+     - -65.8
    * - swr_ddnp
-     - 451,671
-     - 62,027.1
-     - -320.3
+     - 451,488
+     - 62,054.3
+     - -337.6
    * - swr_lts
-     - 34,278
-     - 4,733.5
-     - -235.8
+     - 34,618
+     - 4,799.6
+     - -297.7
+   * - swr_mon
+     - 9,477
+     - 1,454.5
+     - 342.1
    * - swr_cfg
-     - 40,504
-     - 7,188.4
-     - 169.0
+     - 42,709
+     - 7,499.2
+     - 237.2
    * - swr_out
-     - 14,941
-     - 27,720.0
-     - 13.8
+     - 10,397
+     - 31,987.3
+     - 327.2
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
    * - swr_top, own logic
-     - 7,310
-     - 354.6
-     - 72.8
+     - 6,600
+     - 331.6
+     - 194.8
    * - Total
-     - 957,398
-     - 174,288.4
-     - -320.3
+     - 977,057
+     - 184,834.1
+     - -337.6
 
-The design holds 138,981 register bits. Macros are counted as cells, and their
-area is included (25,452 um2 of the output unit's area is macro area).
+The design holds 143,925 register bits. Macros are counted as cells, and their
+area is included (30,271 um2 of the output unit's area and 15,411 um2 of the
+detector's is macro area).
 
-By the layout estimate the clock is missed by 131 ps (6.3 %). The latest path
-is a block-B product of the frequency acquisition in swr_itr
-(``u_itr/u_acq/gain_s_q`` to ``u_itr/u_acq/prod_bs_q``), a 6 by 23 bit
-multiply that is registered on its own. Synthesis builds its final adder as a
-ripple chain of about 1.4 ns. The other acquisition products (``prod_bf_q``,
-``prod_wf_q``, ``prod_ws_q``) and the reference step (``bank_r1_q``) are within
-61 ps of it with ideal clocks.
+By the layout estimate the clock is missed by 55 ps (2.6 %). The latest path
+is in the LTS loop (``u_lts/loop_shift`` to ``u_lts/step_u2_value``). The run
+before the defect detector and the present memory tiling missed by 131 ps, at a
+block-B product of the frequency acquisition in swr_itr
+(``u_itr/u_acq/gain_s_q`` to ``u_itr/u_acq/prod_bs_q``). That is a 6 by 23 bit
+multiply registered on its own, whose final adder synthesis builds as a ripple
+chain of about 1.4 ns, and with ideal clocks the acquisition products are still
+within about 90 ps of the worst endpoint.
 
 The estimate moves with changes far from its latest path. With the same
 timing-recovery RTL, but an earlier detector and front end, it missed by only
