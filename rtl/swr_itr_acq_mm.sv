@@ -54,7 +54,7 @@ module swr_itr_acq_mm
       k = slot_first + swr_itr_bit_t'(j);
       z = signed'(interp_z[j]);
       z_prev = (j == 0) ? last_z_q : signed'(interp_z[(j+SWR_LANES-1)%SWR_LANES]);
-      use_mm = slot_live && (j < int'(interp_slot.count)) &&
+      use_mm = slot_live && (j < 32'(interp_slot.count)) &&
                (slot_first >= swr_itr_bit_t'(LoopFirst)) && (k < swr_itr_bit_t'(PreambleBits));
 
       // a_k = r[(k + q) mod 4] is -1 where (k + q) mod 4 is 2 or 3
@@ -69,7 +69,7 @@ module swr_itr_acq_mm
     end
     slot_erased_c = 1'b0;
     for (int j = 0; j < SWR_LANES; j++) begin
-      if ((j < int'(interp_slot.count)) && interp_erase[j]) begin
+      if ((j < 32'(interp_slot.count)) && interp_erase[j]) begin
         slot_erased_c = 1'b1;
       end
     end
