@@ -372,6 +372,118 @@ of eight values:
 
 ``ivar`` = 8 gives ``lvar`` = 55.
 
+Gain on the HAMR channel
+------------------------
+
+The metric is the log-likelihood of a Gaussian autoregressive noise model for
+each pattern. It beats the Euclidean metric wherever the samples follow that
+model, but on the synthetic HAMR channel behind the adapted equalizer only the
+variances gain, and only with more jitter than the test plan's default channel
+has. We measured the floating-point detector against plain Viterbi (target
+means, zero predictors, unit variance) with ``python3 dv/model/gen/ddnp_study.py``
+on five sectors of 40,960 bits per point. A fitted table takes the means,
+predictors and variances of every pattern from the written bits by least
+squares.
+
+.. list-table:: Errors in 204,800 bits with fitted tables
+   :header-rows: 1
+
+   * - jitter (T rms)
+     - SNR (dB)
+     - plain Viterbi
+     - all fields fitted
+     - variances fitted
+     - variance ratio
+   * - 0.02
+     - 18.5
+     - 140
+     - 252
+     - 152
+     - 1.16
+   * - 0.05
+     - 18.5
+     - 388
+     - 620
+     - 376
+     - 1.29
+   * - 0.08
+     - 19.5
+     - 598
+     - 752
+     - 516
+     - 1.59
+   * - 0.08
+     - 20.5
+     - 281
+     - 311
+     - 204
+     - 1.66
+   * - 0.11
+     - 20.5
+     - 1,234
+     - 1,249
+     - 985
+     - 2.00
+
+The variance ratio is that of the largest to the smallest pattern variance with
+the target's means. We found these reasons for the loss:
+
+* The equalizer and the target are trained together for the least squared error.
+  That leaves a precursor in the samples (about 0.12 of ``b[k+1]`` and -0.07 of
+  ``b[k+2]`` in ``y[k]`` at 18.5 dB) and a weight of 0.89 instead of 1 on
+  ``b[k]``. The pattern cannot see the later bits, and the residual means settle
+  on the mean of ``y[k]`` over them, which reads worse than the target's own
+  means (197 errors against 140 with the means alone at 0.02 T). Applying the
+  pattern one bit later, so that it covers ``b[k+1]``, did not help.
+* The adapted target already predicts the equalized noise from the two previous
+  samples. The two taps fitted per pattern find little left to whiten and add
+  errors (260 against 140 at 0.02 T around the target's means). With the
+  equalizer trained at 30 dB and held, so that the target does not take that
+  gain, the fitted table reads 602 errors against 1,333 for plain Viterbi at
+  0.08 T and 19.5 dB.
+* The adaptation sees one bit of every word, about 160 bits of each pattern per
+  sector. One ``ivar`` step of 1/8 then leaves the settled inverse variances some
+  11 % apart from the fitted ones, which is as large as the spread that carries
+  the gain.
+
+The last point shows on the same samples at 0.08 T and 20.5 dB, with only the
+variances adapting from a neutral table over two sectors before five are
+measured:
+
+.. list-table:: Errors in 204,800 bits, variances adapting
+   :header-rows: 1
+
+   * - adaptation
+     - DDNP
+     - plain Viterbi
+   * - one bit per word, step 1/8 (this unit)
+     - 266
+     - 265
+   * - one bit per word, step 1/64
+     - 245
+     - 265
+   * - every bit, step 1/8
+     - 234
+     - 265
+   * - every bit, step 1/64
+     - 222
+     - 267
+   * - variances fitted on the same samples
+     - 217
+     - 268
+
+At 0.02 T and 18.834 dB the same runs give 113 errors against 96 as built, 91
+against 94 with every bit and a step of 1/64, and 95 against 103 with the
+variances fitted. With means, predictors and variances adapting, the reader
+loses at every jitter we tried (201 errors against 92 at 0.02 T and 18.834 dB,
+and 420 against 267 at 0.08 T and 20.5 dB).
+
+On this channel the table should therefore run with ``VAR_EN`` set, ``MEAN_EN``
+and ``PRED_EN`` clear and the residual means and taps of the entries at zero. The
+transition-shift part still follows the LTS loop. The variances then gain only
+at a jitter of about 0.08 T or more, and only fully with an adaptation that sees
+every bit and steps ``ivar`` in finer fractions than one LSB.
+
 Snapshot
 --------
 

@@ -99,25 +99,37 @@ def count_errors(sector_list, table, delay):
     return errors, total
 
 
-def adaptive(snr_db, jitter, settle, measured, bits, seed):
-    """BER of the adaptive floating-point DDNP reader with each set of adaptations enabled."""
+def adaptive(snr_db, jitter, settle, measured, bits, seed, every_bit):
+    """BER of the adaptive floating-point DDNP reader with each set of adaptations enabled.
+
+    The last run is also read with variances fitted on its own measured samples.
+    """
     configs = [replace(config, jitter_rms=jitter)
                for config in ddnp_float.sector_configs(snr_db, settle + measured, seed)]
     rng = np.random.default_rng(seed + 1)
     readbacks = [channel.readback(None, config, rng, data_len=bits) for config in configs]
     settings = flt.calibrate(channel.ChannelConfig(snr_db=snr_db, jitter_rms=jitter))
     for label, control in ADAPTIVE:
-        run, _ = ddnp_float.run_sectors(readbacks, settings, control, settle=settle)
+        reader = ddnp_float.DdnpReader(settings, control, every_bit=every_bit)
+        run, _ = ddnp_float.run_sectors(readbacks, settings, control, settle=settle, reader=reader)
         errors = sum(read.errors for read in run.ddnp)
         plain = sum(read.errors for read in run.plain)
         print(f"adaptive, {label:36s} {errors:5d} errors, BER {run.ber():.3e} "
               f"(plain Viterbi on the same samples {plain}, {run.ber('plain'):.3e})", flush=True)
 
+    data = [dict(y=read.samples, bits=readback.data_bits.astype(np.int64), target=np.array(settings.target),
+                 state=flt.start_state(readback.bits[: readback.data.start]))
+            for readback, read in zip(readbacks[settle:], run.ddnp)]
+    table, _ = fit(data, 0, False, False, True)
+    print(f"{'variances fitted on the same samples':46s} {count_errors(data, table, 0)[0]:5d} errors, "
+          f"plain Viterbi {count_errors(data, sova_float.DdnpTable.euclidean(settings.target), 0)[0]}",
+          flush=True)
+
 
 ADAPTIVE = (
     ("means, predictors, variances", ddnp_float.Control()),
-    ("variances", ddnp_float.Control(mean_en=False, pred_en=False)),
     ("means, variances", ddnp_float.Control(pred_en=False)),
+    ("variances", ddnp_float.Control(mean_en=False, pred_en=False)),
 )
 
 
@@ -131,13 +143,14 @@ def main():
     parser.add_argument("--calibration-snr", type=float, help="train the equalizer at this SNR and hold it")
     parser.add_argument("--variants", choices=sorted(VARIANTS), default="all")
     parser.add_argument("--adaptive", action="store_true", help="run the adaptive reader instead")
+    parser.add_argument("--every-bit", action="store_true", help="adapt every bit of a word, not one")
     parser.add_argument("--ivar-step", type=float, help="step of the adaptive inverse variance, 1/8 in the unit")
     args = parser.parse_args()
     if args.ivar_step:
         ddnp_float.IVAR_STEP = args.ivar_step
 
     if args.adaptive:
-        adaptive(args.snr, args.jitter, 2, args.sectors, args.bits, args.seed)
+        adaptive(args.snr, args.jitter, 2, args.sectors, args.bits, args.seed, args.every_bit)
         return
 
     data = sectors(args.snr, args.jitter, args.sectors, args.bits, args.seed, args.calibration_snr)

@@ -193,12 +193,13 @@ class DdnpReader:
     it, which stands in for the decisions still inside the detector.
     """
 
-    def __init__(self, flt_config, control=None, entries=None, est=None, lfsr_state=1):
+    def __init__(self, flt_config, control=None, entries=None, est=None, lfsr_state=1, every_bit=False):
         self.flt_config = flt_config
         self.control = control or Control()
         self.entries = entries.copy() if entries is not None else Entries()
         self.est = np.zeros(CLASSES) if est is None else np.array(est, float)
         self.lfsr = ddnp.Lfsr(lfsr_state)
+        self.every_bit = every_bit   # adapt all eight bits of a word, for studies only
 
     def snapshot(self):
         return self.entries.copy(), self.est.copy()
@@ -259,9 +260,10 @@ class DdnpReader:
             # adaptation on the group's data words, with the newest table
             means = tables[-1].means
             while 8 * word + 8 <= last_bit:
-                k = 8 * word + word % 8
-                if k >= 4 and reliable[k] and reliable[k - 1] and reliable[k - 2]:
-                    adapt_word(self.entries, means, hard, y, k, control, self.lfsr)
+                for lane in range(8) if self.every_bit else (word % 8,):
+                    k = 8 * word + lane
+                    if k >= 4 and reliable[k] and reliable[k - 1] and reliable[k - 2]:
+                        adapt_word(self.entries, means, hard, y, k, control, self.lfsr)
                 self.lfsr.step()
                 word += 1
 
