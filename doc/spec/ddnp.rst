@@ -376,10 +376,12 @@ Gain on the HAMR channel
 ------------------------
 
 The metric is the log-likelihood of a Gaussian autoregressive noise model for
-each pattern. It beats the Euclidean metric wherever the samples follow that
-model, but on the synthetic HAMR channel behind the adapted equalizer only the
-variances gain, and only with more jitter than the test plan's default channel
-has. We measured the floating-point detector against plain Viterbi (target
+each pattern, and it beats the Euclidean metric wherever the samples follow that
+model. On the target's response with noise coloured by (1, 0.5, 0.25) at
+sigma 0.3, a fitted table reads 17 errors against 228 for plain Viterbi in
+204,800 bits. On the synthetic HAMR channel behind the adapted equalizer,
+however, only the variances gain, and only with more jitter than the test plan's
+default channel has. We measured the floating-point detector against plain Viterbi (target
 means, zero predictors, unit variance) with ``python3 dv/model/gen/ddnp_study.py``
 on five sectors of 40,960 bits per point. A fitted table takes the means,
 predictors and variances of every pattern from the written bits by least

@@ -42,6 +42,26 @@ def sectors(snr_db, jitter, count, bits, seed, calibration_snr_db=None):
     return out
 
 
+def synthetic(count, bits, seed, response, colour, sigma):
+    """Linear channel on the bit grid with coloured Gaussian noise.
+
+    response holds the weights of b[k+2] down to b[k-2] in y[k]; colour holds the
+    weights of the two previous white samples in the noise.
+    """
+    rng = np.random.default_rng(seed)
+    out = []
+    for _ in range(count):
+        written = rng.integers(0, 2, bits + 40)
+        symbol = 2.0 * written - 1.0
+        padded = np.concatenate([symbol, np.zeros(2)])
+        clean = sum(weight * np.roll(padded, shift - 2)[: len(symbol)] for shift, weight in enumerate(response))
+        white = rng.normal(0.0, sigma, len(symbol) + 2)
+        noise = white[2:] + colour[0] * white[1:-1] + colour[1] * white[:-2]
+        out.append(dict(y=(clean + noise)[: bits + 34], bits=written[2:bits + 2].astype(np.int64), state=-1,
+                        target=np.array(response[2:]), slips=0))
+    return out
+
+
 # FITTING
 
 
@@ -141,6 +161,10 @@ def main():
     parser.add_argument("--bits", type=int, default=40960)
     parser.add_argument("--seed", type=int, default=31)
     parser.add_argument("--calibration-snr", type=float, help="train the equalizer at this SNR and hold it")
+    parser.add_argument("--synthetic", action="store_true", help="read a linear channel on the bit grid instead")
+    parser.add_argument("--precursor", type=float, nargs=2, default=(0.0, 0.0), help="weights of b[k+1], b[k+2]")
+    parser.add_argument("--colour", type=float, nargs=2, default=(0.0, 0.0))
+    parser.add_argument("--sigma", type=float, default=0.26)
     parser.add_argument("--variants", choices=sorted(VARIANTS), default="all")
     parser.add_argument("--adaptive", action="store_true", help="run the adaptive reader instead")
     parser.add_argument("--every-bit", action="store_true", help="adapt every bit of a word, not one")
@@ -153,10 +177,14 @@ def main():
         adaptive(args.snr, args.jitter, 2, args.sectors, args.bits, args.seed, args.every_bit)
         return
 
-    data = sectors(args.snr, args.jitter, args.sectors, args.bits, args.seed, args.calibration_snr)
+    if args.synthetic:
+        response = (args.precursor[1], args.precursor[0], 1.0, 1.04, 0.41)
+        data = synthetic(args.sectors, args.bits, args.seed, response, args.colour, args.sigma)
+        print(f"linear channel {response}, noise colour {tuple(args.colour)}, sigma {args.sigma}")
+    else:
+        data = sectors(args.snr, args.jitter, args.sectors, args.bits, args.seed, args.calibration_snr)
+        print(f"SNR {args.snr} dB, jitter {args.jitter} T, slips {sum(s['slips'] for s in data)}")
     target = np.mean([s["target"] for s in data], axis=0)
-    print(f"SNR {args.snr} dB, jitter {args.jitter} T, target {np.round(target, 3)}, "
-          f"slips {sum(s['slips'] for s in data)}")
     euclid = sova_float.DdnpTable.euclidean(target)
     errors, total = count_errors(data, euclid, 0)
     print(f"{'plain Viterbi':44s} {errors:5d} errors in {total} bits, BER {errors / total:.3e}", flush=True)
@@ -184,6 +212,11 @@ VARIANTS = {
     "main": (
         (0, True, True, True, 2),
         (0, False, False, True, 2),
+    ),
+    "synthetic": (
+        (0, True, False, False, 2),
+        (0, True, True, True, 2),
+        (2, True, False, False, 2),
     ),
     "delayed": (
         (0, False, False, True, 2),
