@@ -472,13 +472,15 @@ measured:
      - 267
    * - variances fitted on the same samples
      - 217
-     - 268
+     - 272
 
 At 0.02 T and 18.834 dB the same runs give 113 errors against 96 as built, 91
 against 94 with every bit and a step of 1/64, and 95 against 103 with the
 variances fitted. With means, predictors and variances adapting, the reader
 loses at every jitter we tried (201 errors against 92 at 0.02 T and 18.834 dB,
-and 420 against 267 at 0.08 T and 20.5 dB).
+and 420 against 267 at 0.08 T and 20.5 dB). Adapting every bit with the finer
+step makes that worse (566 against 265), because the means then come closer to
+the pattern means that lose.
 
 On this channel the table should therefore run with ``VAR_EN`` set, ``MEAN_EN``
 and ``PRED_EN`` clear and the residual means and taps of the entries at zero. The
