@@ -414,7 +414,7 @@ build. Bits that a field table does not list read zero and ignore writes.
      - TAD_SECTOR
      - RO
      - 0x00000000
-     - defect-detector events of the latest sector
+     - defect-detector record of the sector of the latest done
    * - 0x0088
      - TAD_WORDS
      - RO
@@ -711,7 +711,11 @@ Register fields
    * - TAD_SECTOR
      - VALID
      - 24
-     - a sector has ended at the detector since reset
+     - a sector done has come since reset
+   * - TAD_SECTOR
+     - LOST
+     - 25
+     - a record was dropped, so this sector's counts may be missing
    * - TAD_WORDS
      - COUNT
      - 15:0
@@ -1183,6 +1187,16 @@ its first access cycle, copies the whole live set into a read set. Every other
 the others, which all belong to the sector in ``MON_SEQ.SEQ`` until the next
 ``MON_SEQ`` read, however many sectors close meanwhile. After reset both sets
 are zero. In the reduced build every ``MON_`` register reads zero.
+
+Defect-detector record
+----------------------
+
+``TAD_SECTOR`` and ``TAD_WORDS`` change only in the cycle after a
+``fmt_sector_done``, and then hold the record of that done's sector, with
+``TAD_SECTOR.SEQ`` equal to ``fmt_sector_seq``. The record's counts and the
+``LOST`` bit are defined in the defect detector chapter of the specification. A
+read whose first access cycle comes after a sector's done, and no later than the
+next done, returns that sector's record. After reset both registers read zero.
 
 Output buffer and sector records
 --------------------------------

@@ -515,7 +515,7 @@ module swr_cfg
         REG_MON_SNR:     read_value = {16'd0, mon_cfg_result.snr};
         REG_MON_MARGIN:  read_value = {11'd0, mon_cfg_result.thresh, mon_cfg_result.low};
         REG_TAD_SECTOR: begin
-          read_value = TAD_EN ? {7'd0, tad_cfg_report.valid, tad_cfg_report.seq,
+          read_value = TAD_EN ? {6'd0, tad_cfg_report.lost, tad_cfg_report.valid, tad_cfg_report.seq,
                                  tad_cfg_report.md, tad_cfg_report.ta} : '0;
         end
         REG_TAD_WORDS:   read_value = TAD_EN ? {16'd0, tad_cfg_report.words} : '0;

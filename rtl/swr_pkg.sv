@@ -246,8 +246,9 @@ package swr_pkg;
     logic [3:0]                sat_count;          // near-full-scale samples in two words
   } swr_tad_par_t;                                 // 1 word
 
-  // Defect-detector record of the latest sector
+  // Defect-detector record of the sector of the latest done
   typedef struct packed {
+    logic                  lost;
     logic                  valid;
     logic [SWR_SEQ_W-1:0]  seq;
     logic [7:0]            md;

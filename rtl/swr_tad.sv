@@ -10,6 +10,8 @@ module swr_tad
     input  logic                            top_tad_servo_gate,
     input  swr_sector_t                     cfg_tad_sector,
     input  swr_banks_t                      cfg_banks,
+    input  logic                            out_tad_done,
+    input  logic            [SWR_SEQ_W-1:0] out_tad_seq,
     output logic            [SWR_LANES-1:0] tad_fe_erase,
     output swr_tad_report_t                 tad_cfg_report,
     output logic                            tad_cfg_event
@@ -28,6 +30,8 @@ module swr_tad
   localparam int unsigned HoldW = 6;
   localparam int unsigned WordsW = 16;
   localparam int unsigned EventsW = 8;
+  localparam int unsigned Depth = 8;  // records waiting for their done
+  localparam int unsigned DepthW = 3;
 
   typedef logic signed [HalfW-1:0] half_t;
   typedef logic signed [SumW-1:0] sum_t;
@@ -38,25 +42,28 @@ module swr_tad
   // Sector markers travel beside the words so that each stage switches sector
   // on the same word as the data.
   typedef struct packed {
-    logic             word;
-    logic             first;
-    logic             start;
-    logic             load;
-    logic             stop;
-    logic [HoldW-1:0] ext_after;
-    logic [1:0]       ext_before;
+    logic                 word;
+    logic                 first;
+    logic                 start;
+    logic                 load;
+    logic                 stop;
+    logic [SWR_SEQ_W-1:0] seq;
+    logic [HoldW-1:0]     ext_after;
+    logic [1:0]           ext_before;
   } mark_t;
 
   // SECTOR WORDS
-  logic         in_sector_q;
-  logic         first_pending_q;
-  logic         start_c;
-  logic         load_c;
-  logic         word_c;
-  logic         stop_c;
-  swr_tad_par_t bank_par;
-  swr_tad_par_t par_q;
-  swr_tad_par_t par_c;
+  logic                         in_sector_q;
+  logic                         first_pending_q;
+  logic                         start_c;
+  logic                         load_c;
+  logic                         word_c;
+  logic                         stop_c;
+  logic         [SWR_SEQ_W-1:0] seq_q;
+  logic         [SWR_SEQ_W-1:0] seq_c;
+  swr_tad_par_t                 bank_par;
+  swr_tad_par_t                 par_q;
+  swr_tad_par_t                 par_c;
 
   assign start_c = cfg_tad_sector.start;
   assign load_c = start_c && cfg_tad_sector.bank_load;
@@ -74,11 +81,13 @@ module swr_tad
   end
 
   assign par_c = load_c ? bank_par : par_q;
+  assign seq_c = start_c ? cfg_tad_sector.seq : seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_sector_q     <= 1'b0;
       first_pending_q <= 1'b0;
+      seq_q           <= '0;
       par_q           <= '0;
     end else begin
       if (start_c) begin
@@ -88,6 +97,9 @@ module swr_tad
       end
       if (start_c || word_c) begin
         first_pending_q <= !word_c;
+      end
+      if (start_c) begin
+        seq_q <= cfg_tad_sector.seq;
       end
       if (load_c) begin
         par_q <= bank_par;
@@ -112,6 +124,7 @@ module swr_tad
     mark_c.start      = start_c;
     mark_c.load       = load_c;
     mark_c.stop       = stop_c;
+    mark_c.seq        = seq_c;
     mark_c.ext_after  = par_c.ext_after;
     mark_c.ext_before = par_c.ext_before;
   end
@@ -234,14 +247,12 @@ module swr_tad
     short_upd_c = LevelW'($signed({2'b00, short_q}) + short_move);
   end
 
-  mark_t               mark_s2;
-  logic                event_s2;
-  logic                ta_begin_s2;
-  logic                md_begin_s2;
-  logic  [EventsW-1:0] ta_count_q;
-  logic  [EventsW-1:0] md_count_q;
-  logic                ta_begin_c;
-  logic                md_begin_c;
+  mark_t mark_s2;
+  logic  event_s2;
+  logic  ta_begin_s2;
+  logic  md_begin_s2;
+  logic  ta_begin_c;
+  logic  md_begin_c;
 
   assign ta_begin_c = mark_s1.word && ta_c && (mark_s1.first || !ta_prev_q);
   assign md_begin_c = mark_s1.word && defect_c && (mark_s1.first || !md_prev_q);
@@ -287,23 +298,6 @@ module swr_tad
     end
   end
 
-  // EVENT COUNTS
-  // The counts trail the hit tests by a cycle to keep the increment off the
-  // defect test's path, and the report takes them when the stop marker is one
-  // stage further on.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ta_count_q <= '0;
-      md_count_q <= '0;
-    end else if (mark_s2.start) begin
-      ta_count_q <= EventsW'(ta_begin_s2);
-      md_count_q <= EventsW'(md_begin_s2);
-    end else begin
-      if (ta_begin_s2 && (ta_count_q != '1)) ta_count_q <= ta_count_q + 1'b1;
-      if (md_begin_s2 && (md_count_q != '1)) md_count_q <= md_count_q + 1'b1;
-    end
-  end
-
   assign tad_cfg_event = ta_begin_s2 || md_begin_s2;
 
   // FLAGGED SPAN
@@ -313,6 +307,10 @@ module swr_tad
   mark_t             mark_d2;
   logic              event_d1;
   logic              event_d2;
+  logic              ta_begin_d1;
+  logic              ta_begin_d2;
+  logic              md_begin_d1;
+  logic              md_begin_d2;
   logic  [HoldW-1:0] hold_q;
   logic  [HoldW-1:0] ext_after_q;
   logic  [      1:0] ext_before_q;
@@ -336,14 +334,22 @@ module swr_tad
       mark_d2      <= '0;
       event_d1     <= 1'b0;
       event_d2     <= 1'b0;
+      ta_begin_d1  <= 1'b0;
+      ta_begin_d2  <= 1'b0;
+      md_begin_d1  <= 1'b0;
+      md_begin_d2  <= 1'b0;
       hold_q       <= '0;
       ext_after_q  <= '0;
       ext_before_q <= '0;
     end else begin
-      mark_d1  <= mark_s2;
-      mark_d2  <= mark_d1;
+      mark_d1 <= mark_s2;
+      mark_d2 <= mark_d1;
       event_d1 <= event_s2;
       event_d2 <= event_d1;
+      ta_begin_d1 <= ta_begin_s2;
+      ta_begin_d2 <= ta_begin_d1;
+      md_begin_d1 <= md_begin_s2;
+      md_begin_d2 <= md_begin_d1;
       if (mark_d2.start && mark_d2.load) begin
         ext_after_q  <= mark_d2.ext_after;
         ext_before_q <= mark_d2.ext_before;
@@ -360,46 +366,130 @@ module swr_tad
 
   assign tad_fe_erase = {SWR_LANES{flagged_c}};
 
-  // SECTOR REPORT
-  logic            [   WordsW-1:0] words_q;
-  logic            [SWR_SEQ_W-1:0] seq_q;
-  logic            [SWR_SEQ_W-1:0] pend_seq_q;
-  logic            [  EventsW-1:0] pend_ta_q;
-  logic            [  EventsW-1:0] pend_md_q;
-  swr_tad_report_t                 report_q;
+  // SECTOR COUNTS
+  // Every count takes a word in cycle t(w)+4 with its flag, so the counts at any
+  // moment cover the same words.
+  logic [  EventsW-1:0] ta_count_q;
+  logic [  EventsW-1:0] md_count_q;
+  logic [   WordsW-1:0] words_q;
+  logic [SWR_SEQ_W-1:0] count_seq_q;
+  logic                 open_q;
+  logic                 reported_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ta_count_q <= '0;
+      md_count_q <= '0;
       words_q    <= '0;
-      seq_q      <= '0;
-      pend_seq_q <= '0;
-      pend_ta_q  <= '0;
-      pend_md_q  <= '0;
-      report_q   <= '0;
+    end else if (mark_d2.start) begin
+      ta_count_q <= EventsW'(ta_begin_d2);
+      md_count_q <= EventsW'(md_begin_d2);
+      words_q    <= WordsW'(flagged_c);
     end else begin
-      if (start_c) begin
-        seq_q <= cfg_tad_sector.seq;
-      end
+      if (ta_begin_d2 && (ta_count_q != '1)) ta_count_q <= ta_count_q + 1'b1;
+      if (md_begin_d2 && (md_count_q != '1)) md_count_q <= md_count_q + 1'b1;
+      if (flagged_c && (words_q != '1)) words_q <= words_q + 1'b1;
+    end
+  end
+
+  // RECORD STORE
+  // A record waits here for its sector's done, which can come several sectors
+  // later. Records with no flagged word are all zero and are not kept.
+  typedef struct packed {
+    logic [SWR_SEQ_W-1:0] seq;
+    logic [EventsW-1:0]   md;
+    logic [EventsW-1:0]   ta;
+    logic [WordsW-1:0]    words;
+  } record_t;
+
+  record_t                         store_q     [Depth];
+  logic            [   DepthW-1:0] write_ptr_q;
+  logic            [   DepthW-1:0] read_ptr_q;
+  logic            [     DepthW:0] count_q;
+  logic                            lost_q;
+  logic            [SWR_SEQ_W-1:0] lost_seq_q;
+  record_t                         head;
+  logic                            found;
+  logic                            live;
+  logic                            keep;
+  logic                            full;
+  logic                            push;
+  logic                            drop;
+  swr_tad_report_t                 report_q;
+
+  assign head  = store_q[read_ptr_q];
+  assign found = out_tad_done && (count_q != '0) && (head.seq == out_tad_seq);
+  assign full  = count_q == (DepthW + 1)'(Depth);
+
+  // A done can come while its sector still runs here, after a no_sync or
+  // servo-gate close with read gate high. It then takes the counts so far.
+  assign live  = out_tad_done && !found && open_q && !reported_q && (count_seq_q == out_tad_seq);
+  assign keep  = mark_d2.stop && open_q && !reported_q && !live && (words_q != '0);
+  assign push  = keep && (!full || found);
+  assign drop  = keep && full && !found;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      store_q[write_ptr_q] <= '{
+          seq: count_seq_q,
+          md: md_count_q,
+          ta: ta_count_q,
+          words: words_q
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_seq_q <= '0;
+      open_q      <= 1'b0;
+      reported_q  <= 1'b0;
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+      lost_q      <= 1'b0;
+      lost_seq_q  <= '0;
+    end else begin
       if (mark_d2.start) begin
-        words_q <= WordsW'(flagged_c);
-      end else if (flagged_c && (words_q != '1)) begin
-        words_q <= words_q + 1'b1;
+        count_seq_q <= mark_d2.seq;
+        open_q      <= 1'b1;
+        reported_q  <= 1'b0;
+      end else begin
+        if (mark_d2.stop) open_q <= 1'b0;
+        if (live) reported_q <= 1'b1;
       end
-      if (mark_s1.stop) begin
-        pend_seq_q <= seq_q;
+      if (push) write_ptr_q <= write_ptr_q + 1'b1;
+      if (found) read_ptr_q <= read_ptr_q + 1'b1;
+      count_q <= count_q + (DepthW + 1)'(push) - (DepthW + 1)'(found);
+      if (drop) begin
+        lost_q     <= 1'b1;
+        lost_seq_q <= count_seq_q;
+      end else if (out_tad_done && (out_tad_seq == lost_seq_q)) begin
+        lost_q <= 1'b0;
       end
-      if (mark_s2.stop) begin
-        pend_ta_q <= ta_count_q;
-        pend_md_q <= md_count_q;
-      end
-      if (mark_d2.stop) begin
-        report_q <= '{
-            valid: 1'b1,
-            seq: pend_seq_q,
-            md: pend_md_q,
-            ta: pend_ta_q,
-            words: words_q
-        };
+    end
+  end
+
+  // REPORT AT THE DONE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_q <= '0;
+    end else if (out_tad_done) begin
+      report_q.lost  <= lost_q && !found && !live;
+      report_q.valid <= 1'b1;
+      report_q.seq   <= out_tad_seq;
+      if (found) begin
+        report_q.md    <= head.md;
+        report_q.ta    <= head.ta;
+        report_q.words <= head.words;
+      end else if (live) begin
+        report_q.md    <= md_count_q;
+        report_q.ta    <= ta_count_q;
+        report_q.words <= words_q;
+      end else begin
+        report_q.md    <= '0;
+        report_q.ta    <= '0;
+        report_q.words <= '0;
       end
     end
   end

@@ -151,6 +151,8 @@ module swr_top
         .top_tad_servo_gate(top_fe_servo_gate),
         .cfg_tad_sector    (cfg_fe_sector),
         .cfg_banks         (cfg_banks),
+        .out_tad_done      (out_fmt_sector_done),
+        .out_tad_seq       (out_fmt_sector_seq),
         .tad_fe_erase      (tad_fe_erase),
         .tad_cfg_report    (tad_cfg_report),
         .tad_cfg_event     (tad_cfg_event)

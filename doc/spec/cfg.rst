@@ -76,7 +76,7 @@ Ports
    * - ``tad_cfg_report``
      - ``swr_tad_report_t``
      - in
-     - defect-detector record of the latest sector, read live
+     - defect-detector record of the sector of the latest done, read live
    * - ``tad_cfg_event``
      - logic
      - in

@@ -50,6 +50,10 @@ Ports
      - in
      - ``swr_banks_t``
      - the three parameter banks
+   * - ``out_tad_done``, ``out_tad_seq``
+     - in
+     - ``logic``, 8 bits
+     - sector done and its sequence number, as on ``fmt_sector_done``
    * - ``tad_fe_erase``
      - out
      - ``logic [7:0]``
@@ -57,7 +61,7 @@ Ports
    * - ``tad_cfg_report``
      - out
      - ``swr_tad_report_t``
-     - record of the latest sector, held until the next one
+     - record of the sector of the latest done, held until the next done
    * - ``tad_cfg_event``
      - out
      - ``logic``
@@ -271,12 +275,36 @@ Report and interrupt
 
 The unit counts, per sector, the thermal-asperity events (``TA``), the defect
 events (``MD``) and the flagged words (``WORDS``). The counts saturate at 255,
-255 and 65,535. When the in-sector flag clears, the sector's sequence number
-and counts form a new ``tad_cfg_report`` with ``valid`` set, at most five
-cycles later. The record is held until the next sector ends, and reset clears
-it. The configuration unit shows it in ``TAD_SECTOR`` and ``TAD_WORDS``. Since a
-sector's done comes after its last word has crossed the whole chain, the
-registers already hold that sector's record when its done is seen.
+255 and 65,535. All three take word w in cycle t(w)+4 with its flag, and an
+event is counted with the word on which it begins, so at any moment the counts
+cover the same words.
+
+A sector's record is shown when its done comes. The unit takes the sector done
+and its sequence number as the output unit sends them to the formatter
+(``out_tad_done``, ``out_tad_seq``). For a done in cycle D, ``tad_cfg_report``
+holds from cycle D+1 the done's sequence number with ``valid`` set and the counts
+of the sector's words w with t(w) + 5 <= D. This is every word of the sector
+unless the done comes before read gate falls, which happens when a sector closes
+with ``no_sync`` or ``abort_sg`` while read gate stays high. The words after
+that point are still flagged, but no record counts them. The record holds until
+the next done, and reset clears it.
+
+The configuration unit shows the record in ``TAD_SECTOR`` and ``TAD_WORDS``.
+Both change only in the cycle after a done, so a read whose first access cycle
+comes after a sector's done, and no later than the next done, returns that
+sector's record.
+
+A sector's counts are complete four cycles after its in-sector flag clears, and
+its done usually comes long after that, once its close has crossed the chain.
+Several later sectors can end in between, so complete counts wait in a store of
+eight records, in sector order. A done of a sector whose counts are not yet
+complete takes the running counts. A sector with no flagged word has all counts
+zero and takes no place in the store. If a sector with flagged words completes
+while the store is full, which needs nine such sectors to end within the time
+one of them takes from its end to its done (about 300 cycles), its counts are
+dropped. From then on, until the done of the dropped sector, a done that finds
+neither stored nor running counts of its sector shows zero counts with ``lost``
+set.
 
 ``tad_cfg_event`` pulses once for each event that begins, and sets
 ``IRQ_STATUS.TAD_EVENT``.

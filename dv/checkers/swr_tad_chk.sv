@@ -8,13 +8,16 @@ module swr_tad_chk
     input logic                            top_tad_read_gate,
     input logic                            top_tad_servo_gate,
     input swr_sector_t                     cfg_tad_sector,
+    input logic                            out_tad_done,
+    input logic            [SWR_SEQ_W-1:0] out_tad_seq,
     input logic            [SWR_LANES-1:0] tad_fe_erase,
     input swr_tad_report_t                 tad_cfg_report,
     input logic                            tad_cfg_event,
     input logic                            in_sector_q,
     input swr_tad_par_t                    par_q,
     input logic            [         12:0] level_q,
-    input logic                            event_s2
+    input logic                            event_s2,
+    input logic            [          3:0] count_q
 );
 
   localparam int unsigned LevelMax = 32 << 7;
@@ -53,5 +56,16 @@ module swr_tad_chk
   report_stays_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     tad_cfg_report.valid |=> tad_cfg_report.valid);
+
+  report_only_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !out_tad_done |=> $stable(tad_cfg_report));
+
+  report_of_the_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_tad_done |=> tad_cfg_report.valid && tad_cfg_report.seq == $past(out_tad_seq));
+
+  store_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 4'd8);
 
 endmodule
