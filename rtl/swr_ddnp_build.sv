@@ -113,16 +113,20 @@ module swr_ddnp_build
 
   // B0: SHIFTED LEVELS
   swr_ddnp_entry_t [SWR_PATTERNS-1:0]                entry_b0;
+  logic            [SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_first;
+  logic            [SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_kept;
   logic            [SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_b0;
+  est_t                                              est_first;
+  est_t                                              est_kept;
   est_t                                              est_b0;
-  level_t                                            level_d  [PER_GROUP][5];
+  level_t                                            level_d   [PER_GROUP][5];
 
   logic                                              valid_b1;
   logic            [DDNP_GROUP_W-1:0]                group_b1;
   tap_t                                              g1_b1;
   tap_t                                              g2_b1;
-  level_t                                            level_b1 [PER_GROUP][5];
-  logic signed     [  DDNP_RES_W-1:0]                res_b1   [PER_GROUP][3];
+  level_t                                            level_b1  [PER_GROUP][5];
+  logic signed     [  DDNP_RES_W-1:0]                res_b1    [PER_GROUP][3];
 
   // shift[q+1] is the shift of the transition into bit k-q, zero outside the pattern
   always_comb begin
@@ -134,15 +138,17 @@ module swr_ddnp_build
       default: entry_b0 = copies[0].entry;
     endcase
     case (bank)
-      2'd1: tgt_b0 = copies[1].tgt;
-      2'd2: tgt_b0 = copies[2].tgt;
-      default: tgt_b0 = copies[0].tgt;
+      2'd1: tgt_first = copies[1].tgt;
+      2'd2: tgt_first = copies[2].tgt;
+      default: tgt_first = copies[0].tgt;
     endcase
     case (bank)
-      2'd1: est_b0 = copies[1].est;
-      2'd2: est_b0 = copies[2].est;
-      default: est_b0 = copies[0].est;
+      2'd1: est_first = copies[1].est;
+      2'd2: est_first = copies[2].est;
+      default: est_first = copies[0].est;
     endcase
+    tgt_b0 = (count == '0) ? tgt_first : tgt_kept;
+    est_b0 = (count == '0) ? est_first : est_kept;
     for (int j = 0; j < PER_GROUP; j++) begin
       pat      = 5'(PER_GROUP * group_b0 + j);
       shift[0] = '0;
@@ -161,6 +167,16 @@ module swr_ddnp_build
       valid_b1 <= 1'b0;
     end else begin
       valid_b1 <= issue;
+    end
+  end
+
+  // The target and estimates are taken with the first group and kept for the
+  // others. A boundary during the issue would otherwise leave a table built from
+  // two sets of estimates.
+  always_ff @(posedge clk) begin
+    if (issue && count == '0) begin
+      tgt_kept <= tgt_first;
+      est_kept <= est_first;
     end
   end
 

@@ -254,7 +254,12 @@ Working copies and updates
 Each copy keeps its own inputs: the 32 entries, the target ``g1``, ``g2``, the
 eight class estimates and the bank's DDNP control word. A table builder turns
 the inputs of one copy into its working table. It takes four patterns a cycle
-through a five-stage pipeline into a shadow table. Twelve cycles after the build
+through a five-stage pipeline into a shadow table. The target and the estimates
+are taken once, as they stand at the start of the build's first cycle, and the
+entries of four patterns are read in that cycle and in each of the next seven,
+as they stand at the start of the cycle. A boundary during a build therefore
+never gives a table built from two sets of estimates. It changes only the copy's
+inputs, and the copy is built again. Twelve cycles after the build
 starts, the shadow replaces the working table in a staggered way that follows the
 lane pipeline: ``w1``, ``w2`` and the means first, then ``c``, ``ivar`` and ``lvar``
 one cycle apart. A request issued 13 or more cycles after the build started sees
@@ -287,7 +292,8 @@ Tagged updates
 ~~~~~~~~~~~~~~
 
 ``eq_ddnp_tgt`` and ``lts_ddnp_est`` are held as the latest pending update of each
-bank. Adaptation writes its bank's entries directly and marks the copy as
+bank. An update is pending from the cycle after it arrives, so one that arrives
+in the cycle of a boundary waits for the next boundary. Adaptation writes its bank's entries directly and marks the copy as
 changed. None of these reach the working table before a window boundary of the
 decision stream.
 

@@ -326,7 +326,8 @@ class Copies:
         boundaries = []                  # (boundary cycle, earliest build start)
         snap_at = []                     # (read cycle, seq, bank)
         while cycle <= end:
-            # loads and tagged updates of this cycle
+            # loads of this cycle; tagged updates wait until after the boundaries
+            arrived = []
             while index < len(events) and events[index][0] == cycle and events[index][1] < 2:
                 _, _, _, kind, data = events[index]
                 index += 1
@@ -348,10 +349,8 @@ class Copies:
                             start = max(start, build[0] + BUILD_SWAP + SWAP_CYCLES)
                     queue = [(at, b) for at, b in queue if b != bank]
                     queue.insert(0, (start, bank, "load"))
-                elif kind == "target":
-                    self.pending_target[data[0]] = data[1]
                 else:
-                    self.pending_estimates[data[0]] = data[1]
+                    arrived.append((kind, data))
 
             # decision words of this cycle
             while index < len(events) and events[index][0] == cycle:
@@ -391,23 +390,6 @@ class Copies:
                     window_words = 0
                     boundaries.append((cycle + BOUNDARY_DELAY, cycle + BUILD_DELAY))
 
-            # boundaries
-            for at, build_at in [b for b in boundaries if b[0] == cycle]:
-                for bank in banks:
-                    if self.entries[bank] is None:
-                        continue
-                    if self.pending_target[bank] is not None:
-                        self.targets[bank] = self.pending_target[bank]
-                        self.pending_target[bank] = None
-                        self.changed[bank] = True
-                    if self.pending_estimates[bank] is not None:
-                        self.estimates[bank] = self.pending_estimates[bank]
-                        self.pending_estimates[bank] = None
-                        self.changed[bank] = True
-                    if self.changed[bank] and all(b != bank for _, b, *rest in queue):
-                        queue.append((build_at, bank))
-                queue.sort(key=lambda item: (len(item) == 2, item[1]))
-
             # builder
             # A load starts once any swap under way has finished; other builds keep their spacing.
             if build is None and queue:
@@ -432,6 +414,30 @@ class Copies:
                     self.versions[bank].append((start + BUILD_VISIBLE, table))
                 if offset == BUILD_SWAP + SWAP_CYCLES - 1:
                     build = None
+
+            # boundaries
+            for at, build_at in [b for b in boundaries if b[0] == cycle]:
+                for bank in banks:
+                    if self.entries[bank] is None:
+                        continue
+                    if self.pending_target[bank] is not None:
+                        self.targets[bank] = self.pending_target[bank]
+                        self.pending_target[bank] = None
+                        self.changed[bank] = True
+                    if self.pending_estimates[bank] is not None:
+                        self.estimates[bank] = self.pending_estimates[bank]
+                        self.pending_estimates[bank] = None
+                        self.changed[bank] = True
+                    if self.changed[bank] and all(b != bank for _, b, *rest in queue):
+                        queue.append((build_at, bank))
+                queue.sort(key=lambda item: (len(item) == 2, item[1]))
+
+            # updates that arrived in this cycle are taken by the next boundary
+            for kind, data in arrived:
+                if kind == "target":
+                    self.pending_target[data[0]] = data[1]
+                else:
+                    self.pending_estimates[data[0]] = data[1]
 
             # step inputs read this cycle, with the LFSR in word order
             for read_cycle, bank, pattern, samples in [r for r in reads if r[0] == cycle]:
