@@ -183,3 +183,111 @@ Second review
        with the last tail bit or on an earlier abort, and padding starts after
        it.
      - ``top``: ``test_read_gate_drop_in_postamble`` (one close for a fall in the tail) and ``test_read_gate_drop_after_tail``. ``det`` and ``itr_unit``: close placement. Passes.
+
+Faults found in design and verification
+---------------------------------------
+
+These were found while the units were built and tested, not in a review of the
+plan. They are kept here with the same columns so that each has its covering
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - A bank goes idle one cycle after its last close leaves the detector,
+       while the DDNP adaptation, its snapshot and the LTS loop still act on
+       that sector for up to nine cycles. Only the front end's latency keeps a
+       reload from overwriting them.
+     - medium
+     - A close leaves its bank's open count only when the detector, the DDNP
+       unit and the LTS loop have all reported it. The bank is idle from the
+       tenth cycle after its sector done, and a write in the ninth is refused.
+     - ``cfg``: ``close_reports_join``. ``top``: ``test_drained_bank_idle_ten_cycles_after_sector_done``. ``det``: ``reload_at_first_allowed_cycle``. ``top_hazard``: ``test_reload_in_first_idle_cycle``, ``test_write_one_cycle_early_is_refused``. Formal job ``swr_cfg_commit_join`` (depth 20). Passes.
+   * - V2
+     - The next sector starts before the close returns. The front end's save
+       entry takes a later sector's gain and baseline, and timing recovery's
+       takes the frequency already cleared by the next start.
+     - medium
+     - Each unit keeps one held value per save buffer, taken at its own
+       sector's close.
+     - ``fe_eq_unit``: ``snapshot_every_gap``. ``itr_unit``: ``snapshot_every_gap``. ``top_hazard``: ``test_snapshot_every_gap`` (gaps 0 to 24). Passes.
+   * - V3
+     - A gain step of 1.2 between the two acquisition blocks at +1,000 ppm
+       scales the frequency estimate with the amplitude ratio, 0.060 T RMS at
+       preamble bit 160.
+     - medium
+     - Block B's quadrature sums are normalized by its in-phase sum through a
+       constant table, so the estimate is the tangent of the phase difference.
+     - ``fe``: ``test_acquisition_gain_step_plus_1000_ppm``, ``test_acquisition_gain_step_minus_1000_ppm``. ``itr_unit``: ``acquisition_gain_step_between_blocks``, ``acquisition_ratio_clipped``. Passes.
+   * - V4
+     - The sync position arrives with the close word. Window 1 is never
+       launched and its data bits are lost.
+     - high
+     - The framer holds the close for one cycle and sends it behind window 1.
+       Window 1 is open from the sync position on.
+     - ``det``: ``sync_position_with_the_close_word``. Passes.
+   * - V5
+     - Erased sync-mark bits match the pattern and give a false sync, and an
+       erased preamble block loads a wrong frequency.
+     - high
+     - An erased decision counts as a mismatch, and the feed-forward load is
+       skipped when a sample of either block is erased.
+     - ``top_tad``: ``test_asperity_over_sync_mark``, ``test_asperity_in_preamble``. ``tad_smoke``: ``test_asperity_over_acquisition_block``. Passes.
+   * - V6
+     - A one-word peak against a running level flags the 2T postamble of every
+       clean sector as a defect, and misses a half-amplitude dropout once the
+       level follows it down.
+     - high
+     - A short-term envelope is compared with an envelope that rises fast and
+       falls slowly, over a programmed length.
+     - ``top_tad``: ``test_dropout_2000_bits_half_amplitude``, and the clean sectors of every defect test. Passes.
+   * - V7
+     - A sector shorter than the time from its end to its sector done, or a
+       no-sync sector, shows another sector's defect record, or none, when its
+       done is seen.
+     - medium
+     - Records wait in a store in sector order and are handed to the registers
+       at each sector done.
+     - ``top_tad``: ``test_asperity_in_preamble``, ``test_asperity_over_sync_mark``.
+   * - V8
+     - A long adapting sector with the LTS loop on: table builds drift into
+       window boundaries, and one build mixes two sets of estimates.
+     - medium
+     - A build takes the target and estimates once, at its first group.
+     - ``top_hazard``: ``test_complete_in_first_idle_cycle_and_start_next``.
+   * - V9
+     - Array reads indexed past their end, and unknown register-file data cast
+       to two-state values, make simulation and the netlist disagree.
+     - medium
+     - In-range reads, padded arrays and four-state casts. Elaboration now
+       fails on any such warning.
+     - ``make elab``. Passes.
+   * - V10
+     - The output buffer maps onto 451 macros and each decision memory onto
+       25, which no floorplan holds well.
+     - medium
+     - The wrappers choose the fewest macros (67 in all).
+     - ``wrappers``: ``random_rf_decision``, ``random_sp_buffer``. ``make synth``. Passes.
+   * - V11
+     - A sector closes while firmware reads the monitor's results, and the
+       words read come from two sectors.
+     - medium
+     - A read of ``MON_SEQ`` freezes the result set until the next read of it.
+     - ``top_monitor``: ``test_monitor_read_set_held_while_sectors_close``. ``cfg``: freeze strobe in every test. Passes.
+   * - V12
+     - The DDNP detector with every adaptation on reads about twice the BER
+       of the plain Viterbi configuration on the default channel, and still
+       loses at 0.08 T of jitter.
+     - high
+     - None yet. The pattern means cannot model the equalizer's leftover
+       intersymbol interference, the adapted target already takes the
+       predictors' gain, and one variance update a word is too noisy. The DDNP
+       chapter gives the proposed change.
+     - ``python3 dv/model/gen/ddnp_study.py``. Open, see the README's known issues.
