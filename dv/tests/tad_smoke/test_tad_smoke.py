@@ -183,7 +183,7 @@ async def test_asperity_between_acquisition_blocks(dut):
     env = await started(dut, 36, ready_rate=1.0)
     await env.commit(0, live_bank())
     clean = readback(noiseless(phase=0.3), DATA_BITS, 9)
-    hit = with_samples(clean, 64, 6, saturate, base=clean.preamble.start)
+    hit = with_samples(clean, 56, 6, saturate, base=clean.preamble.start)
     report, irq = await one_then_clean(env, hit)
     await env.send(rows_of([plan_of(clean)]))
     await env.wait_beats_for(2, limit=4000)
