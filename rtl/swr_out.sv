@@ -264,15 +264,39 @@ module swr_out
   end
 
   // HELD BEATS
-  logic sent_beat;
+  // The count steps by toggling each bit whose lower bits are all ones (up) or
+  // all zeros (down). The late store decision then only gates the toggles,
+  // where an adder would take it in as a carry that ripples through every bit.
+  logic              sent_beat;
+  logic              held_up;
+  logic              held_down;
+  logic [HELD_W-1:0] held_ones_below;
+  logic [HELD_W-1:0] held_zeros_below;
+  logic [HELD_W-1:0] held_toggle;
 
   assign sent_beat = m_axis_tvalid && m_axis_tready && tdata_beat_q;
+  assign held_up   = store && !sent_beat;
+  assign held_down = sent_beat && !store;
+
+  always_comb begin
+    logic ones;
+    logic zeros;
+    ones  = 1'b1;
+    zeros = 1'b1;
+    for (int i = 0; i < HELD_W; i++) begin
+      held_ones_below[i]  = ones;
+      held_zeros_below[i] = zeros;
+      ones                = ones && held_q[i];
+      zeros               = zeros && !held_q[i];
+    end
+    held_toggle = ({HELD_W{held_up}} & held_ones_below) | ({HELD_W{held_down}} & held_zeros_below);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + HELD_W'(store) - HELD_W'(sent_beat);
+      held_q <= held_q ^ held_toggle;
     end
   end
 
