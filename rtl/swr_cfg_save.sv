@@ -75,14 +75,23 @@ module swr_cfg_save
   end
 
   // BUFFER STATE
-  // Both increments are formed ahead of the write decode, which then only selects.
-  logic [15:0] count_plus_one[2];
-  logic [15:0] count_plus_two[2];
+  // Bit 0 of the count is set exactly while a buffer is written, so the first
+  // write only sets it and the last write clears it and carries into the bits
+  // above. That carry is formed as toggles on the ones below each bit, because
+  // an adder with the late last-write decision as carry-in ripples behind it.
+  logic [15:1] count_carry[2];
+  logic [15:0] count_next [2];
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      count_plus_one[s] = count_q[s] + 16'd1;
-      count_plus_two[s] = count_q[s] + 16'd2;
+      count_carry[s][1] = 1'b1;
+      for (int i = 2; i < 16; i++) begin
+        count_carry[s][i] = count_carry[s][i-1] && count_q[s][i-1];
+      end
+      count_next[s][0] = first[s] && !last[s];
+      for (int i = 1; i < 16; i++) begin
+        count_next[s][i] = count_q[s][i] ^ (last[s] && count_carry[s][i]);
+      end
     end
   end
 
@@ -110,7 +119,7 @@ module swr_cfg_save
           written_q[s] <= last[s] ? '0 : (written_q[s] | accept[s]);
         end
         if (first[s] || last[s]) begin
-          count_q[s] <= (first[s] && last[s]) ? count_plus_two[s] : count_plus_one[s];
+          count_q[s] <= count_next[s];
         end
         if (first[s]) begin
           sector_seq_q[s]  <= grant_seq_q[s];
