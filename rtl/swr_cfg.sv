@@ -208,20 +208,26 @@ module swr_cfg
   decode_t        write_decode;
   decode_t        read_decode;
   logic    [31:0] write_data;
+  logic    [ 8:0] cmd_data_q;  // command fields of the setup phase
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_capture = alive_q && psel && penable && !pwrite && !read_done_q;
   assign write_fire   = alive_q && psel && penable && pwrite;
-  assign write_decode = decode(paddr[15:2]);
+  // APB holds the address and data from the setup phase through the access, so
+  // writes are decoded from the setup-phase registers. That keeps the write
+  // response off a path from port to port.
+  assign write_decode = decode(addr_q);
   assign read_decode  = decode(addr_q);
   assign strobe_mask  = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   assign write_data   = pwdata & strobe_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_q <= '0;
+      addr_q     <= '0;
+      cmd_data_q <= '0;
     end else if (psel) begin
-      addr_q <= paddr[15:2];
+      addr_q     <= paddr[15:2];
+      cmd_data_q <= write_data[8:0];
     end
   end
 
@@ -262,9 +268,9 @@ module swr_cfg
       .fmt_zone               (fmt_zone),
       .bank_commit_id         (bank_id),
       .apb_commit_cmd_valid   (cmd_valid),
-      .apb_commit_cmd_bank    (write_data[1:0]),
-      .apb_commit_cmd_complete(write_data[4]),
-      .apb_commit_cmd_cancel  (write_data[5]),
+      .apb_commit_cmd_bank    (cmd_data_q[1:0]),
+      .apb_commit_cmd_complete(cmd_data_q[4]),
+      .apb_commit_cmd_cancel  (cmd_data_q[5]),
       .apb_commit_bank_write  (bank_write),
       .commit_apb_cmd_error   (cmd_error),
       .commit_apb_bank_error  (bank_error),
@@ -357,7 +363,7 @@ module swr_cfg
                             && (write_decode.reg_index == REG_IRQ_STATUS);
   assign irq_enable_write = write_fire && write_decode.is_reg
                             && (write_decode.reg_index == REG_IRQ_ENABLE);
-  assign cnt_clear = cmd_valid && !cmd_error && write_data[8];
+  assign cnt_clear = cmd_valid && !cmd_error && cmd_data_q[8];
 
   assign irq_event = {
     TAD_EN && tad_cfg_event,
