@@ -59,10 +59,10 @@ module swr_eq
   endfunction
 
   // ADAPTED STATE
-  coef_t [SWR_FIR_TAPS-1:0] coef;
-  coef_t [SWR_FIR_TAPS-1:0] coef_use;
+  coef_t [SWR_FIR_TAPS-1:0] coef_next;
+  coef_t [SWR_FIR_TAPS-1:0] coef_use_q;
   target_t [SWR_BANKS-1:0] target;
-  estimates_t [SWR_BANKS-1:0] estimate;
+  estimates_t [SWR_BANKS-1:0] estimate_next;
 
   swr_ctl_t fb_ctl;
   logic [SWR_LANES-1:0] fb_ahat;
@@ -105,23 +105,34 @@ module swr_eq
 
   // The new bank's taps are fetched when its first word arrives, to keep the bank
   // select out of the multiplier path. The bank is write-protected while active.
+  // The taps of the next emit are then selected a cycle ahead from the adapted
+  // taps' next value, so every product starts from a register.
   logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] load_fir_q;
+  logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] load_fir_next;
+  logic bank_load_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_fir_q <= '0;
-    end else if (itr_eq_word.ctl.valid && itr_eq_word.ctl.bank_load) begin
+  assign bank_load_next = itr_eq_word.ctl.valid ? itr_eq_word.ctl.bank_load : emit_ctl.bank_load;
+
+  always_comb begin
+    load_fir_next = load_fir_q;
+    if (itr_eq_word.ctl.valid && itr_eq_word.ctl.bank_load) begin
       case (itr_eq_word.ctl.bank)
-        2'd1: load_fir_q <= cfg_banks[1].eq.fir;
-        2'd2: load_fir_q <= cfg_banks[2].eq.fir;
-        default: load_fir_q <= cfg_banks[0].eq.fir;
+        2'd1: load_fir_next = cfg_banks[1].eq.fir;
+        2'd2: load_fir_next = cfg_banks[2].eq.fir;
+        default: load_fir_next = cfg_banks[0].eq.fir;
       endcase
     end
   end
 
-  always_comb begin
-    for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-      coef_use[j] = emit_ctl.bank_load ? coef_t'(load_fir_q[j]) : coef[j];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_fir_q <= '0;
+      coef_use_q <= '0;
+    end else begin
+      load_fir_q <= load_fir_next;
+      for (int j = 0; j < SWR_FIR_TAPS; j++) begin
+        coef_use_q[j] <= bank_load_next ? coef_t'(load_fir_next[j]) : coef_next[j];
+      end
     end
   end
 
@@ -141,12 +152,20 @@ module swr_eq
     else ctl_p.valid <= 1'b0;
   end
 
+  // Products of the look-ahead samples are cleared after the multiply, because
+  // ahead_ok comes from the arriving word and would otherwise gate every input.
   always_ff @(posedge clk) begin
     if (emit) begin
       window_p <= window_c;
       for (int n = 0; n < SWR_LANES; n++) begin
         for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-          prod_p[n][j] <= coef_use[j] * window_c[n+9-j];
+          if (n + 9 - j < History + SWR_LANES) begin
+            prod_p[n][j] <= coef_use_q[j] * window_c[n+9-j];
+          end else if (ahead_ok) begin
+            prod_p[n][j] <= coef_use_q[j] * swr_z_t'(itr_eq_word.smp[n+9-j-History-SWR_LANES]);
+          end else begin
+            prod_p[n][j] <= '0;
+          end
         end
       end
     end
@@ -306,9 +325,14 @@ module swr_eq
   logic [SWR_LANES+4:0] bits;
   shift_t [SWR_LANES:0] shift;
   level_t [SWR_LANES-1:0] level_c;
-  est_t [SWR_LTS_CLASSES-1:0] est_rel;
+  estimates_t est_rel_q;
 
-  assign est_rel = estimates_of(estimate, release_ctl.bank);
+  // The estimates of the held word's bank are selected a cycle ahead from their
+  // next values, which keeps the bank select off the class and shift logic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) est_rel_q <= '0;
+    else est_rel_q <= estimates_of(estimate_next, ctl_d.valid ? ctl_d.bank : release_ctl.bank);
+  end
 
   // bits[4+i] is decision i of the word, bits[3:0] the four before it
   always_comb begin
@@ -326,8 +350,8 @@ module swr_eq
       end
       klass = {!bits[i+4], run_less_one};
       if (bits[i+4] == bits[i+3] || (i == SWR_LANES && !next_bit_ok)) shift[i] = '0;
-      else if (bits[i+4]) shift[i] = ShiftW'(est_rel[klass]);
-      else shift[i] = -ShiftW'(est_rel[klass]);
+      else if (bits[i+4]) shift[i] = ShiftW'(est_rel_q[klass]);
+      else shift[i] = -ShiftW'(est_rel_q[klass]);
     end
     for (int n = 0; n < SWR_LANES; n++) begin
       level_c[n] = (bits[n+4] ? level_t'(256) : -level_t'(256)) - LevelW'(shift[n]) -
@@ -447,23 +471,23 @@ module swr_eq
 
   // ADAPTATION
   swr_eq_state u_state (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_banks      (cfg_banks),
-      .lts_eq_est     (lts_eq_est),
-      .emit_ctl       (emit_ctl),
-      .emit_coef      (coef_use),
-      .fb_ctl         (fb_ctl),
-      .fb_ahat        (fb_ahat),
-      .fb_err         (fb_err),
-      .fb_window      (fb_window),
-      .fb_history     (fb_history),
-      .state_coef     (coef),
-      .state_target   (target),
-      .state_estimate (estimate),
-      .eq_ddnp_tgt    (eq_ddnp_tgt),
-      .eq_cfg_snap_hdr(eq_cfg_snap_hdr),
-      .eq_cfg_snap    (eq_cfg_snap)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_banks          (cfg_banks),
+      .lts_eq_est         (lts_eq_est),
+      .emit_ctl           (emit_ctl),
+      .emit_coef          (coef_use_q),
+      .fb_ctl             (fb_ctl),
+      .fb_ahat            (fb_ahat),
+      .fb_err             (fb_err),
+      .fb_window          (fb_window),
+      .fb_history         (fb_history),
+      .state_coef_next    (coef_next),
+      .state_target       (target),
+      .state_estimate_next(estimate_next),
+      .eq_ddnp_tgt        (eq_ddnp_tgt),
+      .eq_cfg_snap_hdr    (eq_cfg_snap_hdr),
+      .eq_cfg_snap        (eq_cfg_snap)
   );
 
 endmodule

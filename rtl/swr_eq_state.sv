@@ -2,23 +2,23 @@
 module swr_eq_state
   import swr_pkg::*;
 (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-    input  swr_banks_t                                                           cfg_banks,
-    input  swr_lts_upd_t                                                         lts_eq_est,
-    input  swr_ctl_t                                                             emit_ctl,
-    input  logic          [SWR_FIR_TAPS-1:0][      SWR_FIR_W-1:0]                emit_coef,
-    input  swr_ctl_t                                                             fb_ctl,
-    input  logic          [   SWR_LANES-1:0]                                     fb_ahat,
-    input  swr_e_t        [   SWR_LANES-1:0]                                     fb_err,
-    input  swr_z_t        [   SWR_LANES+8:0]                                     fb_window,
-    input  logic          [             1:0]                                     fb_history,
-    output logic          [SWR_FIR_TAPS-1:0][      SWR_FIR_W-1:0]                state_coef,
-    output logic          [   SWR_BANKS-1:0][   SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] state_target,
-    output logic          [   SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] state_estimate,
-    output swr_tgt_upd_t                                                         eq_ddnp_tgt,
-    output swr_snap_hdr_t                                                        eq_cfg_snap_hdr,
-    output swr_eq_snap_t                                                         eq_cfg_snap
+    input logic clk,
+    input logic rst_n,
+    input swr_banks_t cfg_banks,
+    input swr_lts_upd_t lts_eq_est,
+    input swr_ctl_t emit_ctl,
+    input logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] emit_coef,
+    input swr_ctl_t fb_ctl,
+    input logic [SWR_LANES-1:0] fb_ahat,
+    input swr_e_t [SWR_LANES-1:0] fb_err,
+    input swr_z_t [SWR_LANES+8:0] fb_window,
+    input logic [1:0] fb_history,
+    output logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] state_coef_next,
+    output logic [SWR_BANKS-1:0][SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] state_target,
+    output logic [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] state_estimate_next,
+    output swr_tgt_upd_t eq_ddnp_tgt,
+    output swr_snap_hdr_t eq_cfg_snap_hdr,
+    output swr_eq_snap_t eq_cfg_snap
 );
 
   localparam int unsigned MainTap = 3;
@@ -161,6 +161,9 @@ module swr_eq_state
   end
 
   // TOTALS
+  // The step shifts are applied here, a cycle ahead of the accumulators. They
+  // change only at a bank load, and an update that straddles one is dropped
+  // by its sequence number anyway.
   logic use_g3;
   logic [SWR_SEQ_W-1:0] seq_g3;
   logic [SWR_BANK_W-1:0] bank_g3;
@@ -182,10 +185,10 @@ module swr_eq_state
   always_ff @(posedge clk) begin
     if (use_g2) begin
       for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-        lms_g3[j] <= LmsSumW'(lms_g2[j][0]) + LmsSumW'(lms_g2[j][1]);
+        lms_g3[j] <= (LmsSumW'(lms_g2[j][0]) + LmsSumW'(lms_g2[j][1])) >>> lms_shift_q;
       end
       for (int i = 0; i < SWR_TGT_TAPS; i++) begin
-        tgt_g3[i] <= TgtSumW'(tgt_g2[i][0]) + TgtSumW'(tgt_g2[i][1]);
+        tgt_g3[i] <= (TgtSumW'(tgt_g2[i][0]) + TgtSumW'(tgt_g2[i][1])) >>> tgt_shift_q;
       end
     end
   end
@@ -196,6 +199,7 @@ module swr_eq_state
   logic tgt_upd;
   fir_acc_t [SWR_FIR_TAPS-1:0] fir_acc_q;
   fir_acc_t [SWR_FIR_TAPS-1:0] fir_acc_upd;
+  fir_acc_t [SWR_FIR_TAPS-1:0] fir_acc_d;
 
   // No update is made at the edge of a bank load, whatever bank the update belongs to.
   assign current = use_g3 && (seq_g3 == sos_seq_q) && !load;
@@ -205,7 +209,7 @@ module swr_eq_state
   always_comb begin
     for (int j = 0; j < SWR_FIR_TAPS; j++) begin
       logic signed [FirAccW:0] next;
-      next = (FirAccW + 1)'(fir_acc_q[j]) - (FirAccW + 1)'(lms_g3[j] >>> lms_shift_q);
+      next = (FirAccW + 1)'(fir_acc_q[j]) - (FirAccW + 1)'(lms_g3[j]);
       if (!lms_upd || !adapted(j)) fir_acc_upd[j] = fir_acc_q[j];
       else if (next > (2 ** (FirAccW - 1)) - 1) fir_acc_upd[j] = {1'b0, {(FirAccW - 1) {1'b1}}};
       else if (next < -(2 ** (FirAccW - 1))) fir_acc_upd[j] = {1'b1, {(FirAccW - 1) {1'b0}}};
@@ -213,20 +217,17 @@ module swr_eq_state
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fir_acc_q <= '0;
-    end else if (load) begin
-      for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-        fir_acc_q[j] <= FirAccW'(signed'(load_bank.eq.fir[j])) <<< 12;
-      end
-    end else begin
-      fir_acc_q <= fir_acc_upd;
+  always_comb begin
+    for (int j = 0; j < SWR_FIR_TAPS; j++) begin
+      if (load) fir_acc_d[j] = FirAccW'(signed'(load_bank.eq.fir[j])) <<< 12;
+      else fir_acc_d[j] = fir_acc_upd[j];
+      state_coef_next[j] = fir_acc_d[j][FirAccW-1-:SWR_FIR_W];
     end
   end
 
-  always_comb begin
-    for (int j = 0; j < SWR_FIR_TAPS; j++) state_coef[j] = fir_acc_q[j][FirAccW-1-:SWR_FIR_W];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fir_acc_q <= '0;
+    else fir_acc_q <= fir_acc_d;
   end
 
   // TARGET ACCUMULATORS, ONE SET PER BANK
@@ -235,20 +236,16 @@ module swr_eq_state
   target_t tgt_before;
   target_t tgt_after;
 
+  // The accumulators of the update's bank are selected a cycle ahead from their
+  // next values, so the update starts from a register. bank_g3 follows bank_g2
+  // in every cycle, which keeps the copy equal to the selected bank.
+  tgt_acc_t [SWR_BANKS-1:0][SWR_TGT_TAPS-1:0] tgt_acc_d;
   tgt_acc_t [SWR_TGT_TAPS-1:0] tgt_acc_g3;
-
-  always_comb begin
-    case (bank_g3)
-      2'd1: tgt_acc_g3 = tgt_acc_q[1];
-      2'd2: tgt_acc_g3 = tgt_acc_q[2];
-      default: tgt_acc_g3 = tgt_acc_q[0];
-    endcase
-  end
 
   always_comb begin
     for (int i = 0; i < SWR_TGT_TAPS; i++) begin
       logic signed [TgtAccW:0] next;
-      next = (TgtAccW + 1)'(tgt_acc_g3[i]) + (TgtAccW + 1)'(tgt_g3[i] >>> tgt_shift_q);
+      next = (TgtAccW + 1)'(tgt_acc_g3[i]) + (TgtAccW + 1)'(tgt_g3[i]);
       if (next > (2 ** (TgtAccW - 1)) - 1) tgt_acc_upd[i] = {1'b0, {(TgtAccW - 1) {1'b1}}};
       else if (next < -(2 ** (TgtAccW - 1))) tgt_acc_upd[i] = {1'b1, {(TgtAccW - 1) {1'b0}}};
       else tgt_acc_upd[i] = TgtAccW'(next);
@@ -257,19 +254,30 @@ module swr_eq_state
     end
   end
 
+  always_comb begin
+    tgt_acc_d = tgt_acc_q;
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      if (load && emit_ctl.bank == SWR_BANK_W'(b)) begin
+        for (int i = 0; i < SWR_TGT_TAPS; i++) begin
+          tgt_acc_d[b][i] = TgtAccW'(signed'(load_bank.eq.tgt[i])) <<< 10;
+        end
+      end else if (tgt_upd && bank_g3 == SWR_BANK_W'(b)) begin
+        tgt_acc_d[b] = tgt_acc_upd;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tgt_acc_q <= '0;
+      tgt_acc_q  <= '0;
+      tgt_acc_g3 <= '0;
     end else begin
-      for (int b = 0; b < SWR_BANKS; b++) begin
-        if (load && emit_ctl.bank == SWR_BANK_W'(b)) begin
-          for (int i = 0; i < SWR_TGT_TAPS; i++) begin
-            tgt_acc_q[b][i] <= TgtAccW'(signed'(load_bank.eq.tgt[i])) <<< 10;
-          end
-        end else if (tgt_upd && bank_g3 == SWR_BANK_W'(b)) begin
-          tgt_acc_q[b] <= tgt_acc_upd;
-        end
-      end
+      tgt_acc_q <= tgt_acc_d;
+      case (bank_g2)
+        2'd1: tgt_acc_g3 <= tgt_acc_d[1];
+        2'd2: tgt_acc_g3 <= tgt_acc_d[2];
+        default: tgt_acc_g3 <= tgt_acc_d[0];
+      endcase
     end
   end
 
@@ -300,19 +308,22 @@ module swr_eq_state
 
   // CLASS ESTIMATES, ONE SET PER BANK
   logic [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_q;
+  logic [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_d;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      est_q <= '0;
-    end else begin
-      for (int b = 0; b < SWR_BANKS; b++) begin
-        if (load && emit_ctl.bank == SWR_BANK_W'(b)) est_q[b] <= load_bank.lts.est;
-        else if (lts_eq_est.valid && lts_eq_est.bank == SWR_BANK_W'(b)) est_q[b] <= lts_eq_est.est;
-      end
+  always_comb begin
+    est_d = est_q;
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      if (load && emit_ctl.bank == SWR_BANK_W'(b)) est_d[b] = load_bank.lts.est;
+      else if (lts_eq_est.valid && lts_eq_est.bank == SWR_BANK_W'(b)) est_d[b] = lts_eq_est.est;
     end
   end
 
-  assign state_estimate = est_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) est_q <= '0;
+    else est_q <= est_d;
+  end
+
+  assign state_estimate_next = est_d;
 
   // SNAPSHOT ON THE CLOSE
   swr_snap_hdr_t snap_hdr_q;
