@@ -171,10 +171,9 @@ module swr_itr
   );
 
   // SYNC SEARCH
-  logic                                      sync_fb_use;
-  swr_itr_bit_t                              sync_fb_bit;
-  logic         [SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level;
-  logic         [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err;
+  logic         sync_fb_take;
+  logic         sync_fb_use;
+  swr_itr_bit_t sync_fb_bit;
 
   swr_itr_sync u_sync (
       .clk               (clk),
@@ -187,10 +186,9 @@ module swr_itr
       .par_len           (par_itr.sync_len),
       .par_max_err       (par_itr.sync_max_err),
       .par_window        (par_itr.sync_window),
+      .sync_fb_take      (sync_fb_take),
       .sync_fb_use       (sync_fb_use),
       .sync_fb_bit       (sync_fb_bit),
-      .sync_fb_level     (sync_fb_level),
-      .sync_fb_err       (sync_fb_err),
       .itr_det_sync      (itr_det_sync),
       .itr_fmt_sync_found(itr_fmt_sync_found),
       .sync_found        (sync_found),
@@ -204,10 +202,11 @@ module swr_itr
       .rst_n             (rst_n),
       .seq_loop_zps      (seq_nco_zps),
       .nco_preamble_end  (nco_preamble_end),
+      .eq_loop_y         (eq_loop_fb.y),
+      .eq_loop_err       (eq_loop_fb.err),
+      .sync_fb_take      (sync_fb_take),
       .sync_fb_use       (sync_fb_use),
       .sync_fb_bit       (sync_fb_bit),
-      .sync_fb_level     (sync_fb_level),
-      .sync_fb_err       (sync_fb_err),
       .acq_loop_valid    (acq_loop_valid),
       .acq_loop_group    (acq_loop_group),
       .par_acq_kp        (par_itr.acq_kp_shift),

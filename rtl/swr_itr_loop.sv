@@ -7,10 +7,11 @@ module swr_itr_loop
     input  logic                                          rst_n,
     input  logic                                          seq_loop_zps,
     input  swr_itr_bit_t                                  nco_preamble_end,
+    input  swr_y_t       [    SWR_LANES-1:0]              eq_loop_y,
+    input  swr_e_t       [    SWR_LANES-1:0]              eq_loop_err,
+    input  logic                                          sync_fb_take,
     input  logic                                          sync_fb_use,
     input  swr_itr_bit_t                                  sync_fb_bit,
-    input  logic         [    SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level,
-    input  logic         [    SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
     input  logic                                          acq_loop_valid,
     input  logic signed  [              1:0][SWR_Z_W+2:0] acq_loop_group,
     input  logic         [              3:0]              par_acq_kp,
@@ -23,8 +24,7 @@ module swr_itr_loop
     output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq_trk
 );
 
-  localparam int unsigned ExpW = SWR_Y_W + 2;
-  localparam int unsigned ProdW = SWR_E_W + ExpW;
+  localparam int unsigned ProdW = SWR_E_W + SWR_Y_W;
   localparam int unsigned TermW = ProdW + 1;
   localparam int unsigned HalfW = TermW + 2;
   localparam int unsigned PreGp = 14;
@@ -32,45 +32,64 @@ module swr_itr_loop
   localparam int unsigned TrkGp = 14;
   localparam int unsigned TrkGi = 16;
 
-  typedef logic signed [ExpW-1:0] exp_t;
+  typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [TermW-1:0] term_t;
   typedef logic signed [HalfW-1:0] half_t;
   typedef logic signed [SWR_ITR_UPD_W-1:0] upd_t;
 
   // PRODUCTS
-  logic signed [  SWR_E_W-1:0] prev_err_q;
-  exp_t                        prev_exp_q;
-  term_t       [SWR_LANES-1:0] term_q;
-  logic                        term_valid_q;
+  // The timing error of a lane is err_prev * level - err * level_prev with
+  // level = y - err. The err * err_prev terms cancel, which leaves
+  // err_prev * y - err * y_prev. Both products are taken from the returned word
+  // in the cycle the sync search captures it, so each multiply has its own stage.
+  swr_e_t                 prev_err_q;
+  swr_y_t                 prev_y_q;
+  prod_t  [SWR_LANES-1:0] prod_new_q;  // err_prev * y
+  prod_t  [SWR_LANES-1:0] prod_old_q;  // err * y_prev
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_err_q   <= '0;
-      prev_exp_q   <= '0;
+      prev_err_q <= '0;
+      prev_y_q   <= '0;
+    end else if (sync_fb_take) begin
+      prev_err_q <= eq_loop_err[SWR_LANES-1];
+      prev_y_q   <= eq_loop_y[SWR_LANES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sync_fb_take) begin
+      for (int l = 0; l < SWR_LANES; l++) begin
+        swr_e_t err_prev;
+        swr_y_t y_prev;
+        err_prev = (l == 0) ? prev_err_q : eq_loop_err[(l+SWR_LANES-1)%SWR_LANES];
+        y_prev   = (l == 0) ? prev_y_q : eq_loop_y[(l+SWR_LANES-1)%SWR_LANES];
+        prod_new_q[l] <= err_prev * eq_loop_y[l];
+        prod_old_q[l] <= eq_loop_err[l] * y_prev;
+      end
+    end
+  end
+
+  // TERMS
+  term_t [SWR_LANES-1:0] term_q;
+  logic                  term_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       term_q       <= '0;
       term_valid_q <= 1'b0;
     end else begin
       term_valid_q <= sync_fb_use && !seq_loop_zps;
       if (sync_fb_use) begin
         for (int l = 0; l < SWR_LANES; l++) begin
-          logic signed  [SWR_E_W-1:0] err;
-          logic signed  [SWR_E_W-1:0] err_prev;
-          exp_t                       level;
-          exp_t                       level_prev;
-          swr_itr_bit_t               k;
-          err = signed'(sync_fb_err[l]);
-          level = signed'(sync_fb_level[l]);
-          err_prev = (l == 0) ? prev_err_q : signed'(sync_fb_err[(l+SWR_LANES-1)%SWR_LANES]);
-          level_prev = (l == 0) ? prev_exp_q : signed'(sync_fb_level[(l+SWR_LANES-1)%SWR_LANES]);
+          swr_itr_bit_t k;
           k = sync_fb_bit + swr_itr_bit_t'(l);
           if (k > nco_preamble_end) begin
-            term_q[l] <= term_t'(err_prev * level) - term_t'(err * level_prev);
+            term_q[l] <= term_t'(prod_new_q[l]) - term_t'(prod_old_q[l]);
           end else begin
             term_q[l] <= '0;
           end
         end
-        prev_err_q <= signed'(sync_fb_err[SWR_LANES-1]);
-        prev_exp_q <= signed'(sync_fb_level[SWR_LANES-1]);
       end
     end
   end

@@ -3,27 +3,29 @@ module swr_itr_sync
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  swr_fb_word_t                               eq_loop_fb,
-    input  logic                                       seq_sync_open,
-    input  logic          [SWR_SEQ_W-1:0]              seq_sync_seq,
-    input  swr_itr_bit_t                               nco_preamble_end,
-    input  logic          [         31:0]              par_pattern,
-    input  logic          [          5:0]              par_len,
-    input  logic          [          3:0]              par_max_err,
-    input  logic          [         15:0]              par_window,
-    // captured returned word, valid in the cycle after it was on the port
-    output logic                                       sync_fb_use,
-    output swr_itr_bit_t                               sync_fb_bit,
-    output logic          [SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level,
-    output logic          [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // returned word, whose samples and errors only the loop reads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  swr_fb_word_t                  eq_loop_fb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          seq_sync_open,
+    input  logic          [SWR_SEQ_W-1:0] seq_sync_seq,
+    input  swr_itr_bit_t                  nco_preamble_end,
+    input  logic          [         31:0] par_pattern,
+    input  logic          [          5:0] par_len,
+    input  logic          [          3:0] par_max_err,
+    input  logic          [         15:0] par_window,
+    // returned word taken by the loop, and the same word captured a cycle later
+    output logic                          sync_fb_take,
+    output logic                          sync_fb_use,
+    output swr_itr_bit_t                  sync_fb_bit,
     // search result, registered
-    output swr_sync_pos_t                              itr_det_sync,
-    output logic                                       itr_fmt_sync_found,
-    output logic                                       sync_found,
-    output swr_itr_bit_t                               sync_data_start,
-    output logic                                       sync_none
+    output swr_sync_pos_t                 itr_det_sync,
+    output logic                          itr_fmt_sync_found,
+    output logic                          sync_found,
+    output swr_itr_bit_t                  sync_data_start,
+    output logic                          sync_none
 );
 
   localparam int unsigned HistW = 32 + SWR_LANES - 1;
@@ -37,8 +39,6 @@ module swr_itr_sync
   swr_itr_bit_t cap_bit_q;
   logic [SWR_LANES-1:0] cap_ahat_q;
   logic [SWR_LANES-1:0] cap_erase_q;
-  logic [SWR_LANES-1:0][SWR_Y_W+1:0] cap_level_q;
-  logic [SWR_LANES-1:0][SWR_E_W-1:0] cap_err_q;
   logic searched_q;  // a sync decision was made, or the window ended
 
   logic fb_ours;
@@ -56,8 +56,6 @@ module swr_itr_sync
       cap_bit_q     <= '0;
       cap_ahat_q    <= '0;
       cap_erase_q   <= '0;
-      cap_level_q   <= '0;
-      cap_err_q     <= '0;
     end else begin
       if (!seq_sync_open) begin
         fb_sector_q <= 1'b0;
@@ -67,25 +65,19 @@ module swr_itr_sync
       end else if (fb_data) begin
         fb_next_bit_q <= fb_next_bit_q + swr_itr_bit_t'(SWR_LANES);
       end
-      cap_use_q    <= fb_data && (eq_loop_fb.ctl.erase == '0);
+      cap_use_q    <= sync_fb_take;
       cap_search_q <= fb_data;
       if (fb_data) begin
         cap_bit_q   <= fb_next_bit_q;
         cap_ahat_q  <= eq_loop_fb.ahat;
         cap_erase_q <= eq_loop_fb.ctl.erase;
-        for (int l = 0; l < SWR_LANES; l++) begin
-          cap_level_q[l] <= (SWR_Y_W + 2)'(signed'(eq_loop_fb.y[l])) -
-                            (SWR_Y_W + 2)'(signed'(eq_loop_fb.err[l]));
-        end
-        cap_err_q <= eq_loop_fb.err;
       end
     end
   end
 
-  assign sync_fb_use   = cap_use_q;
-  assign sync_fb_bit   = cap_bit_q;
-  assign sync_fb_level = cap_level_q;
-  assign sync_fb_err   = cap_err_q;
+  assign sync_fb_take = fb_data && (eq_loop_fb.ctl.erase == '0);
+  assign sync_fb_use  = cap_use_q;
+  assign sync_fb_bit  = cap_bit_q;
 
   // DECISION HISTORY, NEWEST IN BIT 0
   // An erased decision is kept as a mismatch whatever its value.
