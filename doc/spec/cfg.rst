@@ -189,10 +189,15 @@ APB timing
 ----------
 
 ``addr_q`` loads ``paddr[15:2]`` in every cycle with ``psel`` high, so in the first
-access cycle of a read it holds the address of the setup phase. The read
+access cycle of a transfer it holds the address of the setup phase. The read
 multiplexer (several thousand inputs) works from ``addr_q`` and is registered at
-the end of the first access cycle. ``pready`` rises in the second. Writes are
-decoded from ``paddr`` and complete in the first access cycle.
+the end of the first access cycle. ``pready`` rises in the second. Writes
+complete in the first access cycle. They are decoded from ``addr_q`` as well, and
+the command fields (bits 8, 5, 4 and 1:0 of the strobed write data) are taken
+from a register loaded in the same cycles. APB holds address and data stable from
+the setup phase through the access, so this gives the values on the ports, and
+the write response (``pslverr``) starts from registers instead of from the ports.
+The register data itself is written from ``pwdata`` and ``pstrb``.
 
 ``alive_q`` is reset low and set on the first clock edge after reset. ``pready``
 and every register write are gated with it, so no transfer completes while the
@@ -218,10 +223,11 @@ A grant needs the buffer not busy, and ``last`` needs it busy, so both never
 meet on one buffer.
 
 The snapshot headers go through the sequence compare, the mask update and the
-sixteen-bit count in one cycle, so every unit must drive its header from a
-register. Synthesized alone with the top-level input delay of 30 % of the
-period, the unit meets 2,083 ps only by the layout estimate (ideal-clock WNS
-about -180 ps, on ``SEQCNT``).
+count in one cycle, so every unit must drive its header from a register. Bit 0
+of ``SEQCNT`` is set exactly while the buffer is written, which the checker
+asserts. The count is therefore updated without an adder behind the accept
+decode: ``first`` sets bit 0, and ``last`` clears it and increments bits 15:1,
+each of which toggles when ``last`` is high and the bits below it are all ones.
 
 Interrupts and counters
 -----------------------
