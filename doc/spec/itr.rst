@@ -435,12 +435,13 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
   v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
 
 For the preamble error, a decision's terms are added in two groups of four lanes
-at the end of d+5. For the returned error, the products of two errors cancel, so the
-loop forms ``err_(k-1) * y_k - err_k * y_(k-1)``, which is the same value. The
-products of a word on ``eq_loop_fb`` in cycle f are registered at the end of f,
-their differences at f+1 and the sums of lanes 0-3 and 4-7 at f+2. The total ``m`` and its updates are registered at the end of
-d+6 or f+3 and land at the end of d+7 or f+4. With the acquisition shifts in the
-preamble and the tracking shifts after it, the updates are
+at the end of d+5. For the returned error, the products of two errors cancel, so
+the loop forms ``err_(k-1) * y_k - err_k * y_(k-1)``, which is the same value.
+The products of a word on ``eq_loop_fb`` in cycle f are registered at the end of
+f, their differences at f+1 and the sums of lanes 0-3 and 4-7 at f+2. The total
+``m`` and its updates are registered at the end of d+6 or f+3 and land at the
+end of d+7 or f+4. With the acquisition shifts in the preamble and the tracking
+shifts after it, the updates are
 
 * the phase update ``-((m <<< GP) >>> kp_shift)``, or zero when ``kp_shift``
   is zero,
