@@ -11,6 +11,7 @@ module swr_det_acs
     // compare-select stage
     input  logic              select_en,
     output det_pm_set_t       acs_engine_pm,
+    output det_pm_set_t       acs_engine_held_pm,
     // difference stage
     input  logic              diff_en,
     input  logic        [3:0] engine_acs_shift,
@@ -95,6 +96,8 @@ module swr_det_acs
   logic [SWR_STATES-1:0][DET_PM_W-1:0] winner_pm_q;
   logic [SWR_STATES-1:0][DET_PM_W-1:0] older_pm_q;
   logic [SWR_STATES-1:0][DET_PM_W-1:0] newer_pm_q;
+
+  assign acs_engine_held_pm = winner_pm_q;
 
   always_ff @(posedge clk) begin
     if (select_en) begin

@@ -55,69 +55,107 @@ module swr_det_engine
   logic [1:0] started_q;  // first step of the slot's window issued
 
   // SLOT BUFFERS
-  logic [1:0][DET_STEP_W-1:0] read_step;
   logic [1:0][3:0][DET_SMP_W-1:0] slot_y;
+  logic [1:0][1:0][3:0][DET_SMP_W-1:0] slot_start_y;
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
     swr_det_slotbuf u_slotbuf (
-        .clk             (clk),
-        .framer_slot_mask(framer_slot_mask[slot]),
-        .framer_slot_data(framer_slot_data),
-        .engine_slot_step(read_step[slot]),
-        .slot_engine_y   (slot_y[slot])
+        .clk                (clk),
+        .framer_slot_mask   (framer_slot_mask[slot]),
+        .framer_slot_data   (framer_slot_data),
+        .engine_slot_step   (step_q[slot]),
+        .slot_engine_y      (slot_y[slot]),
+        .slot_engine_start_y(slot_start_y[slot])
     );
   end
 
   // ISSUE
-  logic issue_slot;
-  logic launch_now;
-  logic [SWR_BANK_W-1:0] issue_bank;
-  logic [3:0] issue_shift;
-  logic issue_phase;
-  logic [DET_STEP_W-1:0] issue_step;
-  logic issue_active;
-  logic issue_descending;
-  logic [DET_POS_W-1:0] issue_fill;
-  logic issue_closed;
-  logic issue;
-  logic [8:0] need;
-
-  assign issue_slot = parity;
-  assign launch_now = sched_launch[issue_slot];
-  assign issue_bank = launch_now ? sched_win.bank : win_q[issue_slot].bank;
-  assign issue_shift = launch_now ? sched_win.llr_shift : win_q[issue_slot].llr_shift;
-  assign issue_phase = launch_now ? sched_win.phase : win_q[issue_slot].phase;
-  assign issue_step       = launch_now ? (sched_win.first ? DET_STEP_W'(DET_FIRST_STEP) : '0) :
-      step_q[issue_slot];
-  assign issue_active = launch_now || issuing_q[issue_slot];
-  assign issue_descending = launch_now ? !descending_q[issue_slot] : descending_q[issue_slot];
-  assign issue_fill = framer_fill[issue_slot][issue_phase];
-  assign issue_closed = framer_closed[issue_slot][issue_phase];
-  assign need = {1'b0, issue_step, 1'b0} + 9'd4;
-  assign issue = issue_active && (issue_closed || ({1'b0, issue_fill} >= need));
-
-  assign read_step[0] = issue_step;
-  assign read_step[1] = issue_step;
-
-  // Request with the samples that have arrived, zero-information for the rest and
-  // for erased samples
-  swr_bm_req_t       request_d;
-  logic        [3:0] arrived;
-  logic        [3:0] erased;
-
-  always_comb begin
-    request_d       = '0;
-    request_d.valid = issue;
-    request_d.bank  = issue_bank;
+  // A launch comes late from the scheduler, so the request is formed both for
+  // the slot's running window and for a window launched now, and the launch
+  // only selects. A launched window starts at one of two fixed steps, which
+  // the slot buffer reads at fixed places.
+  function automatic swr_bm_req_t bm_request(
+      input logic valid, input logic [SWR_BANK_W-1:0] bank, input logic [DET_STEP_W-1:0] step,
+      input logic [DET_POS_W-1:0] fill, input logic closed, input logic [3:0][DET_SMP_W-1:0] y);
+    // Request with the samples that have arrived, zero-information for the
+    // rest and for erased samples
+    swr_bm_req_t request;
+    logic [3:0] arrived;
+    logic [3:0] erased;
+    request       = '0;
+    request.valid = valid;
+    request.bank  = bank;
     for (int index = 0; index < 4; index++) begin
-      arrived[index] = 9'({issue_step, 1'b0}) + 9'(index) < {1'b0, issue_fill};
-      erased[index]  = arrived[index] && slot_y[issue_slot][index][SWR_Y_W];
+      arrived[index] = 9'({step, 1'b0}) + 9'(index) < {1'b0, fill};
+      erased[index]  = arrived[index] && y[index][SWR_Y_W];
       if (arrived[index] && !erased[index]) begin
-        request_d.y[index] = slot_y[issue_slot][index][SWR_Y_W-1:0];
+        request.y[index] = y[index][SWR_Y_W-1:0];
       end
     end
     for (int index = 0; index < 2; index++) begin
-      request_d.zero_info[index] = (issue_closed && !arrived[index+2]) || erased[index+2];
+      request.zero_info[index] = (closed && !arrived[index+2]) || erased[index+2];
+    end
+    return request;
+  endfunction
+
+  function automatic logic step_ready(input logic [DET_STEP_W-1:0] step,
+                                      input logic [DET_POS_W-1:0] fill, input logic closed);
+    return closed || ({1'b0, fill} >= ({1'b0, step, 1'b0} + 9'd4));
+  endfunction
+
+  logic issue_slot;
+  logic launch_now;
+  logic [DET_STEP_W-1:0] run_step;
+  logic run_phase;
+  logic [DET_POS_W-1:0] run_fill;
+  logic run_closed;
+  logic run_issue;
+  logic [DET_STEP_W-1:0] launch_step;
+  logic [DET_POS_W-1:0] launch_fill;
+  logic launch_closed;
+  logic launch_issue;
+  logic [3:0] issue_shift;
+  logic issue_phase;
+  logic [DET_STEP_W-1:0] issue_step;
+  logic [DET_STEP_W-1:0] issue_step_next;
+  logic issue_descending;
+  logic issue;
+  swr_bm_req_t request_d;
+
+  assign issue_slot = parity;
+  assign launch_now = sched_launch[issue_slot];
+
+  assign run_step = step_q[issue_slot];
+  assign run_phase = win_q[issue_slot].phase;
+  assign run_fill = framer_fill[issue_slot][run_phase];
+  assign run_closed = framer_closed[issue_slot][run_phase];
+  assign run_issue = issuing_q[issue_slot] && step_ready(run_step, run_fill, run_closed);
+
+  assign launch_step = sched_win.first ? DET_STEP_W'(DET_FIRST_STEP) : '0;
+  assign launch_fill = framer_fill[issue_slot][sched_win.phase];
+  assign launch_closed = framer_closed[issue_slot][sched_win.phase];
+  assign launch_issue = step_ready(launch_step, launch_fill, launch_closed);
+
+  assign issue = launch_now ? launch_issue : run_issue;
+  assign issue_shift = launch_now ? sched_win.llr_shift : win_q[issue_slot].llr_shift;
+  assign issue_phase = launch_now ? sched_win.phase : run_phase;
+  assign issue_step = launch_now ? launch_step : run_step;
+  assign issue_step_next = launch_now ? launch_step + 1'b1 : run_step + 1'b1;
+  assign issue_descending = launch_now ? !descending_q[issue_slot] : descending_q[issue_slot];
+
+  always_comb begin
+    if (launch_now) begin
+      request_d = bm_request(
+        launch_issue,
+        sched_win.bank,
+        launch_step,
+        launch_fill,
+        launch_closed,
+        slot_start_y[issue_slot][sched_win.first]
+      );
+    end else begin
+      request_d = bm_request(run_issue, win_q[issue_slot].bank, run_step, run_fill, run_closed,
+                             slot_y[issue_slot]);
     end
   end
 
@@ -143,18 +181,19 @@ module swr_det_engine
   logic [DET_MEM_ADDR_W-1:0] row_addr_q;
 
   always_comb begin
-    tag_d             = '0;
-    tag_d.valid       = issue;
-    tag_d.slot        = issue_slot;
-    tag_d.start       = launch_now || !started_q[issue_slot];
+    tag_d = '0;
+    tag_d.valid = issue;
+    tag_d.slot = issue_slot;
+    tag_d.start = launch_now || !started_q[issue_slot];
     tag_d.known_state = launch_now ? sched_win.first : win_q[issue_slot].first;
     tag_d.start_state = launch_now ? sched_win.start_state : win_q[issue_slot].start_state;
-    tag_d.last        = issue_step == DET_STEP_W'(LAST_STEP);
-    tag_d.descending  = issue_descending;
-    tag_d.phase       = issue_phase;
-    tag_d.row_en      = issue_step >= DET_STEP_W'(DET_ROW_STEP);
-    tag_d.shift       = issue_shift;
-    tag_d.addr        = det_row_addr(issue_slot, issue_descending, issue_step);
+    tag_d.last = !launch_now && (run_step == DET_STEP_W'(LAST_STEP));
+    tag_d.descending = issue_descending;
+    tag_d.phase = issue_phase;
+    tag_d.row_en = !launch_now && (run_step >= DET_STEP_W'(DET_ROW_STEP));
+    tag_d.shift = issue_shift;
+    tag_d.addr = launch_now ? det_row_addr(issue_slot, issue_descending, launch_step) :
+        det_row_addr(issue_slot, issue_descending, run_step);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,18 +242,20 @@ module swr_det_engine
 
   // ACS
   det_pm_set_t select_pm;
+  det_pm_set_t held_pm;
   det_row_t row;
 
   swr_det_acs u_acs (
-      .clk             (clk),
-      .add_en          (tag_q[TAG_STAGES-1].valid),
-      .engine_acs_pm   (add_pm),
-      .ddnp_det_bm     (ddnp_det_bm),
-      .select_en       (add_tag_q.valid),
-      .acs_engine_pm   (select_pm),
-      .diff_en         (select_row_q),
-      .engine_acs_shift(select_shift_q),
-      .acs_engine_row  (row)
+      .clk               (clk),
+      .add_en            (tag_q[TAG_STAGES-1].valid),
+      .engine_acs_pm     (add_pm),
+      .ddnp_det_bm       (ddnp_det_bm),
+      .select_en         (add_tag_q.valid),
+      .acs_engine_pm     (select_pm),
+      .acs_engine_held_pm(held_pm),
+      .diff_en           (select_row_q),
+      .engine_acs_shift  (select_shift_q),
+      .acs_engine_row    (row)
   );
 
   // SLOT REGISTERS
@@ -238,7 +279,7 @@ module swr_det_engine
       end
       if (issue) begin
         started_q[issue_slot] <= 1'b1;
-        step_q[issue_slot] <= issue_step + 1'b1;
+        step_q[issue_slot] <= issue_step_next;
         if (tag_d.last) begin
           issuing_q[issue_slot] <= 1'b0;
         end
@@ -291,13 +332,13 @@ module swr_det_engine
   logic [3:0][DET_PM_W-1:0] group_pm;
   logic [3:0][3:0] group_state;
 
+  // The ACS still holds the metrics of the last compare-select in the cycle
+  // after it, which are those of the ending slot, so no slot select is needed.
   always_comb begin
-    det_pm_set_t end_pm;
-    end_pm = pm_q[end_slot_q];
     for (int group = 0; group < 4; group++) begin
       logic [1:0] pick;
-      pick = best_of_four(end_pm[group*4+:4]) [1:0];
-      group_pm[group] = end_pm[group*4+32'(pick)];
+      pick = best_of_four(held_pm[group*4+:4]) [1:0];
+      group_pm[group] = held_pm[group*4+32'(pick)];
       group_state[group] = {2'(group), pick};
     end
   end

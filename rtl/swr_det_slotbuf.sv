@@ -3,11 +3,12 @@ module swr_det_slotbuf
   import swr_pkg::*;
   import swr_det_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic [   DET_POS-1:0]                framer_slot_mask,
-    input  logic [   DET_POS-1:0][DET_SMP_W-1:0] framer_slot_data,
-    input  logic [DET_STEP_W-1:0]                engine_slot_step,
-    output logic [           3:0][DET_SMP_W-1:0] slot_engine_y
+    input  logic                                                clk,
+    input  logic [   DET_POS-1:0]                               framer_slot_mask,
+    input  logic [   DET_POS-1:0][DET_SMP_W-1:0]                framer_slot_data,
+    input  logic [DET_STEP_W-1:0]                               engine_slot_step,
+    output logic [           3:0][DET_SMP_W-1:0]                slot_engine_y,
+    output logic [           1:0][          3:0][DET_SMP_W-1:0] slot_engine_start_y
 );
 
   localparam int unsigned PAIRS = DET_POS / 2;
@@ -46,5 +47,11 @@ module swr_det_slotbuf
   assign newer_pair = pair[DET_STEP_W'(engine_slot_step+1'b1)];
 
   assign slot_engine_y = {newer_pair, older_pair};
+
+  // LAUNCH READ
+  // A window starts at step 0, or at the first step after the warm-up when it
+  // is the first of its sector. Both are read at fixed places for the launch.
+  assign slot_engine_start_y[0] = {pair[1], pair[0]};
+  assign slot_engine_start_y[1] = {pair[DET_FIRST_STEP+1], pair[DET_FIRST_STEP]};
 
 endmodule
