@@ -17,38 +17,49 @@ module swr_ddnp_lane
   typedef logic [DDNP_SQ_W-1:0] sq_t;
   typedef logic [DDNP_PROD_W-1:0] prod_t;
 
-  typedef ddnp_taps_t [SWR_PATTERNS-1:0] taps_t;
   typedef ddnp_c_t [SWR_PATTERNS-1:0] cs_t;
   typedef logic [SWR_PATTERNS-1:0][7:0] bytes_t;
 
 
   // STAGE 1: TAP PRODUCTS
-  ddnp_mults_t                  req_mults[         3];
-  taps_t                        taps_s0;
-  pp_t                          pp1_d    [DDNP_TERMS];
-  pp_t                          pp2_d    [DDNP_TERMS];
+  // The tap digits of every bank are decoded from the table, so the request's
+  // bank only selects decoded digits.
+  ddnp_tap_pick_t [   SWR_BANKS-1:0][SWR_PATTERNS-1:0][1:0] bank_picks;
+  ddnp_tap_pick_t [SWR_PATTERNS-1:0][             1:0]      picks_s0;
 
-  logic                         valid_s1;
-  logic        [SWR_BANK_W-1:0] bank_s1;
-  logic        [           1:0] zero_s1;
-  logic signed [   SWR_Y_W-1:0] y0_s1    [         2];
-  pp_t                          pp1_s1   [DDNP_TERMS];
-  pp_t                          pp2_s1   [DDNP_TERMS];
+  ddnp_mults_t                                              req_mults  [         3];
+  ddnp_mults_t                                              req_negs   [         3];
+  pp_t                                                      pp1_d      [DDNP_TERMS];
+  pp_t                                                      pp2_d      [DDNP_TERMS];
+
+  logic                                                     valid_s1;
+  logic           [  SWR_BANK_W-1:0]                        bank_s1;
+  logic           [             1:0]                        zero_s1;
+  logic signed    [     SWR_Y_W-1:0]                        y0_s1      [         2];
+  pp_t                                                      pp1_s1     [DDNP_TERMS];
+  pp_t                                                      pp2_s1     [DDNP_TERMS];
 
   always_comb begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      for (int p = 0; p < SWR_PATTERNS; p++) begin
+        bank_picks[b][p][0] = ddnp_tap_pick(work[b].taps[p].w1);
+        bank_picks[b][p][1] = ddnp_tap_pick(work[b].taps[p].w2);
+      end
+    end
     case (det_ddnp_bm_req.bank)
-      2'd1: taps_s0 = work[1].taps;
-      2'd2: taps_s0 = work[2].taps;
-      default: taps_s0 = work[0].taps;
+      2'd1: picks_s0 = bank_picks[1];
+      2'd2: picks_s0 = bank_picks[2];
+      default: picks_s0 = bank_picks[0];
     endcase
     for (int s = 0; s < 3; s++) begin
       req_mults[s] = ddnp_multiples(det_ddnp_bm_req.y[s]);
+      req_negs[s]  = ddnp_negated_multiples(det_ddnp_bm_req.y[s]);
     end
     for (int p = 0; p < SWR_PATTERNS; p++) begin
-      pp1_d[p]              = ddnp_tap_mul(taps_s0[p].w1, req_mults[1]);
-      pp2_d[p]              = ddnp_tap_mul(taps_s0[p].w2, req_mults[0]);
-      pp1_d[p+SWR_PATTERNS] = ddnp_tap_mul(taps_s0[p].w1, req_mults[2]);
-      pp2_d[p+SWR_PATTERNS] = ddnp_tap_mul(taps_s0[p].w2, req_mults[1]);
+      pp1_d[p]              = ddnp_tap_mul(picks_s0[p][0], req_mults[1], req_negs[1]);
+      pp2_d[p]              = ddnp_tap_mul(picks_s0[p][1], req_mults[0], req_negs[0]);
+      pp1_d[p+SWR_PATTERNS] = ddnp_tap_mul(picks_s0[p][0], req_mults[2], req_negs[2]);
+      pp2_d[p+SWR_PATTERNS] = ddnp_tap_mul(picks_s0[p][1], req_mults[1], req_negs[1]);
     end
   end
 

@@ -76,33 +76,64 @@ package swr_ddnp_pkg;
     return m;
   endfunction
 
-  function automatic logic signed [DDNP_PP_W-1:0] ddnp_digit(input logic signed [4:0] d,
-                                                             input ddnp_mults_t m);
+  // A radix-16 digit of a tap as its sign and a one-hot magnitude 0 to 8. The
+  // digits are decoded from the table before the bank select, and the negated
+  // multiples are formed beside the multiples, so that a digit only picks one.
+  typedef struct packed {
+    logic       neg;
+    logic [8:0] pick;
+  } ddnp_pick_t;
+
+  typedef struct packed {
+    ddnp_pick_t high;
+    ddnp_pick_t low;
+  } ddnp_tap_pick_t;
+
+  function automatic ddnp_pick_t ddnp_pick_of(input logic signed [4:0] d);
+    ddnp_pick_t p;
     logic [3:0] mag;
-    logic signed [DDNP_PP_W-1:0] sel;
-    mag = d[4] ? 4'(-d) : 4'(d);
-    case (mag)
-      4'd0: sel = DDNP_PP_W'(m[0]);
-      4'd1: sel = DDNP_PP_W'(m[1]);
-      4'd2: sel = DDNP_PP_W'(m[2]);
-      4'd3: sel = DDNP_PP_W'(m[3]);
-      4'd4: sel = DDNP_PP_W'(m[4]);
-      4'd5: sel = DDNP_PP_W'(m[5]);
-      4'd6: sel = DDNP_PP_W'(m[6]);
-      4'd7: sel = DDNP_PP_W'(m[7]);
-      4'd8: sel = DDNP_PP_W'(m[8]);
-      default: sel = '0;
-    endcase
-    return d[4] ? -sel : sel;
+    mag    = d[4] ? 4'(-d) : 4'(d);
+    p.neg  = d[4];
+    p.pick = 9'(1) << mag;
+    return p;
+  endfunction
+
+  function automatic ddnp_tap_pick_t ddnp_tap_pick(input logic signed [DDNP_TAP_W-1:0] w);
+    ddnp_tap_pick_t t;
+    t.low  = ddnp_pick_of(signed'({w[3], w[3:0]}));
+    t.high = ddnp_pick_of(5'(signed'(w[7:4])) + signed'({4'b0, w[3]}));
+    return t;
+  endfunction
+
+  function automatic ddnp_mults_t ddnp_negated_multiples(input logic signed [SWR_Y_W-1:0] y);
+    ddnp_mults_t n;
+    ddnp_mult_t  y1;
+    y1   = DDNP_MULT_W'(y);
+    n[0] = '0;
+    n[1] = -y1;
+    n[2] = -(y1 <<< 1);
+    n[3] = -y1 - (y1 <<< 1);
+    n[4] = -(y1 <<< 2);
+    n[5] = -y1 - (y1 <<< 2);
+    n[6] = -(y1 <<< 1) - (y1 <<< 2);
+    n[7] = y1 - (y1 <<< 3);
+    n[8] = -(y1 <<< 3);
+    return n;
+  endfunction
+
+  function automatic logic signed [DDNP_PP_W-1:0] ddnp_digit(
+      input ddnp_pick_t p, input ddnp_mults_t m, input ddnp_mults_t n);
+    ddnp_mult_t value;
+    value = '0;
+    for (int k = 0; k < 9; k++) begin
+      value = value | ({DDNP_MULT_W{p.pick[k]}} & (p.neg ? n[k] : m[k]));
+    end
+    return DDNP_PP_W'(value);
   endfunction
 
   function automatic logic signed [DDNP_PP_W-1:0] ddnp_tap_mul(
-      input logic signed [DDNP_TAP_W-1:0] w, input ddnp_mults_t m);
-    logic signed [4:0] low;
-    logic signed [4:0] high;
-    low  = signed'({w[3], w[3:0]});
-    high = 5'(signed'(w[7:4])) + signed'({4'b0, w[3]});
-    return (ddnp_digit(high, m) <<< 4) + ddnp_digit(low, m);
+      input ddnp_tap_pick_t t, input ddnp_mults_t m, input ddnp_mults_t n);
+    return (ddnp_digit(t.high, m, n) <<< 4) + ddnp_digit(t.low, m, n);
   endfunction
 
 endpackage
