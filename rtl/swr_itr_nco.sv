@@ -127,8 +127,10 @@ module swr_itr_nco
   swr_itr_bit_t                      acq_bits_next;
   logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
   logic signed  [        DeltaW-1:0] delta_next;
-  logic signed  [ SWR_ITR_UPD_W+1:0] freq_sum;
+  logic signed  [SWR_ITR_FREQ_W-1:0] freq_sum;  // low bits, used inside the bounds
   logic signed  [SWR_ITR_FREQ_W-1:0] freq_next;
+  logic signed  [ SWR_ITR_UPD_W+2:0] freq_over;
+  logic signed  [ SWR_ITR_UPD_W+2:0] freq_under;
 
   assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
   assign load = !loaded_q && (acq_bits_next >= swr_itr_bit_t'(LoadBit));
@@ -171,14 +173,21 @@ module swr_itr_nco
   always_comb begin
     delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) +
                 (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
-    freq_sum = (SWR_ITR_UPD_W + 2)'(freq_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_freq_pre) +
-               (SWR_ITR_UPD_W + 2)'(loop_nco_freq_trk);
+    freq_sum = freq_q + SWR_ITR_FREQ_W'(loop_nco_freq_pre) + SWR_ITR_FREQ_W'(loop_nco_freq_trk);
+    // Both bounds of the loop's sum are tested as sums of their own, beside
+    // freq_sum and not behind it.
+    freq_over = (SWR_ITR_UPD_W + 3)'(freq_q) + (SWR_ITR_UPD_W + 3)'(loop_nco_freq_pre) +
+        (SWR_ITR_UPD_W + 3)'(loop_nco_freq_trk) - (SWR_ITR_UPD_W + 3)'(1 << (SWR_ITR_FREQ_W - 1));
+    freq_under = (SWR_ITR_UPD_W + 3)'(freq_q) + (SWR_ITR_UPD_W + 3)'(loop_nco_freq_pre) +
+        (SWR_ITR_UPD_W + 3)'(loop_nco_freq_trk) - (SWR_ITR_UPD_W + 3)'(freq_low_q);
     if (load && acq_nco_enable) begin
       delta_next = sat_delta((SWR_ITR_UPD_W + 2)'(acq_nco_step));
       freq_next  = sat_freq((SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
     end else begin
       delta_next = sat_delta(delta_sum);
-      freq_next  = sat_freq(freq_sum, freq_low_q);
+      if (freq_over >= 0) freq_next = SWR_ITR_FREQ_W'((1 << (SWR_ITR_FREQ_W - 1)) - 1);
+      else if (freq_under < 0) freq_next = SWR_ITR_FREQ_W'(freq_low_q);
+      else freq_next = freq_sum;
     end
   end
 
