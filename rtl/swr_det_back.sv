@@ -268,20 +268,25 @@ module swr_det_back
 
   logic [1:0][DET_REL_W-1:0] bit_rel;
 
-  // Minimum over the states whose bit differs from the ML state's, as a tree
+  // Minimum over the states whose bit differs from the ML state's. Both halves
+  // are reduced as trees from the registers, and the ML state only picks one.
   always_comb begin
     for (int age = 0; age < 2; age++) begin
-      det_rel_t [SWR_STATES-1:0] level;
-      for (int state = 0; state < SWR_STATES; state++) begin
-        level[state] = (4'(state) >> (3 - age)) % 2 != (ml_q >> (3 - age)) % 2 ? rel_q[state] :
-            det_rel_t'(DET_REL_MAX);
-      end
-      for (int width = SWR_STATES / 2; width >= 1; width = width / 2) begin
-        for (int index = 0; index < width; index++) begin
-          level[index] = rel_min(level[2*index], level[2*index+1]);
+      det_rel_t [1:0] half_min;
+      for (int value = 0; value < 2; value++) begin
+        det_rel_t [SWR_STATES/2-1:0] level;
+        // index k of the half is the state with the bit inserted at 3 - age
+        for (int k = 0; k < SWR_STATES / 2; k++) begin
+          level[k] = rel_q[((k>>(3-age))<<(4-age))|(value<<(3-age))|(k%(1<<(3-age)))];
         end
+        for (int width = SWR_STATES / 4; width >= 1; width = width / 2) begin
+          for (int index = 0; index < width; index++) begin
+            level[index] = rel_min(level[2*index], level[2*index+1]);
+          end
+        end
+        half_min[value] = level[0];
       end
-      bit_rel[age] = level[0];
+      bit_rel[age] = ml_q[3-age] ? half_min[0] : half_min[1];
     end
   end
 
