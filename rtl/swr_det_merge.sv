@@ -91,26 +91,39 @@ module swr_det_merge
   logic window_phase;
   logic window_ready;
   logic [DET_NBITS_W-1:0] window_bits;
-  logic [DET_WORDS_W-1:0] window_words;
   logic [DET_NBITS_W-1:0] bits_left;
   logic [3:0] lanes;
   logic emit_data;
   logic emit_close;
   logic window_end;
   logic [DET_DELAY_ADDR_W-1:0] word_ptr;
+  logic [DET_DELAY_ADDR_W-1:0] ptr_after;
+  logic [DET_DELAY_ADDR_W-1:0] start_after;
+  logic [DET_DELAY_ADDR_W-1:0] word_ptr_after;
 
+  function automatic logic [DET_DELAY_ADDR_W-1:0] delay_next(
+      input logic [DET_DELAY_ADDR_W-1:0] addr);
+    return (32'(addr) == DET_DELAY_WORDS - 1) ? '0 : addr + 1'b1;
+  endfunction
+
+  // A window has ceil(bits / 8) words, so word w is sent while 8w < bits and is
+  // the last when bits <= 8w + 8. Comparing the bits against the shifted count
+  // keeps the rounding add off the path from the queue head. The next delay
+  // address is formed for both sources of the word's address before the choice.
   always_comb begin
-    window_phase = head_valid && head.has_window && !window_done_q;
-    window_ready = ready_padded[head.slot];
-    window_bits  = nbits_padded[head.slot];
-    window_words = DET_WORDS_W'((32'(window_bits) + 7) >> 3);
-    bits_left    = window_bits - {word_q[DET_WORDS_W-2:0], 3'b000};
-    lanes        = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
-    emit_data    = window_phase && window_ready && (word_q < window_words);
-    window_end   = window_phase && window_ready && (32'(word_q) + 1 >= 32'(window_words));
-    emit_close   = head_valid && head.has_close && !window_phase;
-    pop          = (window_end && !head.has_close) || emit_close;
-    word_ptr     = (head.win.first && (word_q == '0)) ? head.delay_addr : ptr_q;
+    window_phase   = head_valid && head.has_window && !window_done_q;
+    window_ready   = ready_padded[head.slot];
+    window_bits    = nbits_padded[head.slot];
+    bits_left      = window_bits - {word_q[DET_WORDS_W-2:0], 3'b000};
+    lanes          = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
+    emit_data      = window_phase && window_ready && (32'(word_q) * 8 < 32'(window_bits));
+    window_end     = window_phase && window_ready && (32'(window_bits) <= 32'(word_q) * 8 + 8);
+    emit_close     = head_valid && head.has_close && !window_phase;
+    pop            = (window_end && !head.has_close) || emit_close;
+    word_ptr       = (head.win.first && (word_q == '0)) ? head.delay_addr : ptr_q;
+    ptr_after      = delay_next(ptr_q);
+    start_after    = delay_next(head.delay_addr);
+    word_ptr_after = (head.win.first && (word_q == '0)) ? start_after : ptr_after;
   end
 
   always_comb begin
@@ -129,7 +142,7 @@ module swr_det_merge
     end else begin
       if (emit_data) begin
         word_q        <= word_q + 1'b1;
-        ptr_q         <= (32'(word_ptr) == DET_DELAY_WORDS - 1) ? '0 : word_ptr + 1'b1;
+        ptr_q         <= word_ptr_after;
         sector_open_q <= 1'b1;
       end
       if (window_end) begin
