@@ -25,6 +25,8 @@ module swr_eq
   localparam int unsigned LevelW = 11;
   localparam int unsigned TgtProdW = SWR_TGT_W + LevelW;
   localparam int unsigned ExpectW = TgtProdW + 2;
+  localparam int unsigned TgtLowW = SWR_TGT_W / 2;
+  localparam int unsigned PartW = SWR_TGT_W - TgtLowW + LevelW + 1;
 
   typedef logic signed [SWR_FIR_W-1:0] coef_t;
   typedef logic signed [SWR_TGT_W-1:0] tgt_t;
@@ -34,7 +36,7 @@ module swr_eq
   typedef logic signed [ThreshW-1:0] thresh_t;
   typedef logic signed [ShiftW-1:0] shift_t;
   typedef logic signed [LevelW-1:0] level_t;
-  typedef logic signed [TgtProdW-1:0] tgt_prod_t;
+  typedef logic signed [PartW-1:0] part_t;
   typedef swr_z_t [WindowLen-1:0] window_t;
   typedef swr_y_t [SWR_LANES-1:0] y_lanes_t;
   typedef tgt_t [SWR_TGT_TAPS-1:0] target_t;
@@ -404,8 +406,11 @@ module swr_eq
   logic [SWR_LANES-1:0] ahat_t;
   window_t window_t_q;
   level_t [SWR_LANES-1:0] level_t_q;
-  tgt_prod_t [SWR_LANES-1:0] first_t;
-  tgt_prod_t [SWR_LANES-1:0] second_t;
+  // The target taps are split in halves, whose products with the levels are
+  // registered apart and added in the error sum, so each multiply is short
+  // behind the fan-out of the target registers. Index 1 is the upper half.
+  part_t [SWR_LANES-1:0][1:0] first_t;
+  part_t [SWR_LANES-1:0][1:0] second_t;
   logic [1:0] history_t;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,9 +426,11 @@ module swr_eq
       window_t_q <= window_x;
       history_t  <= history_x;
       for (int n = 0; n < SWR_LANES; n++) begin
-        level_t_q[n] <= levels_x[n+2];
-        first_t[n]   <= target_x[0] * levels_x[n+1];
-        second_t[n]  <= target_x[1] * levels_x[n];
+        level_t_q[n]   <= levels_x[n+2];
+        first_t[n][1]  <= signed'(target_x[0][SWR_TGT_W-1:TgtLowW]) * levels_x[n+1];
+        first_t[n][0]  <= signed'({1'b0, target_x[0][TgtLowW-1:0]}) * levels_x[n+1];
+        second_t[n][1] <= signed'(target_x[1][SWR_TGT_W-1:TgtLowW]) * levels_x[n];
+        second_t[n][0] <= signed'({1'b0, target_x[1][TgtLowW-1:0]}) * levels_x[n];
       end
     end
   end
@@ -436,7 +443,9 @@ module swr_eq
       logic signed [ ExpectW-1:0] expect_sum;
       logic signed [ExpectW-13:0] expected;
       logic signed [ExpectW-12:0] diff;
-      expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + ExpectW'(first_t[n]) + ExpectW'(second_t[n]);
+      expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + (ExpectW'(first_t[n][1]) <<< TgtLowW) +
+          ExpectW'(first_t[n][0]) + (ExpectW'(second_t[n][1]) <<< TgtLowW) +
+          ExpectW'(second_t[n][0]);
       expected = (ExpectW - 12)'((expect_sum + ExpectW'(2048)) >>> 12);
       diff = (ExpectW - 11)'(y_t[n]) - (ExpectW - 11)'(expected);
       if (ctl_t.empty) err_c[n] = '0;
