@@ -76,12 +76,12 @@ package swr_ddnp_pkg;
     return m;
   endfunction
 
-  // A radix-16 digit of a tap as its sign and a one-hot magnitude 0 to 8. The
-  // digits are decoded from the table before the bank select, and the negated
-  // multiples are formed beside the multiples, so that a digit only picks one.
+  // A radix-16 digit of a tap as its sign and magnitude 0 to 8. The digits are
+  // formed from the table before the bank select, and the negated multiples
+  // beside the multiples, so that a digit only picks one value.
   typedef struct packed {
     logic       neg;
-    logic [8:0] pick;
+    logic [3:0] mag;
   } ddnp_pick_t;
 
   typedef struct packed {
@@ -91,10 +91,8 @@ package swr_ddnp_pkg;
 
   function automatic ddnp_pick_t ddnp_pick_of(input logic signed [4:0] d);
     ddnp_pick_t p;
-    logic [3:0] mag;
-    mag    = d[4] ? 4'(-d) : 4'(d);
-    p.neg  = d[4];
-    p.pick = 9'(1) << mag;
+    p.neg = d[4];
+    p.mag = d[4] ? 4'(-d) : 4'(d);
     return p;
   endfunction
 
@@ -126,7 +124,7 @@ package swr_ddnp_pkg;
     ddnp_mult_t value;
     value = '0;
     for (int k = 0; k < 9; k++) begin
-      value = value | ({DDNP_MULT_W{p.pick[k]}} & (p.neg ? n[k] : m[k]));
+      if (p.mag == 4'(k)) value = p.neg ? n[k] : m[k];
     end
     return DDNP_PP_W'(value);
   endfunction
