@@ -86,7 +86,10 @@ module swr_itr_nco
   swr_itr_pos_t [            Due-1:0]                    instant;
   logic         [            Due-1:0]                    due;
   logic         [SWR_ITR_COUNT_W-1:0]                    count;
+  swr_itr_pos_t [            Due-1:0]                    instant_left;
+  logic         [            Due-1:0]                    instant_behind;
   swr_itr_pos_t                                          pos_next;
+  logic                                                  pos_behind;
 
   always_comb begin
     for (int j = 0; j < Due; j++) begin
@@ -97,7 +100,14 @@ module swr_itr_nco
     for (int j = 0; j < SWR_LANES; j++) begin
       count = count + SWR_ITR_COUNT_W'(due[j]);
     end
-    pos_next = instant[count] - WordLen;
+    // Each instant is also formed less one word, with its carry-limit test, so
+    // the count only selects the next position and the overrun.
+    for (int j = 0; j < Due; j++) begin
+      instant_left[j]   = pos_q + SWR_ITR_POS_W'(delta_q) + swr_itr_pos_t'(jt_q[j]) - WordLen;
+      instant_behind[j] = instant_left[j] < CarryLimit;
+    end
+    pos_next   = instant_left[count];
+    pos_behind = instant_behind[count];
   end
 
   // TAU AND ITS MULTIPLES
@@ -240,15 +250,14 @@ module swr_itr_nco
       nco_window_erase <= '0;
       nco_overrun      <= 1'b0;
     end else begin
-      nco_slot.valid <= seq_nco_decide || seq_nco_sos || (seq_nco_flush != SWR_ITR_FLUSH_NONE);
-      nco_slot.sos <= seq_nco_sos;
-      nco_slot.epoch <= epoch_q;
-      nco_slot.count <= seq_nco_decide ? count : '0;
+      nco_slot.valid   <= seq_nco_decide || seq_nco_sos || (seq_nco_flush != SWR_ITR_FLUSH_NONE);
+      nco_slot.sos     <= seq_nco_sos;
+      nco_slot.epoch   <= epoch_q;
+      nco_slot.count   <= seq_nco_decide ? count : '0;
       nco_slot.acq_bit <= acq_bits_q;
-      nco_slot.sector <= seq_nco_sector;
-      nco_overrun      <= seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) &&
-                          (pos_next < CarryLimit);
-      if (seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && (pos_next < CarryLimit)) begin
+      nco_slot.sector  <= seq_nco_sector;
+      nco_overrun      <= seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && pos_behind;
+      if (seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && pos_behind) begin
         nco_slot.flush <= SWR_ITR_FLUSH_OVERRUN;
       end else begin
         nco_slot.flush <= seq_nco_flush;
