@@ -95,7 +95,10 @@ Two timings are reported, and we read them differently:
   450 ps below the estimate, so we use it to rank units and find paths, not
   to sign off.
 
-Figures from ``make synth`` on the default build:
+Figures from ``make synth`` on the default build, after the timing fixes
+below. The column before gives the worst slack of the run before those fixes,
+on RTL that still had the earlier acquisition and detector framer, so the
+swr_itr and swr_det figures also move with those changes.
 
 .. list-table::
    :header-rows: 1
@@ -104,89 +107,117 @@ Figures from ``make synth`` on the default build:
      - Cells
      - Area (um2)
      - Worst slack, ideal clocks (ps)
+     - Before the fixes (ps)
    * - swr_fe
-     - 9,661
-     - 1,401.3
-     - -205.7
+     - 9,602
+     - 1,400.1
+     - -207.1
+     - -120.0
    * - swr_tad
-     - 1,769
-     - 261.8
-     - -26.3
+     - 1,745
+     - 260.7
+     - -21.6
+     - -46.2
    * - swr_itr
-     - 80,521
-     - 11,642.4
-     - -259.3
+     - 131,590
+     - 18,643.4
+     - -225.7
+     - -269.3
    * - swr_eq
-     - 50,000
-     - 7,215.9
-     - -172.2
+     - 50,982
+     - 7,411.6
+     - -195.1
+     - -259.2
    * - swr_det
-     - 279,814
-     - 56,185.4
-     - -65.8
+     - 308,521
+     - 57,751.8
+     - -210.5
+     - -211.8
    * - swr_ddnp
-     - 451,488
-     - 62,054.3
-     - -337.6
+     - 498,988
+     - 66,259.9
+     - -397.2
+     - -321.4
    * - swr_lts
-     - 34,618
-     - 4,799.6
-     - -297.7
+     - 34,861
+     - 4,829.0
+     - -273.2
+     - -277.8
    * - swr_mon
-     - 9,477
-     - 1,454.5
-     - 342.1
+     - 9,435
+     - 1,449.8
+     - 290.5
+     - 276.2
    * - swr_cfg
-     - 42,709
-     - 7,499.2
-     - 237.2
+     - 46,572
+     - 7,725.1
+     - 300.6
+     - 128.4
    * - swr_out
-     - 10,397
-     - 31,987.3
-     - 327.2
+     - 10,569
+     - 31,996.6
+     - 317.8
+     - -28.5
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
+     - 1,880.7
    * - swr_top, own logic
-     - 6,600
-     - 331.6
-     - 194.8
+     - 6,714
+     - 342.3
+     - 426.5
+     - 79.1
    * - Total
-     - 977,057
-     - 184,834.1
-     - -337.6
+     - 1,109,582
+     - 198,070.9
+     - -397.2
+     - -321.4
 
-The design holds 143,925 register bits. Macros are counted as cells, and their
+The design holds 149,101 register bits. Macros are counted as cells, and their
 area is included (30,271 um2 of the output unit's area and 15,411 um2 of the
 detector's is macro area).
 
-By the layout estimate the clock is missed by 55 ps (2.6 %). The latest path
-is in the LTS loop (``u_lts/loop_shift`` to ``u_lts/step_u2_value``). The run
-before the defect detector and the present memory tiling missed by 131 ps, at a
-block-B product of the frequency acquisition in swr_itr
-(``u_itr/u_acq/gain_s_q`` to ``u_itr/u_acq/prod_bs_q``). That is a 6 by 23 bit
-multiply registered on its own, whose final adder synthesis builds as a ripple
-chain of about 1.4 ns, and with ideal clocks the acquisition products are still
-within about 90 ps of the worst endpoint.
+By the layout estimate the clock is missed by 199 ps (9.6 %), against 81 ps in
+the run before the fixes. The latest path is in the LTS loop
+(``u_lts/loop_shift`` to ``u_lts/step_u2_value``), as it was before. The two
+runs between them missed by 129 ps and 223 ps with the latest path in the
+acquisition (``u_itr/u_acq/u_coef`` to ``rt_q``), so the figure is set by
+units outside these fixes and moves by about 100 ps from run to run. Inside
+the units below, the estimate's module paths give:
 
-These figures and the paths named below predate the acquisition that the
-timing-recovery chapter now describes, which was restructured since (see
-Timing recovery alone). The full run has not been repeated.
+.. list-table::
+   :header-rows: 1
 
-The estimate moves with changes far from its latest path. With the same
-timing-recovery RTL, but an earlier detector and front end, it missed by only
-22 ps, and its
-latest path was the reference step (``bank_r0_late_q`` to ``bank_r1_q``). A
-change in one unit can therefore shift the figure by about 100 ps, and a
-single run does not rank two close paths reliably.
+   * - Path by the estimate
+     - Before (ps)
+     - After (ps)
+   * - Branch-metric request to the first-stage products, inside swr_ddnp's
+       lane
+     - 0.8
+     - 8.4
+   * - Framer slot masks to the slot buffers, the engine's share of the period
+     - -33.5
+     - -10.1
+   * - Engine registers to the engine's border (``back_merge_nbits``,
+       ``engine_busy``)
+     - -15.9
+     - -15.1
+   * - Branch-metric request across the border from swr_det to swr_ddnp
+     - -7.0
+     - -6.5
+
+The ideal-clock figures of the same RTL move by up to 200 ps between runs where
+large nets are left unbuffered. The DDNP lane's first stage showed -200.0 ps in
+one run and -397.2 ps in the next, with the same lane RTL but for the width of
+the decoded digits, while the estimate met it in both.
 
 Timing fixes
 ------------
 
 The paths below limited the clock before these changes. Every change keeps the
-cycle behaviour of every port, and the detector and timing-recovery testbenches
-pass unchanged.
+cycle behaviour of every port, and the testbenches of the changed units pass
+unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -224,9 +255,89 @@ pass unchanged.
        count selected by the sync decision.
      - -221.7
      - better than -143
+   * - Equalizer taps into the FIR products (``u_first_hold/ctl_q`` to
+       ``prod_p``)
+     - The taps of the next emit are selected a cycle ahead from the state's
+       next value into ``coef_use_q``, and the look-ahead products are cleared
+       after the multiply instead of gating its input.
+     - -259.2
+     - -141.3 and -134.2 in the two runs before the last, better than -181 in
+       the last
+   * - Equalizer target products (``target_x`` to ``first_t``, ``second_t``)
+     - The target taps are split in halves whose products with the levels are
+       registered apart and added in the error sum.
+     - -157.9
+     - better than -181
+   * - Equalizer target update (``tgt_g3`` to ``tgt_out_q``) and class shifts
+       (``u_second_hold/ctl_q`` to ``levels_x``)
+     - The gradient shifts move into the sum stage. The target accumulators
+       and the class estimates of the word's bank are selected a cycle ahead
+       from their next values.
+     - -88.4, -3.6 (unit alone)
+     - 139.3, 204.0 (unit alone)
+   * - Timing-loop products (``u_sync/cap_err_q`` to ``u_loop/term_q``)
+     - The loop forms ``err_(k-1) y_k - err_k y_(k-1)``, the same value, and
+       registers both products in the capture cycle, so the term stage only
+       subtracts.
+     - -233.8
+     - better than -181
+   * - NCO frequency and position (``freq_q``, ``pos_q``, ``nco_slot``,
+       ``nco_overrun``)
+     - The frequency bounds are tested as sums of their own beside the loop's
+       sum. Every instant is also formed less one word, with its carry-limit
+       test, so the due count only selects.
+     - -228.5, -178.0
+     - better than -181
+   * - Scheduler launch into the branch-metric request (``u_sched/read_ptr_q``
+       to ``det_ddnp_bm_req``, ``step_q``)
+     - The request is formed for the running window and for a window launched
+       in the cycle, and the launch only selects. A launch reads the slot
+       buffer at its two fixed start steps.
+     - -215.3 (unit alone)
+     - better than -181
+   * - Engine end metrics (``end_slot_q`` to ``best_pm_q``)
+     - The best-end search reads the metrics that the ACS holds for its
+       difference stage.
+     - -206.0
+     - better than -181
+   * - Backward reliabilities into the reorder buffer (``ml_q`` to
+       ``reorder_q``)
+     - Both halves of the reliabilities are reduced as trees before the ML
+       state picks one.
+     - -227.2
+     - better than -181
+   * - Merge queue head to the delay pointer (``read_ptr_q`` to ``ptr_q``)
+     - The window's bits are compared with eight times the word count, without
+       the rounding add, and the next delay address is formed for both sources.
+     - -285.9
+     - better than -181
+   * - DDNP lane request to the tap products (``det_ddnp_bm_req`` to
+       ``pp1_s1``, ``pp2_s1``)
+     - The tap digits of every bank are decoded from the table into sign and
+       magnitude before the bank select, and the negated multiples of the
+       sample are formed beside its multiples.
+     - -321.4
+     - -397.2 (-200.0 in the run before), estimate 8.4
+   * - Save-buffer count (header to ``SEQCNT``)
+     - Bit 0 is set exactly while the buffer is written, so ``first`` sets it
+       and ``last`` carries into the bits above as toggles, without an adder.
+     - -163.9 (unit alone)
+     - 14.4 (unit alone)
+   * - APB write response (``pwdata``, ``pstrb``, ``paddr`` to ``pslverr``)
+     - Writes are decoded from the setup-phase address and command fields.
+     - 79.1
+     - 426.5
+   * - Output held-beat count (store decision to ``held_q``)
+     - The count steps by toggles that the store decision only gates.
+     - -105.5 (unit alone)
+     - 45.1 (unit alone)
 
-The figures before come from the run of the first note, except for the
-slot-buffer writes, which are from a run with only the first change in.
+The figures of the first four rows come from the run of the first note,
+except for the slot-buffer writes, which are from a run with only the first
+change in. In the later rows, "before" is the run before these fixes or a run
+with only the equalizer, register-block, output and loop changes in, "unit
+alone" is ``make synth SYNTH_TOP=<unit>`` with the top-level port delays, and
+"after" is the last full run.
 "Better than" gives the least slack of the twenty worst endpoint groups, below
 which the path no longer appears. At the border to the detector engines, the
 slot-buffer paths now miss the estimate's share of the period by 1.8 ps, down
@@ -235,43 +346,66 @@ from 27.9 ps.
 Paths that still miss
 ---------------------
 
-* The branch-metric request from the detector to the first-stage products of
-  swr_ddnp (``det_ddnp_bm_req`` to ``pp1_s1`` and ``pp2_s1``), -320.3 ps with
-  ideal clocks. The estimate meets it by 0.8 ps inside the lane. We tried
-  folding the tap digits' negations into the final add. Synthesis then built
-  the lane larger and the path 190 ps slower, so the lane was kept as it was.
-* The acquisition in swr_itr, which still misses with ideal clocks when the
-  unit is synthesized alone (see Timing recovery alone).
-* Register outputs of the engines that cross module borders without logic
-  (``engine_busy``, ``back_merge_nbits`` and the branch-metric requests to
-  swr_ddnp), which the estimate gives only a share of the period (up to
-  17.8 ps short). These end at logic in the neighbouring unit and are timed
-  whole in the table above.
+The last full run lists these endpoint groups below zero with ideal clocks in
+the units of the fixes above. The flow reports only the worst twenty groups,
+which ended at -181.2 ps, so groups of these units between that and zero are
+not known from it.
 
-The front end, equalizer, configuration unit and output unit do not limit the
-clock. In an earlier run, each of them met 2,083 ps by the estimate when
-synthesized alone with the top-level port delays on every port, which
-overstates the delay of their internal inputs:
+* The DDNP lane's first stage (``det_ddnp_bm_req`` to ``pp2_s1`` and
+  ``pp1_s1``), -397.2 and -390.3 ps. The estimate meets it by 8.4 ps. The
+  request's bank still selects the decoded digits of 64 terms, and the selected
+  multiples are added in the same cycle. A further stage in the lane would
+  remove the path but adds a cycle to ``SWR_BM_LAT``, which the detector's
+  budget line, its timing checks and the reference model all count, so it was
+  not made.
+* The framer's slot-buffer writes (``framer_slot_mask`` to ``sample_q``),
+  -210.5 ps, of which the estimate gives the engine's side 10.1 ps too little.
+  The decision is made in the framer.
+* The equalizer's LMS gradient products (``fb_err`` and ``fb_window`` to
+  ``u_state/lms_g1``), -195.1 ps in the last run and 113.6 to 161.9 ps in the
+  earlier ones, and its FIR products (``coef_use_q`` to ``prod_p``), -134.2 ps
+  in the run before. Both are single multiplies behind registers that drive
+  eight lanes, where the ideal-clock timing leaves the nets unbuffered.
+* The defect detector's baseline (``half_s1`` to ``base_q``), -21.6 ps.
+* Register outputs that cross module borders without logic (``engine_busy``,
+  ``back_merge_nbits``, the branch-metric requests), which the estimate gives
+  only a share of the period (up to 15.1 ps short). These end at logic in the
+  neighbouring unit.
+
+Outside these units the DDNP lane's fourth stage (``prod_s4``, -239.2 ps), the
+DDNP adaptation and table builder (-199.5 and -190.6 ps), the LTS loop
+(-273.2 ps), the acquisition (-225.7 ps) and the front end (-207.1 ps) miss with
+ideal clocks.
+
+With the top-level port delays on every port, the units below met 2,083 ps by
+the estimate when synthesized alone (``make synth SYNTH_TOP=<unit>``). The
+equalizer's ideal-clock figure alone is set by the look-ahead samples, which
+enter its products from an input port at 30 % of the period; in the whole
+design they come from a register.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit alone
      - Estimated slack (ps)
-   * - swr_fe
+     - Worst slack, ideal clocks (ps)
+   * - swr_fe (an earlier run)
      - 5
+     - not recorded
    * - swr_eq
-     - 14
+     - 10
+     - -247.2
    * - swr_cfg
-     - 21
+     - 10
+     - 14.4
    * - swr_out
-     - 42
+     - 202
+     - 45.1
 
-In the whole design the tightest path of these units is the APB write
-response (``pwdata`` and ``pstrb`` to ``pslverr`` through the commit
-controller's error decision). It met the estimate by 35.9 ps in the run above,
-and by 1.5 ps in an earlier run with the same constraints, so layout should
-watch it. It is a path from port to port and uses both port budgets.
+The APB write response starts from the setup-phase registers (``addr_q`` to
+``pslverr``) and meets the estimate by 93.8 ps in the last run. Before, it ran
+from ``pwdata`` and ``pstrb`` through the commit controller's error decision
+and met it by 1.5 to 35.9 ps, using both port budgets.
 
 Timing recovery alone
 ---------------------
@@ -341,8 +475,9 @@ and the sums of 28 bits or more still take 2.0 to 2.2 ns with ideal clocks.
 Run time
 --------
 
-One run of the full design took 4 min 55 s of wall time, 248 s of CPU time and
-1.5 GB of memory on the team machine (8 cores, shared with other jobs). Up to
+The last run of the full design took 4 min 51 s of wall time, 273 s of CPU
+time and 1.6 GB of memory on the team machine (8 cores, shared with other
+jobs). Up to
 3 minutes of that is the per-unit and per-group path reporting. On earlier RTL,
 the highest synthesis effort took 18 min 44 s and 2.7 GB, and missed the clock
 by more than the default effort. The step is a release step and does not run
