@@ -426,9 +426,11 @@ share what does not depend on the pattern or the bit:
 * The means and both predictor products of the means are folded into ``c`` once
   per build of a copy, instead of in each lane for each request.
 * The products with ``y`` use radix-16 recoding of the 8-bit tap. The multiples
-  1 to 8 of ``y[0]``, ``y[1]`` and ``y[2]`` are formed once per step (three
-  adders per sample) and shared by the 32 patterns and by both bits, so each
-  product is two multiple selects and one add.
+  1 to 8 of ``y[0]``, ``y[1]`` and ``y[2]`` and their negations are formed once
+  per step and shared by the 32 patterns and by both bits, so each product is
+  two multiple selects and one add. The digits are decoded into sign and
+  magnitude from the table of every bank, and the request's bank selects the
+  decoded digits, so nothing but the selects and the add follows the request.
 * The table fields are read once per copy for all six lanes.
 
 The multiplies that remain per term are the 7-bit square and the 14 by 8 product
