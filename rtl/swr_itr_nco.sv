@@ -86,7 +86,10 @@ module swr_itr_nco
   swr_itr_pos_t [            Due-1:0]                    instant;
   logic         [            Due-1:0]                    due;
   logic         [SWR_ITR_COUNT_W-1:0]                    count;
+  swr_itr_pos_t [            Due-1:0]                    instant_left;
+  logic         [            Due-1:0]                    instant_behind;
   swr_itr_pos_t                                          pos_next;
+  logic                                                  pos_behind;
 
   always_comb begin
     for (int j = 0; j < Due; j++) begin
@@ -97,7 +100,14 @@ module swr_itr_nco
     for (int j = 0; j < SWR_LANES; j++) begin
       count = count + SWR_ITR_COUNT_W'(due[j]);
     end
-    pos_next = instant[count] - WordLen;
+    // Each instant is also formed less one word, with its carry-limit test, so
+    // the count only selects the next position and the overrun.
+    for (int j = 0; j < Due; j++) begin
+      instant_left[j]   = pos_q + SWR_ITR_POS_W'(delta_q) + swr_itr_pos_t'(jt_q[j]) - WordLen;
+      instant_behind[j] = instant_left[j] < CarryLimit;
+    end
+    pos_next   = instant_left[count];
+    pos_behind = instant_behind[count];
   end
 
   // TAU AND ITS MULTIPLES
@@ -127,8 +137,10 @@ module swr_itr_nco
   swr_itr_bit_t                      acq_bits_next;
   logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
   logic signed  [        DeltaW-1:0] delta_next;
-  logic signed  [ SWR_ITR_UPD_W+1:0] freq_sum;
+  logic signed  [SWR_ITR_FREQ_W-1:0] freq_sum;  // low bits, used inside the bounds
   logic signed  [SWR_ITR_FREQ_W-1:0] freq_next;
+  logic signed  [ SWR_ITR_UPD_W+2:0] freq_over;
+  logic signed  [ SWR_ITR_UPD_W+2:0] freq_under;
 
   assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
   assign load = !loaded_q && (acq_bits_next >= swr_itr_bit_t'(LoadBit));
@@ -171,14 +183,21 @@ module swr_itr_nco
   always_comb begin
     delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) +
                 (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
-    freq_sum = (SWR_ITR_UPD_W + 2)'(freq_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_freq_pre) +
-               (SWR_ITR_UPD_W + 2)'(loop_nco_freq_trk);
+    freq_sum = freq_q + SWR_ITR_FREQ_W'(loop_nco_freq_pre) + SWR_ITR_FREQ_W'(loop_nco_freq_trk);
+    // Both bounds of the loop's sum are tested as sums of their own, beside
+    // freq_sum and not behind it.
+    freq_over = (SWR_ITR_UPD_W + 3)'(freq_q) + (SWR_ITR_UPD_W + 3)'(loop_nco_freq_pre) +
+        (SWR_ITR_UPD_W + 3)'(loop_nco_freq_trk) - (SWR_ITR_UPD_W + 3)'(1 << (SWR_ITR_FREQ_W - 1));
+    freq_under = (SWR_ITR_UPD_W + 3)'(freq_q) + (SWR_ITR_UPD_W + 3)'(loop_nco_freq_pre) +
+        (SWR_ITR_UPD_W + 3)'(loop_nco_freq_trk) - (SWR_ITR_UPD_W + 3)'(freq_low_q);
     if (load && acq_nco_enable) begin
       delta_next = sat_delta((SWR_ITR_UPD_W + 2)'(acq_nco_step));
       freq_next  = sat_freq((SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
     end else begin
       delta_next = sat_delta(delta_sum);
-      freq_next  = sat_freq(freq_sum, freq_low_q);
+      if (freq_over >= 0) freq_next = SWR_ITR_FREQ_W'((1 << (SWR_ITR_FREQ_W - 1)) - 1);
+      else if (freq_under < 0) freq_next = SWR_ITR_FREQ_W'(freq_low_q);
+      else freq_next = freq_sum;
     end
   end
 
@@ -231,15 +250,14 @@ module swr_itr_nco
       nco_window_erase <= '0;
       nco_overrun      <= 1'b0;
     end else begin
-      nco_slot.valid <= seq_nco_decide || seq_nco_sos || (seq_nco_flush != SWR_ITR_FLUSH_NONE);
-      nco_slot.sos <= seq_nco_sos;
-      nco_slot.epoch <= epoch_q;
-      nco_slot.count <= seq_nco_decide ? count : '0;
+      nco_slot.valid   <= seq_nco_decide || seq_nco_sos || (seq_nco_flush != SWR_ITR_FLUSH_NONE);
+      nco_slot.sos     <= seq_nco_sos;
+      nco_slot.epoch   <= epoch_q;
+      nco_slot.count   <= seq_nco_decide ? count : '0;
       nco_slot.acq_bit <= acq_bits_q;
-      nco_slot.sector <= seq_nco_sector;
-      nco_overrun      <= seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) &&
-                          (pos_next < CarryLimit);
-      if (seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && (pos_next < CarryLimit)) begin
+      nco_slot.sector  <= seq_nco_sector;
+      nco_overrun      <= seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && pos_behind;
+      if (seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && pos_behind) begin
         nco_slot.flush <= SWR_ITR_FLUSH_OVERRUN;
       end else begin
         nco_slot.flush <= seq_nco_flush;
