@@ -10,6 +10,7 @@ bind swr_ddnp swr_ddnp_chk u_ddnp_chk (
     .swap_lvar        (swap_lvar),
     .swap_bank        (swap_bank),
     .build_idle       (build_idle),
+    .build_stages     ({u_build.valid_b4, u_build.valid_b3, u_build.valid_b2, u_build.valid_b1}),
     .adapt_write      (adapt_write),
     .adapt_bank       (adapt_bank),
     .ddnp_cfg_snap_hdr(ddnp_cfg_snap_hdr),

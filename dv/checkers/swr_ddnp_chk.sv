@@ -16,6 +16,7 @@ module swr_ddnp_chk
     input logic                             swap_lvar,
     input logic           [ SWR_BANK_W-1:0] swap_bank,
     input logic                             build_idle,
+    input logic           [            3:0] build_stages,   // group valid in stages B1 to B4
     input logic                             adapt_write,
     input logic           [ SWR_BANK_W-1:0] adapt_bank,
     input swr_snap_hdr_t                    ddnp_cfg_snap_hdr,
@@ -73,6 +74,22 @@ module swr_ddnp_chk
   swap_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
     (swap_taps || swap_c || swap_ivar || swap_lvar) |-> !build_idle);
+
+  // BUILDER
+  // Reset clears the builder, so none of its stages holds a group in the first
+  // cycle after reset, before anything could have been issued.
+  logic reset_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end else begin
+      reset_seen_q <= 1'b0;
+    end
+  end
+
+  builder_clear_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_seen_q |-> build_stages == '0);
 
   // ADAPTATION AND SNAPSHOT
   adapt_in_range :
