@@ -498,6 +498,42 @@ async def bubbles_and_erasures(dut):
 
 
 @cocotb.test()
+async def erased_bits_held_at_an_abort(dut):
+    """Every sample erased and aborts at several held counts: the flush word flags its held bits only."""
+    tau = int(1.13 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau))
+    rng = random.Random(21)
+    held_counts = set()
+    for length in range(3, 14):
+        if length > 3:
+            dut.rst_n.value = 0
+            await ClockCycles(dut.clk, 2)
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+            await FallingEdge(dut.clk)
+        model = Itr(tau)
+        run = Run(dut)
+        await run.step(x_word(sos=1, bank_load=1))
+        for smp in random_words(rng, length):
+            model.push(smp, 0xFF)
+            await run.step(x_word(smp, erase=0xFF))
+        model.push([0] * LANES)
+        await run.step(x_word(abort=1))
+        await run.idle(16)
+        check_stream(run, model.z, {"abort_rg": 1})
+
+        # pad lanes of the flush word carry no erasure
+        data = [w for w in run.words if not w[1]["empty"]]
+        flags = model.erase + [0] * (LANES * len(data) - len(model.erase))
+        for index, (_, ctl, _) in enumerate(data):
+            want = sum(flags[LANES * index + lane] << lane for lane in range(LANES))
+            assert ctl["erase"] == want, \
+                f"{length} words, word {index}: erase {ctl['erase']:02x}, expected {want:02x}"
+        held_counts.add(len(model.z) % LANES)
+    assert len(held_counts - {0}) >= 5, f"held counts {sorted(held_counts)} at the aborts"
+
+
+@cocotb.test()
 async def bank_switch_and_snapshot(dut):
     """A second sector on another bank reloads tau; the first sector's close writes its snapshot."""
     tau0, tau1 = int(1.02 * TAU_ONE), int(1.41 * TAU_ONE)
