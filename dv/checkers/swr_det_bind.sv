@@ -9,6 +9,8 @@ bind swr_det swr_det_chk u_det_chk (
     .merge_back_release(merge_back_release),
     .back_job_overrun  (back_job_overrun),
     .sync_now          (u_framer.sync_now),
+    .sector_synced     (u_framer.synced_q),
+    .window_open       (u_framer.cur_open_q || u_framer.next_open_q),
     .since_start_small (u_framer.since_start_small),
     .cfg_banks         (cfg_banks),
     .word_ctl          (u_framer.word_ctl_q),

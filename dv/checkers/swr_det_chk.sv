@@ -15,6 +15,8 @@ module swr_det_chk
     input logic        [  DET_SLOTS-1:0] merge_back_release,
     input logic        [SWR_ENGINES-1:0] back_job_overrun,
     input logic                          sync_now,
+    input logic                          sector_synced,
+    input logic                          window_open,
     input logic signed [            6:0] since_start_small,
     input swr_banks_t                    cfg_banks,
     input swr_ctl_t                      word_ctl,
@@ -111,6 +113,11 @@ module swr_det_chk
   sync_within_history_a :
   assert property (@(posedge clk) disable iff (!rst_n) sync_now |-> (since_start_small <= 7'sd24))
   else $error("sync position %0d words after the data start, history holds 24", since_start_small);
+
+  // A sector opens no window before its sync position, so a no-sync sector opens none.
+  window_only_after_sync_a :
+  assert property (@(posedge clk) disable iff (!rst_n) window_open |-> sector_synced)
+  else $error("framer holds an open window in a sector without a sync position");
 
   // BANK IN USE
   // Active and draining banks are write-protected, so the framer's loaded fields
