@@ -76,6 +76,8 @@ class ChannelConfig:
     phase: float = None              # first bit centre in Ts, random when None
     asymmetry: float = 0.0           # x + asymmetry * x^2
     offset: float = 0.0              # baseline offset, in units of A
+    amplitude_drift: float = 0.0     # relative amplitude change per bit, from the first bit on
+    offset_drift: float = 0.0        # baseline change per bit, in units of A
     adc_peak: float = 20.0           # ADC codes for A
     adc_width: int = ADC_WIDTH
     sync_pattern: int = DEFAULT_SYNC
@@ -224,7 +226,9 @@ def readback(data_bits=None, config=None, rng=None, data_len=4096, bits=None):
     ideal = _waveform(bit_time, nrz, edges, pw50_ts)
 
     # asymmetry, offset and noise, then the ADC
-    analog = clean + config.asymmetry * clean**2 + config.offset
+    elapsed = (times - first_centre) / tau_true
+    clean = clean * (1.0 + config.amplitude_drift * elapsed)
+    analog = clean + config.asymmetry * clean**2 + config.offset + config.offset_drift * elapsed
     sigma = 10.0 ** (-config.snr_db / 20.0)
     if config.noise:
         analog = analog + rng.normal(0.0, sigma, count)

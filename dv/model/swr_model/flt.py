@@ -41,8 +41,13 @@ class FltConfig:
     baseline: float = 0.0
     gain_step: float = 2.0**-12
     base_step: float = 2.0**-9
+    gain_step_data: float = 0.0      # data-phase steps, zero holds
+    base_step_data: float = 0.0
     gain_en: bool = True
     base_en: bool = True
+    gain_regressor: str = "expected"  # or "decision", the sign of the tentative decision
+    loop_select: str = "all"         # "quiet": data-phase gain and baseline only on bits no transition reaches
+    quiet_reach: tuple = (-1, 2)     # bits before and after a transition that it reaches
 
     # equalizer and target
     fir: tuple = None
@@ -69,13 +74,20 @@ class FltConfig:
     trk_delay_words: int = 21        # error to NCO through the equalizer
     preamble_len: int = channel.PREAMBLE_BITS
     frozen: bool = False             # timing loop holds its phase and frequency
+    trk_hold_bit: int = None         # tracking stops at this bit after the preamble
+    trk_true_frequency: bool = False  # tracking starts from the channel's own bit period and holds it
 
     # transition-shift estimates per class, in T, in the expected sample
     lts_est: tuple = (0.0,) * 8
-    lts_en: bool = False             # adapt them on the tentative decisions
+    lts_en: bool = False             # adapt them in the chain
     lts_shift: int = 11
+    lts_class_offset: tuple = (0,) * 8  # added to the step shift of each class
     lts_window: int = 128
     lts_first: int = channel.PREAMBLE_BITS + channel.DEFAULT_SYNC_LEN + 8
+    lts_decisions: str = "tentative"  # or "written", the channel's bits
+    loop_decisions: str = "tentative"  # or "written" in the data, for the other loops' expected samples
+    lts_kernel_delta: tuple = (0.0,) * 4  # added to the target's central difference over bits i-1 to i+2
+    lts_correct: bool = True         # loop errors carry the shift correction
 
     def taps(self):
         if self.fir is None:
@@ -100,6 +112,9 @@ class FltResult:
     target: np.ndarray
     events: dict = field(default_factory=dict)
     lts_est: np.ndarray = None
+    gain_final: float = None
+    base_final: float = None
+    lts_trace: np.ndarray = None     # estimates after each window
 
 
 # TRANSITION SHIFT
@@ -211,7 +226,18 @@ class FloatChain:
 
         lts_est = np.array(config.lts_est, dtype=np.float64)
         gradient_lts = np.zeros(8)
-        windows = [np.zeros(len(fir)), np.zeros(len(fir))]
+        kernel_first, kernel_len = -1, 4
+        lookahead = max(-kernel_first, -config.quiet_reach[0])
+        sign = np.zeros(capacity)            # transition into each bit, tentative decisions
+        klass = np.zeros(capacity, dtype=np.int64)
+        written = config.lts_decisions == "written"
+        if written:
+            error_lts = np.zeros(capacity)
+            written_sign = np.zeros(len(readback.bits))
+            written_sign[1:] = np.where(readback.bits[1:] != readback.bits[:-1],
+                                        2.0 * readback.bits[1:] - 1.0, 0.0)
+            written_class = np.maximum(readback.classes, 0)
+        windows = {}
         step = config.tau
         next_instant = 0.0
         label_offset = 0
@@ -223,6 +249,20 @@ class FloatChain:
         equalized = 0
         preamble_end = config.preamble_len
 
+        def kernel():
+            central = np.array([1.0, 1.0 + target[1], target[1] + target[2], target[2]])
+            return central + np.asarray(config.lts_kernel_delta, dtype=np.float64)
+
+        def correction(j, signs, classes, offset=0):
+            total = 0.0
+            for n, weight in enumerate(taps_lts):
+                t = j - kernel_first - n
+                if 0 <= t + offset < len(signs) and signs[t + offset]:
+                    total += weight * signs[t + offset] * lts_est[classes[t + offset]]
+            return total
+
+        taps_lts = kernel()
+        lts_trace = []
         while count + LANES <= capacity:
             times = next_instant + step * np.arange(LANES)
             if times[-1] + 4 >= last_instant:
@@ -251,43 +291,80 @@ class FloatChain:
                 value = float(fir @ window)
                 history = ahat[k - 1] if k >= 1 else 1.0, ahat[k - 2] if k >= 2 else 1.0
                 decision = 1.0 if value - target[1] * history[0] - target[2] * history[1] >= 0 else -1.0
+                if config.loop_decisions == "written" and "freq_load_bit" in events:
+                    w = k + label_offset
+                    if preamble_end <= w < len(readback.bits):
+                        decision = 2.0 * readback.bits[w] - 1.0
                 y[k], ahat[k] = value, decision
-                windows[k % 2] = window
+                windows[k] = window
+                windows.pop(k - lookahead - 2, None)
+                if k >= 1 and decision != ahat[k - 1]:
+                    run = 1
+                    while run < 4 and k - 1 - run >= 0 and ahat[k - 1 - run] == ahat[k - 1]:
+                        run += 1
+                    sign[k] = decision
+                    klass[k] = 4 * (0 if decision > 0 else 1) + run - 1
                 equalized += 1
 
-                # the previous bit's expected sample needs this bit's transition
-                j = k - 1
+                # a bit's expected sample waits for the transitions its kernel reaches
+                j = k - lookahead
                 if j < 0:
                     continue
-                levels = [ahat[i] - shift_of(ahat, i, lts_est) - shift_of(ahat, i + 1, lts_est) if i >= 0 else -1.0
-                          for i in (j, j - 1, j - 2)]
+                levels = [ahat[i] if i >= 0 else -1.0 for i in (j, j - 1, j - 2)]
                 expected = levels[0] + target[1] * levels[1] + target[2] * levels[2]
+                shifted = correction(j, sign, klass) if config.lts_correct else 0.0
+                expected -= shifted
                 error[j] = y[j] - expected
                 if config.lms_en:
-                    fir -= config.lms_step * error[j] * windows[j % 2] * adapt_mask
+                    fir -= config.lms_step * error[j] * windows[j] * adapt_mask
                 if config.tgt_en:
-                    past = np.array([ahat[j - 1] if j >= 1 else -1.0, ahat[j - 2] if j >= 2 else -1.0])
+                    past = np.array([levels[1], levels[2]])
                     target[1:] += config.tgt_step * error[j] * past
 
-                # gain and baseline learn on the preamble only, because in the data they share
-                # the run-1 and polarity directions with the transition-shift estimates
+                # front-end loops, with their own steps in the data
                 preamble = j + label_offset < preamble_end
-                if config.gain_en and preamble:
-                    gain -= config.gain_step * error[j] * expected * gain
-                if config.base_en and preamble:
-                    baseline += config.base_step * error[j] / max(gain, 1e-3)
+                quiet = True
+                if config.loop_select == "quiet" and not preamble:
+                    early, late = config.quiet_reach
+                    quiet = not np.any(sign[max(j - late, 0):j - early + 1]) and j % LANES < LANES + early
+                gain_step = config.gain_step if preamble else config.gain_step_data
+                base_step = config.base_step if preamble else config.base_step_data
+                regressor = expected if config.gain_regressor == "expected" else levels[0]
+                if config.gain_en and quiet:
+                    gain -= gain_step * error[j] * regressor * gain
+                if config.base_en and quiet:
+                    baseline += base_step * error[j] / max(gain, 1e-3)
 
-                # transition-shift loop on the transition whose four errors are now known
-                i = j - 2
-                if config.lts_en and i + label_offset >= config.lts_first and ahat[i] != ahat[i - 1]:
-                    signed = shift_of(ahat, i, np.arange(8) + 1.0)
-                    gradient_lts[int(abs(signed)) - 1] -= np.sign(signed) * (
-                        error[i - 1] + (1 + target[1]) * error[i] + (target[1] + target[2]) * error[i + 1]
-                        + target[2] * error[i + 2])
+                # the transition-shift loop's own error, on the written bits when asked
+                if written:
+                    w = j + label_offset
+                    if 2 <= w < len(readback.bits):
+                        bits_w = 2.0 * readback.bits[w - 2:w + 1] - 1.0
+                        expected_w = bits_w[2] + target[1] * bits_w[1] + target[2] * bits_w[0]
+                        expected_w -= correction(j, written_sign, written_class, label_offset)
+                        error_lts[j] = y[j] - expected_w
+                    else:
+                        error_lts[j] = error[j]
+                errors_lts = error_lts if written else error
+
+                # transition-shift loop on the transition whose kernel errors are now known
+                i = j - (kernel_first + kernel_len - 1)
+                if config.lts_en and i + label_offset >= config.lts_first:
+                    if written:
+                        w = i + label_offset
+                        edge = written_sign[w] if w < len(written_sign) else 0.0
+                        edge_class = written_class[w] if edge else 0
+                    else:
+                        edge, edge_class = sign[i], klass[i]
+                    if edge:
+                        first = i + kernel_first
+                        gradient_lts[edge_class] -= edge * float(taps_lts @ errors_lts[first:first + kernel_len])
                 if config.lts_en and (j + 1) % config.lts_window == 0:
-                    step_lts = gradient_lts * 2.0**-config.lts_shift
+                    step_lts = gradient_lts * 2.0**-(config.lts_shift + np.asarray(config.lts_class_offset))
                     lts_est += step_lts - 0.5 * (step_lts[1] + step_lts[5])
                     gradient_lts[:] = 0.0
+                    taps_lts = kernel()
+                    lts_trace.append(lts_est.copy())
 
             if config.frozen:
                 continue
@@ -315,16 +392,21 @@ class FloatChain:
                     eps = acq_pipe.pop(0)
                     next_instant -= config.acq_kp * eps * step
                     step -= config.acq_ki * eps * step
-            elif first_label >= preamble_end and equalized > LANES + 1:
+            elif first_label >= preamble_end and equalized > LANES + lookahead:
+                if config.trk_true_frequency:
+                    step = readback.tau_true
                 # the expected sample v = y - e carries the transition-shift correction
-                k = np.arange(equalized - 1 - LANES, equalized - 1)
+                k = np.arange(equalized - lookahead - LANES, equalized - lookahead)
                 expect = y[k] - error[k]
                 timing = np.sum(error[k - 1] * expect - error[k] * (y[k - 1] - error[k - 1]))
+                if config.trk_hold_bit is not None and first_label >= preamble_end + config.trk_hold_bit:
+                    timing = 0.0
                 trk_pipe.append(timing)
                 if len(trk_pipe) > config.trk_delay_words:
                     delayed = trk_pipe.pop(0)
                     next_instant -= config.trk_kp * delayed
-                    step -= config.trk_ki * delayed
+                    if not config.trk_true_frequency:
+                        step -= config.trk_ki * delayed
 
             # the frequency floor keeps one sample per bit or more
             step = min(max(step, 1.0, config.tau - 2.0**-7), config.tau + 2.0**-7)
@@ -347,6 +429,9 @@ class FloatChain:
             target=target,
             events=events,
             lts_est=lts_est,
+            gain_final=gain,
+            base_final=baseline,
+            lts_trace=np.array(lts_trace),
         )
 
 
@@ -414,12 +499,46 @@ def detect(result, readback, target=None):
 # OPERATING POINT
 
 
+def shift_response(channel_config, settings, amplitude=1e-3, bits=4000, seed=11, offsets=range(-3, 5)):
+    """Equalized change per T of late shift of a rising transition into bit i, over bits i + offsets.
+
+    Every transition of a noiseless sector moves together at the true bit centres,
+    and the response of one is found by least squares over its neighbours, so the
+    offsets must span the whole response.
+    """
+    base = channel.ChannelConfig(**{**channel_config.__dict__, "ppm": 0.0, "phase": 0.0, "jitter_rms": 0.0,
+                                    "noise": False, "quantize": False, "class_shift": (0.0,) * 8})
+    data = np.random.default_rng(seed).integers(0, 2, bits, dtype=np.int8)
+    samples = []
+    for delta in (0.0, amplitude):
+        config = channel.ChannelConfig(**{**base.__dict__, "class_shift": (delta,) * 8})
+        sector = channel.readback(data, config, np.random.default_rng(seed))
+        z = ideal_samples(sector, settings)
+        samples.append(np.convolve(z, settings.fir)[settings.fir_cursor:settings.fir_cursor + len(z)])
+    change = (samples[1] - samples[0]) / amplitude
+    offsets = np.asarray(list(offsets))
+    rows = np.arange(sector.data.start + 16, sector.data.stop - 16)
+    signs = np.zeros(len(sector.bits))
+    signs[1:] = np.where(sector.bits[1:] != sector.bits[:-1], 2.0 * sector.bits[1:] - 1.0, 0.0)
+    design = np.stack([-signs[rows - o] for o in offsets], axis=1)
+    response, *_ = np.linalg.lstsq(design, change[rows], rcond=None)
+    return offsets, response
+
+
 def calibrate(channel_config, seed=99, bits=20000, cursor=3):
-    """Bank settings trained on known bits at the true phase, as a per-zone calibration."""
+    """Bank settings trained on known bits at the true phase, as a per-zone calibration.
+
+    The transition-shift kernel is the equalized shift response over bits i-1 to
+    i+2, given as its difference from the target's central difference.
+    """
     config = channel.ChannelConfig(**{**channel_config.__dict__, "ppm": 0.0})
     trained = channel.readback(config=config, rng=np.random.default_rng(seed), data_len=bits)
     fir, target, _ = train_equalizer(ideal_samples(trained), trained.bits, cursor=cursor)
-    return FltConfig(fir=tuple(fir), target=tuple(target), fir_cursor=cursor, tau=channel_config.tau)
+    settings = FltConfig(fir=tuple(fir), target=tuple(target), fir_cursor=cursor, tau=channel_config.tau)
+    offsets, response = shift_response(channel_config, settings)
+    central = np.array([1.0, 1.0 + target[1], target[1] + target[2], target[2]])
+    settings.lts_kernel_delta = tuple(response[(offsets >= -1) & (offsets <= 2)] - central)
+    return settings
 
 
 def bit_error_rate(channel_config, total_bits=200000, sector_bits=40000, seed=1, flt_config=None):
@@ -478,7 +597,7 @@ def acquisition_error(snr_db, ppm, trials=200, seed=100, bit=160, flt_config=Non
 # TRANSITION-SHIFT LOOP
 
 
-def lts_sector(y, levels, start, stop, target, estimates, shift=11, window=128):
+def lts_sector(y, levels, start, stop, target, estimates, shift=11, window=128, kernel_delta=(0.0,) * 4):
     """One sector of the floating-point LTS loop over data bits start to stop-1.
 
     ``y`` and ``levels`` (NRZ decisions) are indexed by written bit. Estimates are
@@ -487,14 +606,16 @@ def lts_sector(y, levels, start, stop, target, estimates, shift=11, window=128):
     estimates = np.array(estimates, dtype=np.float64)
     estimates -= 0.5 * (estimates[1] + estimates[5])
     g1, g2 = target[1], target[2]
+    kernel = np.array([1.0, 1.0 + g1, g1 + g2, g2]) + np.asarray(kernel_delta, dtype=np.float64)
     first_used, last_used = start + 8, stop - 8
     for begin in range(start, stop, window):
         end = min(begin + window, stop)
         low, high = begin - 4, min(end + 4, len(levels) - 1)
-        shifts = np.array([shift_of(levels, i, estimates) for i in range(low, high + 1)])
-        v = levels[low:high] - shifts[:-1] - shifts[1:]
-        expected = v.copy()
-        expected[2:] += g1 * v[1:-1] + g2 * v[:-2]
+        signed = np.array([shift_of(levels, i, estimates) for i in range(low - 2, high + 2)])
+        expected = levels[low:high].copy()
+        expected[2:] += g1 * levels[low + 1:high - 1] + g2 * levels[low:high - 2]
+        for n, tap in enumerate(kernel):
+            expected -= tap * signed[3 - n:3 - n + high - low]
         err = y[low:high] - expected
 
         gradient = np.zeros(8)
@@ -504,8 +625,7 @@ def lts_sector(y, levels, start, stop, target, estimates, shift=11, window=128):
             sign = shift_of(levels, i, np.arange(8) + 1.0)
             klass = int(abs(sign)) - 1
             n = i - low
-            z = err[n - 1] + (1 + g1) * err[n] + (g1 + g2) * err[n + 1] + g2 * err[n + 2]
-            gradient[klass] += -np.sign(sign) * z
+            gradient[klass] += -np.sign(sign) * float(kernel @ err[n - 1:n + 3])
         step = gradient * 2.0**-shift
         estimates += step - 0.5 * (step[1] + step[5])
     return estimates

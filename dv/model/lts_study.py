@@ -1,0 +1,276 @@
+import argparse
+import dataclasses
+import sys
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+from swr_model import channel, flt
+from swr_model.lts_measure import relative_to_run2, tracking_error
+
+SNR_DB = 18.5
+SECTOR_BITS = 40000
+SECTORS = 3
+LIMIT_T = 0.02
+
+CASES = {
+    "single_rise_run1": ((0.15, 0, 0, 0, 0, 0, 0, 0), 301),
+    "single_fall_run4": ((0, 0, 0, 0, 0, 0, 0, -0.15), 302),
+    "several_classes": ((0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 303),
+    "common_offset": (tuple(float(v) + 0.05 for v in (0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10)), 304),
+}
+
+# The loop steps of the top-level LTS bank in the chain's units: gain shift 6, baseline shift 4, LMS shift 8
+# and target shift 2. The LTS loop reads the written bits, which stand in for the detector's final decisions.
+BANK_STEPS = dict(gain_regressor="decision", gain_step=2.0**-16, base_step=2.0**-6 / 20.0,
+                  lms_step=2.0**-15.35, tgt_step=2.0**-16, lts_decisions="written")
+PRIOR = dict(BANK_STEPS, tgt_en=False, lts_kernel_delta=(0.0,) * 4)
+DESIGN = dict(BANK_STEPS, tgt_en=True, lts_shift=12, gain_step_data=2.0**-9, base_step_data=2.0**-5 / 20.0,
+              loop_select="quiet", quiet_reach=(-2, 2))
+DRIFT = dict(amplitude_drift=0.05 / SECTOR_BITS, offset_drift=0.05 / SECTOR_BITS)
+
+
+# CHAIN RUNS
+
+
+def settings(**overrides):
+    config = flt.calibrate(channel.ChannelConfig(snr_db=SNR_DB))
+    return dataclasses.replace(config, lts_en=True, **overrides)
+
+
+def sync_errors(result, sector, known=False):
+    """Decisions that differ from the written sync mark, at the mark's true place.
+
+    With ``known`` each bit is sliced with the mark's own earlier bits as the
+    feedback, in place of the tentative decisions.
+    """
+    target = result.target
+    written = 2.0 * sector.bits - 1.0
+    errors = 0
+    for bit in range(sector.sync.start, sector.sync.stop):
+        hits = np.flatnonzero(result.label[:len(result.ahat)] == bit)
+        if not len(hits):
+            errors += 1
+            continue
+        if known:
+            threshold = target[1] * written[bit - 1] + target[2] * written[bit - 2]
+            seen = 1.0 if result.y[hits[0]] >= threshold else -1.0
+        else:
+            seen = result.ahat[hits[0]]
+        errors += int(seen != written[bit])
+    return errors
+
+
+def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB, **channel_options):
+    """Estimates after each sector, every adapted value carried from sector to sector as a bank does."""
+    rng = np.random.default_rng(seed)
+    history, syncs, fronts = [], [], []
+    for _ in range(sectors):
+        channel_config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=float(rng.uniform()),
+                                               **channel_options)
+        sector = channel.readback(None, channel_config, rng, data_len=bits)
+        result = flt.FloatChain(config).run(sector)
+        carried = dict(lts_est=tuple(result.lts_est))
+        if config.lms_en:
+            carried["fir"] = tuple(result.fir)
+        if config.tgt_en:
+            carried["target"] = tuple(result.target)
+        if config.gain_en:
+            carried["gain"] = result.gain_final
+        if config.base_en:
+            carried["baseline"] = result.base_final
+        config = dataclasses.replace(config, **carried)
+        history.append(result.lts_est.copy())
+        syncs.append((sync_errors(result, sector), flt.data_samples(result, sector)[1]))
+        fronts.append(front_end_error(result, sector, config))
+    return np.array(history), config, syncs, fronts
+
+
+def front_end_error(result, sector, config):
+    """Largest gain (relative) and baseline (units of A) excursion over the second half of the data.
+
+    The loops should hold gain times channel amplitude, and baseline less channel
+    offset, constant. Each is compared with its own mean over that span.
+    """
+    channel_config = sector.config
+    words = np.arange(len(result.gain))
+    elapsed = (8 * words - sector.bit_time[0]) / sector.tau_true
+    half = (elapsed > 0.5 * (sector.data.start + sector.data.stop)) & (elapsed < sector.data.stop)
+    if not np.any(half):
+        return 0.0, 0.0
+    held_gain = result.gain[half] * (1.0 + channel_config.amplitude_drift * elapsed[half])
+    held_base = result.baseline[half] / channel_config.adc_peak - channel_config.offset_drift * elapsed[half]
+    return (float(np.max(np.abs(held_gain / np.mean(held_gain) - 1.0))),
+            float(np.max(np.abs(held_base - np.mean(held_base)))))
+
+
+def converged(config, seed=300):
+    """Loop state after three sectors of an unshifted channel, the value a frozen loop holds."""
+    _, state, _, _ = track((0.0,) * 8, seed, config)
+    return state
+
+
+def worst(errors):
+    return float(np.max(np.abs(errors)))
+
+
+# ESTIMATOR ALONE
+
+
+def estimator_gain(calibration, amplitude, klass, kernel_delta=(0.0,) * 4, sectors=2, bits=SECTOR_BITS, seed=3):
+    """Estimate over injected shift of one class at ideal timing, noiseless, fixed FIR and target.
+
+    The estimate with no shift is taken off first, because the equalizer's residual alone moves it.
+    """
+    def estimate(shifts):
+        config = channel.ChannelConfig(class_shift=tuple(shifts), phase=0.0, jitter_rms=0.0, noise=False,
+                                       quantize=False)
+        rng = np.random.default_rng(seed)
+        est = np.zeros(8)
+        for _ in range(sectors):
+            sector = channel.readback(config=config, rng=rng, data_len=bits)
+            z = flt.ideal_samples(sector, calibration)
+            y = np.convolve(z, calibration.fir)[3:3 + len(z)]
+            est = flt.lts_sector(y, 2.0 * sector.bits - 1.0, sector.data.start, sector.data.stop,
+                                 calibration.target, est, kernel_delta=kernel_delta)
+        return est
+
+    shifts = np.zeros(8)
+    shifts[klass] = amplitude
+    zero = estimate(np.zeros(8))
+    want = relative_to_run2(shifts)
+    return (estimate(shifts)[klass] - zero[klass]) / want[klass], zero
+
+
+# REPORT
+
+
+def freeze_variants(frozen, hold_bit=4000):
+    """One loop at a time held at its converged value on an unshifted channel, every other loop on.
+
+    The timing loop's converged frequency is the channel's own. Its phase cannot
+    be held from the preamble on, because the phase that acquisition leaves
+    would stay, so it is held from data bit ``hold_bit`` on.
+    """
+    return {
+        "every loop on": {},
+        "LMS frozen": dict(fir=frozen.fir, lms_en=False),
+        "target frozen": dict(target=frozen.target, tgt_en=False),
+        "gain frozen": dict(gain=frozen.gain, gain_en=False),
+        "baseline frozen": dict(baseline=frozen.baseline, base_en=False),
+        "timing frequency frozen": dict(trk_true_frequency=True),
+        "timing frozen": dict(trk_true_frequency=True, trk_hold_bit=channel.DEFAULT_SYNC_LEN + hold_bit),
+    }
+
+
+def _case(args):
+    name, overrides, channel_options = args
+    shifts, seed = CASES[name]
+    history, _, syncs, fronts = track(shifts, seed, settings(**overrides), **channel_options)
+    return name, tracking_error(history[-1], shifts), syncs, fronts
+
+
+def run_rows(rows, cases=tuple(CASES), jobs=2, channel_options=None):
+    work = [(name, overrides, channel_options or {}) for overrides in rows.values() for name in cases]
+    with ProcessPoolExecutor(jobs) as pool:
+        done = list(pool.map(_case, work))
+    table = {}
+    for n, label in enumerate(rows):
+        table[label] = {name: result for name, *result in done[n * len(cases):(n + 1) * len(cases)]}
+    return table
+
+
+def print_table(title, table, fronts=False):
+    print(title)
+    names = list(next(iter(table.values())))
+    print(f"  {'':30s}" + "".join(f"{name:>18s} " for name in names))
+    for label, row in table.items():
+        print(f"  {label:30s}" + "".join(
+            f"{worst(row[name][0]):18.4f}" + ("*" if any(slip for _, slip in row[name][1]) else " ")
+            for name in names))
+        if fronts:
+            print(f"  {'  gain, baseline error':30s}" + "".join(
+                f"{max(f[0] for f in row[name][2]):9.4f}{max(f[1] for f in row[name][2]):9.4f}" for name in names))
+    print("  * a sector of the run slipped a bit, so its estimates are not a loop figure")
+    print()
+
+
+def print_estimator():
+    calibration = settings()
+    offsets, response = flt.shift_response(channel.ChannelConfig(snr_db=SNR_DB), calibration)
+    g = calibration.target
+    central = np.zeros(len(offsets))
+    central[(offsets >= -1) & (offsets <= 2)] = (1.0, 1.0 + g[1], g[1] + g[2], g[2])
+    scale = float(response @ central / (central @ central))
+    outside = float(np.sum((response - scale * central) ** 2) / np.sum(response**2))
+    print("equalized response to a late shift of a rising transition into bit i, at ideal timing")
+    print("  bits i +", offsets.tolist())
+    print("  equalized channel    ", np.round(response, 3).tolist())
+    print("  central difference   ", np.round(central, 3).tolist())
+    print(f"  scale {scale:.3f}, energy outside the scaled central difference {100 * outside:.1f} %")
+    print("  calibrated kernel delta", np.round(calibration.lts_kernel_delta, 4).tolist())
+    classes = [c for c in range(8) if c not in (1, 5)]
+    for label, delta in (("central difference", (0.0,) * 4), ("calibrated kernel", calibration.lts_kernel_delta)):
+        for amplitude in (0.02, 0.15):
+            gains = [estimator_gain(calibration, amplitude, c, delta)[0] for c in classes]
+            print(f"  estimator gain, {label}, {amplitude} T, classes {classes}:", np.round(gains, 3).tolist())
+        _, bias = estimator_gain(calibration, 0.02, 0, delta)
+        print(f"  estimates with no shift, {label} (T)", np.round(bias, 4).tolist())
+    print()
+
+
+def print_sync(sectors=200, seed=7):
+    print(f"sectors whose sync mark has more than 2 decision errors, of {sectors}")
+    config = settings(**DESIGN)
+    for label, shifts in (("no shift", (0.0,) * 8), ("+0.15 T class 0", (0.15,) + (0.0,) * 7),
+                          ("-0.15 T class 0", (-0.15,) + (0.0,) * 7),
+                          ("several_classes", CASES["several_classes"][0])):
+        rng = np.random.default_rng(seed)
+        counts = np.zeros((2, sectors), dtype=np.int64)
+        for n in range(sectors):
+            channel_config = channel.ChannelConfig(snr_db=SNR_DB, class_shift=tuple(shifts),
+                                                   phase=float(rng.uniform()))
+            sector = channel.readback(None, channel_config, rng, data_len=64)
+            result = flt.FloatChain(config).run(sector)
+            counts[0, n] = sync_errors(result, sector)
+            counts[1, n] = sync_errors(result, sector, known=True)
+        print(f"  {label:18s} tentative decisions {np.sum(counts[0] > 2):3d}, mark as feedback "
+              f"{np.sum(counts[1] > 2):3d} (most errors {counts[1].max()})")
+    print()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--part", choices=["estimator", "prior", "design", "drift", "sync", "all"], default="all")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args(argv)
+    parts = ["estimator", "prior", "design", "drift", "sync"] if args.part == "all" else [args.part]
+    if "estimator" in parts:
+        print_estimator()
+    if "prior" in parts:
+        rows = freeze_variants(converged(settings(**PRIOR)))
+        rows = {label: {**PRIOR, **change} for label, change in rows.items()}
+        rows["tentative decisions"] = dict(PRIOR, lts_decisions="tentative")
+        rows["gain, baseline on data bits"] = dict(PRIOR, gain_step_data=2.0**-9, base_step_data=2.0**-5 / 20.0)
+        rows["gain, baseline on quiet bits"] = dict(rows["gain, baseline on data bits"], loop_select="quiet",
+                                                    quiet_reach=(-2, 2))
+        rows["calibrated kernel"] = dict(PRIOR, lts_kernel_delta=settings().lts_kernel_delta)
+        print_table("worst class error (T), prior design", run_rows(rows, jobs=args.jobs))
+    if "design" in parts:
+        rows = freeze_variants(converged(settings(**DESIGN)))
+        rows = {label: {**DESIGN, **change} for label, change in rows.items()}
+        rows["quiet bits reach i-1 to i+2"] = dict(DESIGN, quiet_reach=(-1, 2))
+        rows["step shift 11"] = dict(DESIGN, lts_shift=11)
+        print_table("worst class error (T), design", run_rows(rows, jobs=args.jobs))
+    if "drift" in parts:
+        rows = {"design, drifting": DESIGN, "gain, baseline on the preamble only": dict(DESIGN, gain_step_data=0.0,
+                                                                                         base_step_data=0.0)}
+        print_table("worst class error (T), amplitude and baseline drifting 5 % and 0.05 A per sector",
+                    run_rows(rows, jobs=args.jobs, channel_options=DRIFT), fronts=True)
+    if "sync" in parts:
+        print_sync()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

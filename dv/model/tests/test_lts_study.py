@@ -1,0 +1,64 @@
+import dataclasses
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+from swr_model import channel, flt
+from swr_model.lts_measure import tracking_error
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+import lts_study  # noqa: E402
+
+
+@pytest.fixture(scope="module")
+def calibration():
+    return lts_study.settings()
+
+
+def test_central_difference_reads_shifts_large_and_the_kernel_does_not(calibration):
+    central, _ = lts_study.estimator_gain(calibration, 0.15, 0, sectors=1, bits=20000)
+    kernel, _ = lts_study.estimator_gain(calibration, 0.15, 0, calibration.lts_kernel_delta, sectors=1, bits=20000)
+    assert central > 1.03
+    assert abs(kernel - 1.0) < 0.025
+
+
+def test_calibrated_kernel_is_the_equalized_response(calibration):
+    offsets, response = flt.shift_response(channel.ChannelConfig(snr_db=lts_study.SNR_DB), calibration)
+    g = calibration.target
+    kernel = np.array([1.0, 1.0 + g[1], g[1] + g[2], g[2]]) + np.array(calibration.lts_kernel_delta)
+    assert np.allclose(kernel, response[(offsets >= -1) & (offsets <= 2)])
+    # what lies outside bits i-1 to i+2 is small
+    outside = response[(offsets < -2) | (offsets > 3)]
+    assert np.max(np.abs(outside)) < 0.1
+
+
+def test_design_tracks_a_run1_class_with_every_loop_on_and_drift():
+    """One 20,000-bit sector with amplitude and baseline drifting at the stated rates."""
+    config = lts_study.settings(**lts_study.DESIGN)
+    shifts = (0.15, 0, 0, 0, 0, 0, 0, 0)
+    drift = dict(amplitude_drift=0.05 / 40000, offset_drift=0.05 / 40000)
+    history, state, syncs, fronts = lts_study.track(shifts, 305, config, sectors=1, bits=20000, **drift)
+    error = tracking_error(history[-1], shifts)
+    assert np.max(np.abs(error)) < 0.03
+    gain_error, base_error = fronts[0]
+    assert gain_error < 0.02
+    assert base_error < 0.02
+    assert state.gain != config.gain and state.baseline != config.baseline
+
+
+def test_sync_mark_sliced_on_its_own_bits_survives_a_run1_shift():
+    config = lts_study.settings(**lts_study.DESIGN)
+    rng = np.random.default_rng(8)
+    tentative, known = [], []
+    for _ in range(24):
+        channel_config = channel.ChannelConfig(snr_db=lts_study.SNR_DB, class_shift=(0.15,) + (0.0,) * 7,
+                                               phase=float(rng.uniform()))
+        sector = channel.readback(None, channel_config, rng, data_len=64)
+        result = flt.FloatChain(dataclasses.replace(config, lts_en=False)).run(sector)
+        tentative.append(lts_study.sync_errors(result, sector))
+        known.append(lts_study.sync_errors(result, sector, known=True))
+    assert max(known) <= 2
+    assert max(tentative) >= max(known)
