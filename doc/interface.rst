@@ -650,6 +650,16 @@ writes. Every bank resets to zero.
      - 9:4
    * - fe
      - 1-2
+     - GAIN_SHIFT_DATA
+     - 1
+     - 3:0
+   * - fe
+     - 1-2
+     - BASE_SHIFT_DATA
+     - 1
+     - 7:4
+   * - fe
+     - 1-2
      - GAIN_INIT
      - 1
      - 31:20
@@ -813,6 +823,11 @@ writes. Every bank resets to zero.
      - EN
      - 80
      - 4
+   * - lts
+     - 78-80
+     - KERNEL
+     - 80
+     - 28:5, tap n in bits ``6n+10:6n+5``
    * - tad
      - 81
      - TA_THRESH
@@ -844,6 +859,10 @@ A DDNP table entry (``swr_ddnp_entry_t``) holds ``w1`` in bits 7:0, ``w2`` in
 ``ivar`` in 15:8 and ``lvar`` in 23:16 of its second word. The meaning and scale
 of each field are given in the unit's chapter of the specification. The tad and
 mon blocks are stored in both builds.
+
+The LTS step ``SHIFT`` is stable from 8 to 15. A write to word 80 of a bank with
+byte 0 enabled and a ``SHIFT`` value below 8 stores 8 in the field, and the rest
+of the write is taken as it is. The clamped value is what reads back.
 
 Bank states and commit
 ----------------------

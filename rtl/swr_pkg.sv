@@ -22,6 +22,9 @@ package swr_pkg;
   localparam int unsigned SWR_BM4_W  = 11;     // radix-4 branch metric
   localparam int unsigned SWR_LTS_W  = 8;      // class shift estimate, 1/256 T per LSB
   localparam int unsigned SWR_LTS_CLASSES = 8;
+  localparam int unsigned SWR_LTS_TAPS = 4;     // shift kernel over bits i-1 to i+2
+  localparam int unsigned SWR_LTS_KERNEL_W = 6; // kernel correction, 1/64 per LSB
+  localparam int unsigned SWR_LTS_SHIFT_MIN = 8; // smallest stable step shift
 
   // EQUALIZER AND TARGET
   localparam int unsigned SWR_FIR_TAPS  = 10;
@@ -168,7 +171,9 @@ package swr_pkg;
     logic signed [7:0]         asym_alpha;
     logic signed [11:0]        base_init;
     logic [11:0]               gain_init;
-    logic [19:0]               rsvd0;
+    logic [11:0]               rsvd0;
+    logic [3:0]                base_shift_data;    // zero holds the loop in the data
+    logic [3:0]                gain_shift_data;
   } swr_fe_par_t;                                  // 2 words
 
   typedef struct packed {
@@ -228,7 +233,8 @@ package swr_pkg;
   } swr_ddnp_par_t;                                // 65 words
 
   typedef struct packed {
-    logic [26:0]               rsvd;
+    logic [2:0]                rsvd;
+    logic [SWR_LTS_TAPS-1:0][SWR_LTS_KERNEL_W-1:0] kernel; // correction of tap n, bit i-1+n
     logic                      en;
     logic [3:0]                shift;
     logic [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est; // class 7 upper

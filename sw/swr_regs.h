@@ -217,6 +217,12 @@
 #define SWR_BANK_ID_ZONE_WORD                0u
 #define SWR_BANK_ID_ZONE_SHIFT               4u
 #define SWR_BANK_ID_ZONE_MASK                0x000003F0u
+#define SWR_BANK_FE_GAIN_SHIFT_DATA_WORD     1u
+#define SWR_BANK_FE_GAIN_SHIFT_DATA_SHIFT    0u
+#define SWR_BANK_FE_GAIN_SHIFT_DATA_MASK     0x0000000Fu
+#define SWR_BANK_FE_BASE_SHIFT_DATA_WORD     1u
+#define SWR_BANK_FE_BASE_SHIFT_DATA_SHIFT    4u
+#define SWR_BANK_FE_BASE_SHIFT_DATA_MASK     0x000000F0u
 #define SWR_BANK_FE_GAIN_INIT_WORD           1u
 #define SWR_BANK_FE_GAIN_INIT_SHIFT          20u
 #define SWR_BANK_FE_GAIN_INIT_MASK           0xFFF00000u
@@ -310,6 +316,10 @@
 #define SWR_BANK_LTS_EN_WORD                 80u
 #define SWR_BANK_LTS_EN_SHIFT                4u
 #define SWR_BANK_LTS_EN_MASK                 0x00000010u
+#define SWR_BANK_LTS_KERNEL_WORD             80u
+#define SWR_BANK_LTS_KERNEL_SHIFT            5u
+#define SWR_BANK_LTS_KERNEL_MASK             0x1FFFFFE0u
+#define SWR_BANK_LTS_KERNEL_TAP_BITS         6u
 #define SWR_BANK_TAD_TA_THRESH_WORD          81u
 #define SWR_BANK_TAD_TA_THRESH_SHIFT         0u
 #define SWR_BANK_TAD_TA_THRESH_MASK          0x000000FFu

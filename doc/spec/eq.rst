@@ -85,6 +85,9 @@ to the signed range of ``w`` bits, and ``>>>`` is an arithmetic shift (floor).
    * - class estimate ``D_k``
      - s8
      - 1/256 T
+   * - kernel correction ``k_j``
+     - s6
+     - 1/64 target unit per T
 
 A decision ``ahat`` is the bit value. Its level is ``s = +1`` for bit 1 and
 ``s = -1`` for bit 0.
@@ -123,9 +126,10 @@ Per-bank state
 --------------
 
 The FIR taps are held once, because they are used at a single point (the emit
-cycle) and a bank load can switch them there. The target (g1, g2) and the eight
-class estimates ``D`` are used at several later stages, so they are held once per
-bank and every stage reads the copy of its word's own bank tag. A bank cannot be
+cycle) and a bank load can switch them there. The target (g1, g2), the eight
+class estimates ``D`` and the kernel correction are used at several later
+stages, so they are held once per bank and every stage reads the copy of its
+word's own bank tag. A bank cannot be
 loaded again while words of its previous sector are still in the equalizer,
 because it must first drain through the detector and be marked complete again
 by firmware.
@@ -162,8 +166,9 @@ Expected sample and error
 -------------------------
 
 The expected sample is the target applied to the decisions, with the levels next
-to each transition moved by that transition's class estimate. This is the same
-expected sample that the LTS loop uses.
+to each transition moved by that transition's class estimate and the bank's
+kernel correction added. This is the same expected sample that the LTS loop
+uses, so every loop of the equalizer works against the fully corrected sample.
 
 A transition into bit i is a change between ``ahat_(i-1)`` and ``ahat_i``. Its
 sign is ``s_i``, and its class is ``c = 4*pol + min(run, 4) - 1`` with ``pol = 0``
@@ -172,8 +177,15 @@ equal bits that end at bit i-1, counted over bits i-1 to i-4. With
 ``E_i = s_i * D_c`` for a transition into bit i and 0 otherwise,
 
 * ``v_i = 256*s_i - E_i - E_(i+1)`` (s11),
-* ``X_n = 256*v_n + g1*v_(n-1) + g2*v_(n-2)`` (s21, 2^-16 target unit),
+* ``K_n = KE[0][c(n+1)] + KE[1][c(n)] + KE[2][c(n-1)] + KE[3][c(n-2)]``, where
+  ``KE[j][c(i)]`` is ``s_i*KE[j][c]`` for a transition into bit i of class c and
+  zero without one,
+* ``X_n = 256*v_n + g1*v_(n-1) + g2*v_(n-2) - 4*K_n`` (s21, 2^-16 target unit),
 * ``e_n = sat(y_n - round(X_n, 12), 9)``.
+
+``KE[j][c] = k_j * D_c`` (s14), with ``k_0`` to ``k_3`` the kernel correction
+(s6, 1/64) of ``cfg_banks[bank].lts.kernel``, and ``D`` and ``k`` are those of
+the word's bank in release cycle R.
 
 For lane 7, ``E_8`` comes from the next word's first decision, and it is zero
 when the word was released with no look-ahead. ``v_-1`` and ``v_-2`` are the
@@ -181,9 +193,14 @@ values formed for the last two bits of the previous released word with samples,
 and -256 for a word with ``sos``.
 
 In release cycle R the classes and ``v`` are formed with ``D`` of the word's
-bank, and registered with ``g1`` and ``g2`` of that bank. The two target
-products are registered at the end of R+1 and ``e`` at the end of R+2. A
-control-only word has ``e = 0``.
+bank, and registered with ``g1`` and ``g2`` of that bank and the class and sign
+of every transition. The two target products and ``K`` are registered at the end
+of R+1 and ``e`` at the end of R+2. A control-only word has ``e = 0``.
+
+Each bank keeps the products ``KE`` in a table, registered from its ``D`` and
+``k`` one cycle after they change, so ``K`` is formed in R+1 from table entries
+that match the ``D`` of cycle R and the error path has no multiply by an
+estimate.
 
 Adaptation
 ----------
@@ -224,7 +241,8 @@ When a word with ``bank_load`` is emitted, its own products already use
 * every tap accumulator is loaded with ``acc_j = F_j << 12``,
 * the bank's target accumulators with ``acc_gi = g_i << 10`` from
   ``cfg_banks[bank].eq.tgt``,
-* the bank's estimates ``D`` from ``cfg_banks[bank].lts.est``,
+* the bank's estimates ``D`` from ``cfg_banks[bank].lts.est`` and its kernel
+  correction from ``cfg_banks[bank].lts.kernel``,
 * ``lms_en``, ``tgt_en``, ``lms_shift`` and ``tgt_shift`` from
   ``cfg_banks[bank].eq``.
 

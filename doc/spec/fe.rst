@@ -4,9 +4,9 @@ Front end
 The front end takes the registered ADC word and the registered formatter gates,
 builds the sector's words, and corrects every sample in a five-stage pipeline:
 baseline subtraction, quadratic asymmetry correction and gain. Two loops run on
-the error that the equalizer returns on the preamble. The baseline loop removes
-the DC offset and the gain loop owns the signal amplitude, which is why the FIR
-main tap is fixed.
+the error that the equalizer returns, over the whole preamble and on the quiet
+bits of the data. The baseline loop removes the DC offset and the gain loop owns
+the signal amplitude, which is why the FIR main tap is fixed.
 
 Ports
 -----
@@ -112,8 +112,8 @@ Parameters
 On a sector's first word with ``bank_load`` set, at the end of cycle c, the front
 end loads from ``cfg_banks[bank].fe``:
 
-* ``asym_alpha``, ``base_en``, ``gain_en``, ``base_shift``, ``gain_shift`` into its
-  parameter registers,
+* ``asym_alpha``, ``base_en``, ``gain_en``, ``base_shift``, ``gain_shift``,
+  ``base_shift_data`` and ``gain_shift_data`` into its parameter registers,
 * the loop accumulators from ``base_init`` and ``gain_init`` (see below).
 
 The loop state is not reloaded on a sector of the same bank, so the adapted
@@ -181,29 +181,36 @@ Loops
 The loops update from words of ``eq_loop_fb``. A returned word in cycle f is
 used when all of these hold:
 
-* ``ctl.valid`` and ``ctl.preamble`` are set and ``ctl.empty``, ``ctl.servo``
-  and every ``ctl.erase`` bit are clear,
+* ``ctl.valid`` is set and ``ctl.empty``, ``ctl.servo`` and every ``ctl.erase``
+  bit are clear,
 * its ``ctl.seq`` equals the sequence number of the last sector started, checked
   in cycle f+2, and a sector has started since reset,
 * the loop's enable (``base_en`` or ``gain_en``) is set in cycle f+2.
 
-A loop is therefore frozen in the data, during the servo gate, over erased
-samples, and outside sectors, and a late word of an older sector never moves
-the state of a newer one.
+A used word with ``ctl.preamble`` set is a preamble word, and any other used word
+is a data word. A loop is frozen during the servo gate, over erased samples and
+outside sectors, and a late word of an older sector never moves the state of a
+newer one. The adapted state carries over from sector to sector of the same
+bank.
 
-The loops are held in the data because there they share directions with the
+In the data the loops must not take the directions that belong to the
 transition-shift estimates. A common shift of the two run-1 classes changes the
-amplitude of dense patterns, which the gain loop would also correct, and a
-difference between the rising and falling classes moves the mean of the
-samples, which the baseline loop would also correct. Either pair of loops then
-drifts along the shared direction and the class estimates end up biased. The
-preamble holds only run-2 transitions, whose mean the LTS loop keeps at zero,
-so it fixes amplitude and offset with no help from the estimates. The adapted
-state carries over from sector to sector of the same bank. With lane i's error ``e_i`` (s9) and ``s_i = +1`` where ``ahat[i]`` is
-set and ``-1`` where it is clear, the sums are
+amplitude of dense patterns, and a difference between rising and falling
+classes moves the mean of the samples. A data word therefore counts only its
+quiet lanes, whose samples no transition's shift reaches. A transition into bit
+t moves the equalized samples of bits t-2 to t+2 (see the accuracy study in the
+LTS chapter), so lane i is quiet when the decisions of bits i-3 to i+2 are all
+equal. Bits i+1 and i+2 must lie in the word, so only lanes 0 to 5 can be quiet.
+Bits before lane 0 are the last three decisions of the previous returned word
+with ``ctl.valid`` set and ``ctl.empty`` clear, whatever its sector. Every lane
+of a preamble word counts, because the preamble holds only run-2 transitions,
+whose mean the LTS loop holds at zero.
 
-* ``SE = e_0 + ... + e_7`` (s12), for the baseline,
-* ``SA = s_0*e_0 + ... + s_7*e_7`` (s13), for the gain.
+With ``q_i`` set for a counted lane, lane i's error ``e_i`` (s9), and
+``s_i = +1`` where ``ahat[i]`` is set and ``-1`` where it is clear, the sums are
+
+* ``SE = q_0*e_0 + ... + q_7*e_7`` (s12), for the baseline,
+* ``SA = q_0*s_0*e_0 + ... + q_7*s_7*e_7`` (s13), for the gain.
 
 Each sum is formed as two sums of four lanes, registered at the end of cycle f,
 and their total, registered at the end of f+1. At the end of f+2 the
@@ -212,10 +219,26 @@ accumulators take
 * ``acc_b = sat(acc_b + ((SE << 8) >>> base_shift), 20)``,
 * ``acc_g = min(max(acc_g - ((SA << 8) >>> gain_shift), 0), 2^24 - 1)``,
 
-where ``>>>`` is an arithmetic shift (floor). ``B = acc_b >>> 8`` and
-``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in
+for a preamble word, and for a data word
+
+* ``acc_b = sat(acc_b + ((SE << 8) >>> base_shift_data), 20)``,
+* ``acc_g = min(max(acc_g - ((SA << 12) >>> gain_shift_data), 0), 2^24 - 1)``,
+
+where ``>>>`` is an arithmetic shift (floor). A data shift of zero holds its
+loop in the data. The data gain step is 16 times the preamble's at the same
+shift, because only about one bit in 43 counts in the data. ``B = acc_b >>> 8``
+and ``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in
 cycle f+3. The first ADC word that sees the change is the one at the input in
 cycle f+2, for both loops.
+
+The loops must follow an amplitude that drifts by up to 5 % and a baseline that
+drifts by up to 0.05 A over one 40,000-bit sector, where A is the peak of an
+isolated transition. Over the second half of such a sector the gain must stay
+within 2 % and the baseline within 0.02 A of the values that hold the samples
+at their undrifted level. At the accuracy SNR of the default channel,
+``gain_shift_data`` and ``base_shift_data`` of 3 give time constants of about
+9,000 and 11,000 bits, which meet this with the transition-shift estimates
+still inside their target.
 
 A bank load sets ``acc_b = base_init << 8`` and ``acc_g = gain_init << 12``. It
 takes priority over a loop update at the same clock edge. Reset leaves

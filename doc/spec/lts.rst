@@ -9,6 +9,13 @@ updates to the DDNP unit, which builds them into the mean table, and to the
 equalizer, which uses them for the expected sample of its loop errors. They are
 readable at all times for write-precompensation calibration.
 
+The correction and the correlation both use a shift kernel, the change of the
+equalized samples around a transition per T of shift. It is the central
+difference of the target plus a per-bank correction that calibration measures
+on the equalized channel, because the central difference alone is about 6 %
+too small and the wrong shape (see the accuracy study at the end of this
+chapter).
+
 Classes
 -------
 
@@ -138,8 +145,14 @@ Values are integer codes. Rounding and shifts are as in the DDNP chapter.
    * - ``err``
      - signed 12
      - 1/64 target unit
+   * - ``k[n]``
+     - signed 6
+     - 1/64
+   * - ``h[n]``
+     - signed 12
+     - 1/256
    * - ``z``
-     - signed 23
+     - signed 25
      - 2^-14
    * - ``S[c]``
      - signed 32, cannot overflow within a window
@@ -149,29 +162,38 @@ Error and correlation
 ---------------------
 
 A transition shifted by ``delta`` moves the NRZ level of each of the two bits next
-to it by ``-s delta``. This is the central difference of the target's transition
-response. Applying the target to the shifted levels gives the expected sample
-with the LTS correction. For every bit ``i`` of a sector:
+to it by ``-s delta``, which is the central difference of the target's
+transition response. The bank's kernel correction ``k[0]`` to ``k[3]`` is added
+for bits ``i-1`` to ``i+2``. For every bit ``i`` of a sector:
 
 .. code-block:: text
 
    a[i]   = 2 b[i] - 1
    E[i]   = s est[c] for a transition into bit i of class c, else 0
    v[i]   = 256 a[i] - E[i] - E[i+1]
-   X[i]   = 256 v[i] + g1 v[i-1] + g2 v[i-2]                    LSB 2^-16
-   err[i] = 4 y[i] - floor((X[i] + 512) / 1024)                   LSB 1/64
+   K[i]   = k[0] E[i+1] + k[1] E[i] + k[2] E[i-1] + k[3] E[i-2]
+   X[i]   = 256 v[i] + g1 v[i-1] + g2 v[i-2] - 4 K[i]               LSB 2^-16
+   err[i] = 4 y[i] - floor((X[i] + 512) / 1024)                       LSB 1/64
 
-The transition's derivative kernel is ``h = (g0, g0 + g1, g1 + g2, g2)`` over the
-bits ``i-1`` to ``i+2``, with ``g0`` = 256. For a transition into bit ``i`` of class
-``c`` and sign ``s``:
+The kernel over the bits ``i-1`` to ``i+2`` is
 
 .. code-block:: text
 
-   z[i]  = 256 err[i-1] + (256 + g1) err[i] + (g1 + g2) err[i+1] + g2 err[i+2]
+   h[0] = 256 + 4 k[0]
+   h[1] = 256 + g1 + 4 k[1]
+   h[2] = g1 + g2 + 4 k[2]
+   h[3] = g2 + 4 k[3]
+
+and for a transition into bit ``i`` of class ``c`` and sign ``s``:
+
+.. code-block:: text
+
+   z[i]  = h[0] err[i-1] + h[1] err[i] + h[2] err[i+1] + h[3] err[i+2]
    S[c] += -s z[i]
 
 ``-s z`` is the gradient of the squared error with respect to the class shift, so
-a positive ``S`` means the transition is later than the estimate.
+a positive ``S`` means the transition is later than the estimate. With ``k`` at
+zero this is the plain central difference.
 
 A transition into bit ``i`` is used when all of these hold:
 
@@ -206,29 +228,42 @@ window, when ``EN`` is set:
 and ``S`` is cleared. ``p`` is a bit that is cleared at a load and inverted after
 every update in which ``D[1] + D[5]`` is odd. Taking the run-2 mean out of the
 step keeps ``acc[1] + acc[5]`` at 0 or 1 for as long as no class saturates, and
-the accumulator update stays a single add. The step is ``2^-SHIFT`` per unit of
-gradient. With a target of about (1, 0.8, 0.2) the time constant of a class is
-about ``2^SHIFT / 5.3`` transitions of that class, so ``SHIFT`` = 11 settles the
-rarest class (run 4+, about 1/16 of all transitions) well within one 40,000-bit
-sector, with a jitter of about 0.005 T at an error of 0.3 target units RMS. When
-``EN`` is clear the estimates stay as loaded and nothing is reported.
+the accumulator update stays a single add. When ``EN`` is clear the estimates
+stay as loaded and nothing is reported.
+
+The step is ``2^-SHIFT`` per unit of gradient, and the time constant of a class
+is about ``2^SHIFT / |h|^2`` transitions of that class, where ``|h|^2`` is about
+8.4 for the calibrated kernel of the default channel. ``SHIFT`` = 12 gives about
+490 transitions, which is 3,900 bits for a run-1 class and 15,600 bits for a
+run-4+ class (one bit in 32). Three 40,000-bit sectors then hold more than seven
+time constants of the rarest class, and the estimate jitter is about 0.003 T RMS
+per class at an error of 0.3 target units. This is the setting for the tracking
+target.
+
+The loop is stable for ``SHIFT`` from 8 to 15. A run-1 class has about 16
+transitions in a window, so at ``SHIFT`` = 6 one update moves it by about twice
+its error and the loop diverges. At 7 it is stable but its estimates were still
+0.15 T off after a 20,000-bit sector at 18.5 dB, against 0.06 T at 8 and
+0.03 T at 10. The bank register clamps a written ``SHIFT`` below 8 to 8 (see
+the bank fields in the interface description), and the loop also takes
+``max(SHIFT, 8)`` at a load, so it never runs outside this range.
 
 After every update the loop sends ``lts_ddnp_est`` with the new estimates and the
 sector's bank, 9 cycles after the word that ended the window, and
 ``lts_cfg_est`` takes the same values. ``lts_cfg_est`` reads zero with ``valid``
-clear from reset until the first update. Words that arrive 9 or more cycles after
-the word that ended a window are evaluated with the new estimates, and earlier
-words with the previous ones. The decision stream has no backpressure, so a test
-that needs exact values leaves 9 idle cycles after each word that ends a window
-or loads a bank.
+clear from reset until the first update. Words that arrive 9 or more cycles
+after the word that ended a window are evaluated with the new estimates, and
+earlier words with the previous ones. The decision stream has no backpressure,
+so a test that needs exact values leaves 9 idle cycles after each word that
+ends a window or loads a bank.
 
 Loading and target updates
 --------------------------
 
 The loop follows the bank of the sector in the decision stream. On a decision
-word with ``valid`` and ``bank_load`` set it loads ``EN``, ``SHIFT`` and the
-estimates from ``cfg_banks[tag].lts``, clears ``S`` and ``p`` and starts on the new
-bank. This happens before the word's own bits are used. With ``EN`` set the
+word with ``valid`` and ``bank_load`` set it loads ``EN``, ``SHIFT``, the kernel
+correction ``k`` and the estimates from ``cfg_banks[tag].lts``, clears ``S`` and
+``p`` and starts on the new bank. This happens before the word's own bits are used. With ``EN`` set the
 run-2 mean is removed at the load,
 
 .. code-block:: text
@@ -278,11 +313,13 @@ own:
    * - 0
      - classes and shifted levels of the three words in the history
    * - 1
-     - target products ``g1 v`` and ``g2 v`` for eleven bits
+     - target products ``g1 v`` and ``g2 v`` and the kernel terms ``K`` for
+       eleven bits
    * - 2
      - corrected errors
    * - 3
-     - kernel products for the eight transitions of the evaluated word
+     - kernel products ``h[n] err`` for the eight transitions of the evaluated
+       word
    * - 4
      - gradient of each transition, zero when it is not used
    * - 5
@@ -291,6 +328,16 @@ own:
      - window sums, and the marker of a window end or load passes on
    * - 7, 8
      - step of each class, then the accumulators
+
+``K`` needs no multiply in the stream. A table of ``4 k[n] est[c]`` for the four
+taps and eight classes is registered one cycle after the estimates in use
+change, and stage 1 reads it, so every word sees products of the estimates it
+was classified with. The kernel ``h`` is formed with the target in use.
+
+The unit is split by job: the error stages 0 to 2 (``swr_lts_err``), the
+correlation stages 3 to 6 (``swr_lts_corr``) and the integrator with its
+reports and snapshot (``swr_lts_int``). ``swr_lts`` holds the stream position,
+the per-bank targets, the estimates in use and the kernel table.
 
 Loads, window ends and snapshots travel with their word, so the integrator
 takes them in stream order. The step is formed without the accumulators, which
@@ -302,6 +349,51 @@ We synthesized the loop alone at the slow corner: 34,540 cells, 4,752 um2 and
 4,533 registers. The layout estimate meets the 2,083 ps clock with 24 ps to
 spare, on the kernel products of stage 3.
 
+The DDNP unit keeps the central difference for the shift part of its means.
+The kernel correction changes a mean by at most 0.04 target units at 0.15 T,
+which its residual means take up.
+
+Loop time scales
+----------------
+
+Every loop that adapts in the data works on the fully corrected error, and
+the loops are set apart in time so that none chases another. The table gives
+the time constants at the settings of the LTS figure tests on the default
+channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - setting
+     - time constant
+   * - timing tracking
+     - shifts (7, 12)
+     - a few hundred bits
+   * - LTS, run-1 classes
+     - ``SHIFT`` 12
+     - 3,900 bits
+   * - LTS, run-4+ classes
+     - ``SHIFT`` 12
+     - 15,600 bits
+   * - gain in the data
+     - ``gain_shift_data`` 3
+     - 9,000 bits
+   * - baseline in the data
+     - ``base_shift_data`` 3
+     - 11,000 bits
+   * - LMS
+     - ``lms_shift`` 8
+     - about 50,000 bits
+   * - target
+     - ``tgt_shift`` 2
+     - about 65,000 bits
+
+The LMS and the target must stay at least three times slower than the slowest
+class, so they settle on the error that the estimates have already corrected.
+The gain and baseline loops see no transition shift at all in the data (see
+the front-end chapter), so their speed is set by the drift they must follow.
+
 Expected sample for the equalizer
 ---------------------------------
 
@@ -309,6 +401,178 @@ The equalizer's timing and LMS errors use the same corrected expected sample,
 ``floor((X[i] + 512) / 1024)`` in units of 1/64, computed from its tentative
 decisions with the estimates of the last ``lts_ddnp_est`` update for its bank.
 Without the correction the timing loop and the FIR would absorb part of every
-shift as phase or delay, and this loop would not see it. Note that ``v[i]`` needs
-the class of the transition into bit ``i+1``, so the correction of a bit is
-available one bit after its decision.
+shift as phase or delay, and this loop would not see it. Note that ``v[i]`` and
+``K[i]`` need the class of the transition into bit ``i+1``, so the correction
+of a bit is available one bit after its decision.
+
+Accuracy study
+--------------
+
+The first loop missed the tracking target by 0.031 T to 0.045 T in the four
+top-level LTS tests, and moving the gain and baseline loops to the preamble only
+had been needed to get that far. We measured the floating-point chain on the
+same four cases (one class at +0.15 T on a run-1 class, -0.15 T on a run-4+
+class, every class shifted, and the same with a common offset), each over three
+40,000-bit sectors at 18.5 dB with every adapted value carried from sector to
+sector as a bank does. The loop reads the written bits in place of the
+detector's decisions, whose BER is 1e-3 there. The measurement is
+``make lts-study``, and its model test runs a short version of each part.
+
+Estimator gain
+~~~~~~~~~~~~~~
+
+At the true bit centres and with no noise, a late shift of a rising transition
+into bit ``i`` changes the equalized samples as below, per T of shift. The
+central difference of the target has the right sign and rough shape but is
+6 % too small in its own direction, and 1.8 % of the response energy lies
+outside it. The precursor at ``i-2`` and the tail at ``i+3`` are the largest
+parts that the four-tap kernel leaves out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - i-3
+     - i-2
+     - i-1
+     - i
+     - i+1
+     - i+2
+     - i+3
+   * - equalized channel
+     - -0.058
+     - -0.245
+     - 0.923
+     - 2.288
+     - 1.498
+     - 0.218
+     - -0.081
+   * - central difference
+     - 0
+     - 0
+     - 1.000
+     - 2.037
+     - 1.441
+     - 0.404
+     - 0
+
+The estimator's own gain is the estimate over the injected shift, with the
+estimate at no shift taken off, for one class at a time with fixed FIR and
+target. It was the same within 0.003 at 0.02 T and at 0.15 T, so the loop is
+linear over the range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - estimator gain, classes 0, 2, 3, 4, 6, 7
+     - estimate at no shift
+   * - central difference
+     - 1.050 to 1.078
+     - -0.005 T to +0.002 T
+   * - calibrated kernel
+     - 1.011 to 1.020
+     - -0.006 T to 0 T
+
+The regressor mismatch is therefore real, but it is a 6 % scale error plus a
+shape error, not the 20 % that would explain 0.03 T on its own. At 0.15 T it
+accounts for 0.008 T to 0.012 T directly, and more through the neighbouring
+classes, whose kernels overlap with the wrong shape.
+
+Shared directions
+~~~~~~~~~~~~~~~~~
+
+Each loop was then held, one at a time, at the value it converged to over
+three sectors of the same channel with no shift, so that it could not take
+any part of a shift, while every other loop ran. The timing loop was held at
+the channel's own frequency, and its phase from data bit 4,000 on.
+
+With the gain and baseline loops on the preamble only (the first loop), no
+single loop held still moved the worst class by more than about 0.01 T, so
+the loops that share directions were not the cause of the miss. Those two loops
+do share directions in the data. Run on every data bit they run away together
+with the estimates (the baseline reached 66 ADC LSB and the gain a third of its
+value within three sectors). Run only on the quiet bits, where no transition
+reaches the sample, they leave the figure where the preamble-only loops had
+it. The timing loop cannot be held, because it owns the common phase that the
+estimates are measured against.
+
+The decisions also matter. The other loops use the equalizer's tentative
+decisions, which are wrong far more often than the detector's, and most often
+next to a shifted run-1 transition. Giving them the written bits as well took
+the several-class case from 0.023 T to 0.016 T. The timing loop's phase wander
+(0.03 T RMS) costs about as much, because the estimates see it on every
+transition. Holding the frequency at the channel's own and quartering the
+phase gain took the same case to 0.018 T, but a tracking loop slow enough for
+that which still follows a frequency offset (shifts 8 and 14) slipped bits in
+two of the four cases.
+
+Design
+~~~~~~
+
+The design takes the calibrated kernel, runs the gain and baseline loops on
+the quiet bits of the data with their own steps, and sets ``SHIFT`` to 12.
+With every loop on, three of the four cases meet 0.02 T and the several-class
+case misses it by 0.003 T. Its error sits on the two run-1 classes (class 4 at
+-0.023 T and class 0 at -0.015 T), whose common shift the channel shows only
+weakly, because the kernel sums to almost nothing at the Nyquist frequency of
+dense data. No loop held still brings it inside the target, a larger
+``SHIFT`` (13) left it at 0.023 T, and a smaller one (11) made it 0.025 T, so it
+is a bias from the tentative decisions and the phase wander described above and
+not estimator noise.
+
+.. list-table:: Worst class error after three sectors (T), design
+   :header-rows: 1
+
+   * - variant
+     - single rise run 1
+     - single fall run 4+
+     - several classes
+     - common offset
+   * - every loop on
+     - 0.0074
+     - 0.0122
+     - 0.0232
+     - 0.0103
+   * - LMS held
+     - 0.0089
+     - 0.0134
+     - 0.4873 (slip)
+     - 0.0120
+   * - target held
+     - 0.0109
+     - 0.0132
+     - 0.0235
+     - 0.0127
+   * - gain held
+     - 0.0085
+     - 0.0147
+     - 0.4986 (slip)
+     - 0.0130
+   * - baseline held
+     - 0.0118
+     - 0.0187
+     - 0.0292
+     - 0.0137
+   * - quiet bits from i-1 to i+2
+     - 0.0174
+     - 0.0135
+     - 0.0194
+     - 0.0140
+   * - ``SHIFT`` 11
+     - 0.0084
+     - 0.0116
+     - 0.0252
+     - 0.0085
+
+Sync mark
+~~~~~~~~~
+
+Some sectors of the first top-level runs closed with ``no_sync`` at 0.15 T.
+The sync search compared the equalizer's tentative decisions with the mark, and
+one slicer error there spreads through the decision feedback (g1 is about 1).
+Of 200 sectors at 18.5 dB, the tentative decisions missed the mark by more
+than two bits in 6 with no shift, 23 with +0.15 T and 22 with -0.15 T on
+class 0, and 28 with the several-class shifts. Sliced with the mark's own bits
+as the feedback, no sector had more than two errors. The timing recovery
+chapter now specifies that search.
