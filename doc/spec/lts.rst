@@ -245,8 +245,8 @@ transitions in a window, so at ``SHIFT`` = 6 one update moves it by about twice
 its error and the loop diverges. At 7 it is stable but its estimates were still
 0.15 T off after a 20,000-bit sector at 18.5 dB, against 0.06 T at 8 and
 0.03 T at 10. The bank register clamps a written ``SHIFT`` below 8 to 8 (see
-the bank fields in the interface description), and the loop also takes
-``max(SHIFT, 8)`` at a load, so it never runs outside this range.
+the bank fields in the interface description), so the loop never runs outside
+this range. The loop itself computes every value of the field as given.
 
 After every update the loop sends ``lts_ddnp_est`` with the new estimates and the
 sector's bank, 9 cycles after the word that ended the window, and
