@@ -516,10 +516,12 @@ With every loop on, three of the four cases meet 0.02 T and the several-class
 case misses it by 0.003 T. Its error sits on the two run-1 classes (class 4 at
 -0.023 T and class 0 at -0.015 T), whose common shift the channel shows only
 weakly, because the kernel sums to almost nothing at the Nyquist frequency of
-dense data. No loop held still brings it inside the target, a larger
-``SHIFT`` (13) left it at 0.023 T, and a smaller one (11) made it 0.025 T, so it
-is a bias from the tentative decisions and the phase wander described above and
-not estimator noise.
+dense data. Only the timing loop held still (at the channel's own frequency,
+which a real loop must find) brings it inside the target. A larger ``SHIFT``
+(13) left it at 0.023 T and a smaller one (11) made it 0.025 T, so it is a bias
+from the tentative decisions and the phase wander described above, not
+estimator noise. Where a run slipped a bit, its sector's estimates are not a
+loop figure, and the table marks it.
 
 .. list-table:: Worst class error after three sectors (T), design
    :header-rows: 1
@@ -537,7 +539,7 @@ not estimator noise.
    * - LMS held
      - 0.0089
      - 0.0134
-     - 0.4873 (slip)
+     - 0.4873 (a bit slipped)
      - 0.0120
    * - target held
      - 0.0109
@@ -547,13 +549,23 @@ not estimator noise.
    * - gain held
      - 0.0085
      - 0.0147
-     - 0.4986 (slip)
+     - 0.4986 (a bit slipped)
      - 0.0130
    * - baseline held
      - 0.0118
      - 0.0187
      - 0.0292
      - 0.0137
+   * - timing frequency held
+     - 0.0073
+     - 0.0127
+     - 0.0214
+     - 0.0101
+   * - timing held
+     - 0.0071
+     - 0.0115
+     - 0.0182
+     - 0.0126
    * - quiet bits from i-1 to i+2
      - 0.0174
      - 0.0135

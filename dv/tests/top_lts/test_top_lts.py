@@ -9,8 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 import results  # noqa: E402
 import test_top  # noqa: E402
 from topenv import SectorPlan, make_bank, port_sectors, sector_rows  # noqa: E402
-from swr_model import channel  # noqa: E402
-from swr_model.fixed import wrap  # noqa: E402
+from swr_model import channel, flt  # noqa: E402
+from swr_model.fixed import PKG, wrap  # noqa: E402
 from swr_model.lts_measure import relative_to_run2, tracking_error  # noqa: E402
 
 LTS_EST_LO = 0x0050
@@ -19,18 +19,37 @@ LTS_BANK = 0x0058
 
 SECTOR_BITS = 40000
 SECTORS = 3
-LTS_SHIFT = 11
+LTS_SHIFT = 12
+DATA_SHIFT = 3
 LIMIT_T = 0.02
 MAX_SHIFT_T = 0.15
 HEAD, ZONE = 6, 21
+SAVE_BASE = (0x0200, 0x0400)
+
+# front-end drift that the loops must follow, per sector, and their bounds
+AMPLITUDE_DRIFT = 0.05
+OFFSET_DRIFT_A = 0.05
+GAIN_LIMIT = 0.02
+BASE_LIMIT_A = 0.02
+
+
+def calibrated_kernel():
+    """Kernel correction codes (1/64) from the floating-point calibration of the default channel."""
+    settings = flt.calibrate(channel.ChannelConfig(snr_db=test_top.ACCURACY_SNR_DB))
+    return [int(np.clip(round(64 * d), -32, 31)) for d in settings.lts_kernel_delta]
+
+
+KERNEL = calibrated_kernel()
 
 
 def lts_bank():
+    """Every loop on: gain and baseline in the preamble and the data, timing, LMS, target, DDNP and LTS."""
     bank = make_bank(test_top.FIR, test_top.TARGET, head=HEAD, zone=ZONE, data_words=SECTOR_BITS // 8)
-    bank["fe"].update(gain_en=1, base_en=1)
-    bank["eq"].update(lms_en=1)
+    bank["fe"].update(gain_en=1, base_en=1, gain_shift_data=DATA_SHIFT, base_shift_data=DATA_SHIFT)
+    bank["eq"].update(lms_en=1, tgt_en=1, tgt_shift=2)
+    bank["ddnp"]["ctl"].update(pred_en=1, mean_en=1, var_en=1, mean_shift=0, var_shift=0)
     bank["itr"]["sync_max_err"] = 2
-    bank["lts"].update(en=1, shift=LTS_SHIFT)
+    bank["lts"].update(en=1, shift=LTS_SHIFT, kernel=[k & 0x3F for k in KERNEL])
     return bank
 
 
@@ -40,18 +59,37 @@ async def read_estimates(env):
     return np.array(codes) / 256.0, bank & 3, (bank >> 8) & 1
 
 
-async def track(dut, name, shifts, seed):
-    """Three 40,000-bit sectors on one bank with per-class shifts; estimates read after each sector done."""
+async def read_front_end(env, sector):
+    """Gain (1/1024) and baseline (1/64 ADC LSB) of the front end's snapshot of a sector."""
+    base = SAVE_BASE[sector % 2]
+    for _ in range(200):
+        seqcnt = await env.read(base)
+        if seqcnt and seqcnt % 2 == 0 and (await env.read(base + 4)) & 0xFF == sector:
+            snap = PKG["swr_fe_snap_t"].unpack(await env.read(base + 8))
+            return snap["gain"], wrap(snap["base"], 12)
+        await env.cycles(8)
+    raise AssertionError(f"save buffer {sector % 2} never held sector {sector}")
+
+
+async def track(dut, name, shifts, seed, drift_from=None):
+    """Three 40,000-bit sectors on one bank with per-class shifts; estimates read after each sector done.
+
+    From sector ``drift_from`` on, the amplitude and baseline drift inside every
+    sector, and the front end's snapshot at the sector's end is checked against
+    the one of the sector before the drift starts.
+    """
     assert max(abs(s) for s in shifts) <= MAX_SHIFT_T + 1e-12
     env = await test_top.started(dut, seed)
     await env.commit(0, lts_bank())
 
     snr_db = test_top.ACCURACY_SNR_DB
     rng = np.random.default_rng(seed)
-    history = []
+    history, front, misses = [], [], []
     for sector in range(SECTORS):
-        config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts),
-                                       phase=float(rng.uniform()))
+        drifting = drift_from is not None and sector >= drift_from
+        drift = dict(amplitude_drift=AMPLITUDE_DRIFT / SECTOR_BITS, offset_drift=OFFSET_DRIFT_A / SECTOR_BITS)
+        config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=float(rng.uniform()),
+                                       **(drift if drifting else {}))
         plan = SectorPlan(channel.readback(None, config, rng, data_len=SECTOR_BITS), head=HEAD, zone=ZONE, gap=8)
         await env.send(sector_rows(plan, sector))
         await env.wait_dones(sector + 1, limit=8000)
@@ -60,6 +98,19 @@ async def track(dut, name, shifts, seed):
         assert valid and bank == 0, f"LTS_BANK reads bank {bank}, valid {valid} after sector {sector}"
         history.append(estimates)
         dut._log.info(f"{name}: after sector {sector} estimates (T) {np.round(estimates, 4).tolist()}")
+        if drift_from is not None:
+            front.append(await read_front_end(env, sector))
+            dut._log.info(f"{name}: front end after sector {sector} gain {front[-1][0]} baseline {front[-1][1]}")
+            if drifting:
+                # the loops hold gain times amplitude, and baseline less offset, at the undrifted values
+                gain, base = front[-1]
+                gain0, base0 = front[drift_from - 1]
+                gain_error = gain * (1 + AMPLITUDE_DRIFT) / gain0 - 1
+                base_error = (base / 64 - OFFSET_DRIFT_A * config.adc_peak - base0 / 64) / config.adc_peak
+                if abs(gain_error) > GAIN_LIMIT:
+                    misses.append(f"sector {sector} gain {gain_error:+.4f} off, limit {GAIN_LIMIT}")
+                if abs(base_error) > BASE_LIMIT_A:
+                    misses.append(f"sector {sector} baseline {base_error:+.4f} A off, limit {BASE_LIMIT_A} A")
 
     await env.wait_beats_for(SECTORS, limit=12000)
     port, _ = port_sectors(env.beats)
@@ -77,7 +128,6 @@ async def track(dut, name, shifts, seed):
     dut._log.info(f"{name}: error per class (T) {error.round(4).tolist()}, worst {error[worst]:+.4f} "
                   f"on class {worst}, limit {LIMIT_T}")
     # a sector that lost its data also leaves the loop a sector short, so both are reported together
-    misses = []
     if abs(error[worst]) > LIMIT_T:
         misses.append(f"class {worst} estimate {history[-1][worst]:+.4f} T, injected {want[worst]:+.4f} T "
                       f"relative to run 2, {abs(error[worst]):.4f} T off, limit {LIMIT_T} T")
@@ -114,3 +164,36 @@ async def test_lts_common_offset(dut):
     base = np.array((0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10))
     await track(dut, "common_offset", tuple(float(v) for v in base + 0.05), 304)
 
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_lts_with_front_end_drift(dut):
+    """The several-class shifts with amplitude and baseline drifting inside sectors 1 and 2."""
+    await track(dut, "front_end_drift", (0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 305, drift_from=1)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_sync_mark_at_full_shift_on_every_class(dut):
+    """Sixteen short sectors, each with +0.15 T or -0.15 T on one class: every sector finds its sync mark."""
+    env = await test_top.started(dut, 306)
+    bank = lts_bank()
+    bank["det"]["data_words"] = 128
+    await env.commit(0, bank)
+    rng = np.random.default_rng(306)
+    cases = [(klass, sign) for klass in range(8) for sign in (1, -1)]
+    for index, (klass, sign) in enumerate(cases):
+        shifts = [0.0] * 8
+        shifts[klass] = sign * MAX_SHIFT_T
+        config = channel.ChannelConfig(snr_db=test_top.ACCURACY_SNR_DB, class_shift=tuple(shifts),
+                                       phase=float(rng.uniform()))
+        plan = SectorPlan(channel.readback(None, config, rng, data_len=1024), head=HEAD, zone=ZONE, gap=8)
+        await env.send(sector_rows(plan, index))
+    await env.wait_dones(len(cases), limit=20000)
+    await env.wait_beats_for(len(cases), limit=20000)
+    port, _ = port_sectors(env.beats)
+    statuses = [beats[-1].status for beats in port]
+    missed = [f"class {klass} {sign * MAX_SHIFT_T:+.2f} T" for (klass, sign), status in zip(cases, statuses)
+              if status & 1]
+    await test_top.finish(env)
+    assert not missed, f"no_sync in {len(missed)} of {len(cases)} sectors: {', '.join(missed)}"
+    assert statuses == [0] * len(cases), f"sector statuses {[hex(s) for s in statuses]}"
