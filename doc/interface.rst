@@ -366,15 +366,60 @@ build. Bits that a field table does not list read zero and ignore writes.
      - 0x00000000
      - bank of the LTS estimates
    * - 0x0060
-     - MON_MSE
+     - MON_SEQ
      - RO
      - 0x00000000
-     - equalizer MSE of the latest monitored sector
+     - sector of the monitor's live result set, a read freezes the set
    * - 0x0064
-     - MON_HIST
+     - MON_SSE
      - RO
      - 0x00000000
-     - metric-difference histogram of the latest monitored sector
+     - sum of squared equalizer errors
+   * - 0x0068
+     - MON_COUNT
+     - RO
+     - 0x00000000
+     - error samples and detector bits counted
+   * - 0x006C
+     - MON_SNR
+     - RO
+     - 0x00000000
+     - SNR estimate
+   * - 0x0070
+     - MON_MARGIN
+     - RO
+     - 0x00000000
+     - bits below the margin threshold
+   * - 0x0074
+     - MON_HIST0
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 0 and 1
+   * - 0x0078
+     - MON_HIST1
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 2 and 3
+   * - 0x007C
+     - MON_HIST2
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 4 and 5
+   * - 0x0080
+     - MON_HIST3
+     - RO
+     - 0x00000000
+     - reliability histogram, bins 6 and 7
+   * - 0x0084
+     - TAD_SECTOR
+     - RO
+     - 0x00000000
+     - defect-detector events of the latest sector
+   * - 0x0088
+     - TAD_WORDS
+     - RO
+     - 0x00000000
+     - flagged ADC words of that sector
 
 The save buffers and banks are regions of whole words.
 
@@ -413,7 +458,9 @@ The save buffers and banks are regions of whole words.
      - parameter bank 2
 
 Every other address is undefined. In the reduced build ``VERSION`` resets to
-0x00000100 and ``MON_MSE`` and ``MON_HIST`` read zero.
+0x00000100 and every ``MON_`` register reads zero.
+In the reduced build ``TAD_SECTOR`` and ``TAD_WORDS`` read zero as well, and
+``IRQ_STATUS.TAD_EVENT`` is never set.
 
 Register fields
 ---------------
@@ -480,7 +527,7 @@ Register fields
    * - BANK_OPEN
      - OPEN0
      - 7:0
-     - sectors of bank 0 started and not yet closed
+     - sectors of bank 0 started and not yet taken off by their close
    * - BANK_OPEN
      - OPEN1
      - 15:8
@@ -565,6 +612,10 @@ Register fields
      - SNAP_SKIP
      - 8
      - a sector's snapshot was skipped
+   * - IRQ_STATUS, IRQ_ENABLE
+     - TAD_EVENT
+     - 9
+     - the defect detector found the start of an event
    * - CNT_DISCARD
      - COUNT
      - 31:0
@@ -589,14 +640,82 @@ Register fields
      - VALID
      - 8
      - the LTS loop has reported since reset
-   * - MON_MSE
-     - MSE
+   * - MON_SEQ
+     - SEQ
+     - 7:0
+     - sequence number of the sector in the live result set
+   * - MON_SEQ
+     - BANK
+     - 9:8
+     - its bank tag
+   * - MON_SEQ
+     - VALID
+     - 16
+     - a result set has been captured since reset
+   * - MON_SEQ
+     - MSE_LOST
+     - 17
+     - error sums were dropped, so this sector's may be missing
+   * - MON_SSE
+     - SSE
      - 31:0
-     - the monitor's MSE word, unsigned
-   * - MON_HIST
-     - BIN0 to BIN3
-     - 7:0, 15:8, 23:16, 31:24
-     - the monitor's histogram bins, saturating
+     - sum of the squared errors, 1/256 target unit squared per LSB
+   * - MON_COUNT
+     - ERRORS
+     - 15:0
+     - error samples in ``SSE``
+   * - MON_COUNT
+     - BITS
+     - 31:16
+     - detector bits in the histogram
+   * - MON_SNR
+     - SNR
+     - 15:0
+     - SNR estimate, two's complement, 1/16 dB per LSB
+   * - MON_MARGIN
+     - LOW
+     - 15:0
+     - bits whose reliability is below ``THRESH``
+   * - MON_MARGIN
+     - THRESH
+     - 20:16
+     - the margin threshold in use
+   * - MON_HIST0
+     - BIN0 to BIN1
+     - 15:0, 31:16
+     - bits in histogram bins 0 and 1
+   * - MON_HIST1
+     - BIN2 to BIN3
+     - 15:0, 31:16
+     - bits in histogram bins 2 and 3
+   * - MON_HIST2
+     - BIN4 to BIN5
+     - 15:0, 31:16
+     - bits in histogram bins 4 and 5
+   * - MON_HIST3
+     - BIN6 to BIN7
+     - 15:0, 31:16
+     - bits in histogram bins 6 and 7
+   * - TAD_SECTOR
+     - TA
+     - 7:0
+     - thermal-asperity events of the sector, saturating
+   * - TAD_SECTOR
+     - MD
+     - 15:8
+     - media-defect events of the sector, saturating
+   * - TAD_SECTOR
+     - SEQ
+     - 23:16
+     - the sector's sequence number
+   * - TAD_SECTOR
+     - VALID
+     - 24
+     - a sector has ended at the detector since reset
+   * - TAD_WORDS
+     - COUNT
+     - 15:0
+     - flagged ADC words of the sector in ``TAD_SECTOR``, saturating
 
 Bank states are coded 0 idle, 1 complete, 2 active and 3 draining. The LTS
 classes are numbered as in the LTS chapter of the specification.
@@ -830,29 +949,59 @@ writes. Every bank resets to zero.
      - 28:5, tap n in bits ``6n+10:6n+5``
    * - tad
      - 81
-     - TA_THRESH
+     - SAT_COUNT
      - 81
-     - 7:0
-   * - tad
-     - 81
-     - MD_THRESH
-     - 81
-     - 15:8
-   * - tad
-     - 81
-     - HOLD_SAMPLES
-     - 81
-     - 23:16
-   * - mon
-     - 82
-     - MSE_SHIFT
-     - 82
      - 3:0
+   * - tad
+     - 81
+     - SAT_MARGIN
+     - 81
+     - 6:4
+   * - tad
+     - 81
+     - JUMP_THRESH
+     - 81
+     - 11:7
+   * - tad
+     - 81
+     - LEVEL_SHIFT
+     - 81
+     - 14:12
+   * - tad
+     - 81
+     - MD_SHIFT
+     - 81
+     - 16:15
+   * - tad
+     - 81
+     - MD_FRAC
+     - 81
+     - 19:17
+   * - tad
+     - 81
+     - MD_LEN
+     - 81
+     - 23:20
+   * - tad
+     - 81
+     - EXT_BEFORE
+     - 81
+     - 25:24
+   * - tad
+     - 81
+     - EXT_AFTER
+     - 81
+     - 31:26
    * - mon
      - 82
-     - HIST_SHIFT
+     - MARGIN_THRESH
      - 82
-     - 7:4
+     - 4:0
+   * - mon
+     - 82
+     - SIGNAL_DB
+     - 82
+     - 27:16
 
 A DDNP table entry (``swr_ddnp_entry_t``) holds ``w1`` in bits 7:0, ``w2`` in
 15:8, ``m0`` in 23:16 and ``m1`` in 31:24 of its first word, and ``m2`` in 7:0,
@@ -871,7 +1020,7 @@ Firmware loads the parameters of the next head and zone into an idle bank and
 marks it complete. The bank then waits for a sector start whose head and zone
 match its ID, becomes active, and carries that sector and the following ones
 until another bank takes over. It is then draining until its last sector has
-closed, and idle again after that.
+passed every unit that uses the bank's state, and idle again after that.
 
 .. list-table::
    :header-rows: 1
@@ -894,7 +1043,7 @@ closed, and idle again after that.
      - refused
    * - draining
      - another bank became active
-     - the first cycle in which its open-sector count is zero
+     - the cycle after the first cycle in which its open-sector count is zero
      - refused
 
 A sector starts on the first cycle in which the gate registers show read gate
@@ -921,13 +1070,34 @@ At a sector start the bank is chosen in this order:
 ``bank_load`` if it is the first sector after reset, if the previous sector had
 no active bank, or if its bank differs from the previous sector's.
 
-Every sector start adds one to the open-sector count of its bank tag, and every
-close leaving the detector takes one from the count of its own tag, in the same
-cycle if both occur. A draining bank becomes idle in the cycle after the first
-cycle in which its count is zero, so a bank stays draining for at least one
-cycle. ``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. Because a bank is
-write-protected from ``CMD.COMPLETE`` until it is idle again, the parameters that
-a sector's units load cannot change while any of its words is in the pipeline.
+Every sector start adds one to the open-sector count of its bank tag. A close
+takes one from the count of its own tag once it has passed every unit that reads
+or writes the bank's state after the equalizer: the detector, the DDNP
+adaptation and snapshot, and the LTS loop with its estimate report and snapshot.
+With the sector's ``fmt_sector_done`` in cycle D, this is at the end of cycle
+D+8, so ``BANK_OPEN`` shows the lower count from cycle D+9. A start and a close
+of one bank at the same clock edge cancel.
+
+A draining bank becomes idle in the cycle after the first cycle in which its
+count is zero, so a bank stays draining for at least one cycle.
+``IRQ_STATUS.BANK_IDLE`` is set as it becomes idle. When the last sector of a
+draining bank has its sector done in cycle D, the bank is idle, and
+``BANK_STATE`` and ``IRQ_STATUS.BANK_IDLE`` show it, from cycle D+10.
+
+Firmware may reload a bank from the first cycle in which it is idle. A bank write
+or ``CMD.COMPLETE`` whose access cycle is D+10 or later is accepted, and one in
+cycle D+9 or earlier is refused with ``pslverr``. A ``CMD.COMPLETE`` in cycle
+D+10 makes the bank complete from D+11, and a sector that starts in D+11 can
+activate it. Firmware learns that a bank is idle from ``BANK_STATE``, or from
+``IRQ_STATUS.BANK_IDLE`` and ``irq``, and needs no wait of its own after that.
+
+By then every unit has finished with the bank's last sector: its DDNP table
+adaptation and LTS estimates are final, and its save-buffer entries are written.
+A reload therefore changes neither that sector's adaptation nor its snapshot,
+and the next sector on the bank starts from the reloaded values only. Because a
+bank is write-protected from ``CMD.COMPLETE`` until it is idle again, the
+parameters that a sector's units load cannot change while any of its words is in
+the pipeline.
 
 Bank commands
 -------------
@@ -1021,6 +1191,18 @@ The LTS estimates in ``LTS_EST_LO`` and ``LTS_EST_HI`` follow the LTS loop at al
 times, independently of the save buffers. They are the estimates of the last
 update that the loop reported, for the bank in ``LTS_BANK``.
 
+Monitor results
+---------------
+
+The monitor captures one result set per sector, as the monitor chapter of the
+specification states, and the set is live from the cycle after the sector's
+``fmt_sector_done``. A read of ``MON_SEQ`` returns the live set's header and, in
+its first access cycle, copies the whole live set into a read set. Every other
+``MON_`` register reads the read set. Firmware reads ``MON_SEQ`` first and then
+the others, which all belong to the sector in ``MON_SEQ.SEQ`` until the next
+``MON_SEQ`` read, however many sectors close meanwhile. After reset both sets
+are zero. In the reduced build every ``MON_`` register reads zero.
+
 Output buffer and sector records
 --------------------------------
 
@@ -1087,6 +1269,9 @@ outcome is fixed as follows.
      - the bit stays set
    * - ``CMD.CNT_CLEAR`` and a counted event
      - the counter reads one
+   * - a ``MON_SEQ`` read and a monitor capture
+     - the read returns and freezes the set held during its first access cycle,
+       and the captured set is live from the next cycle
    * - read gate falls in the cycle in which timing recovery places the normal
        close
      - the close stands and the abort word is dropped, as the stream chapter of

@@ -34,6 +34,8 @@ module swr_cfg
     output swr_sector_t cfg_fe_sector,
     output swr_banks_t  cfg_banks,
     input  swr_close_t  det_cfg_close,
+    input  swr_close_t  ddnp_cfg_done,
+    input  swr_close_t  lts_cfg_done,
 
     // Save-buffer writes
     input swr_snap_hdr_t  fe_cfg_snap_hdr,
@@ -48,9 +50,13 @@ module swr_cfg
     input swr_lts_snap_t  lts_cfg_snap,
 
     // Live estimates and monitor
-    input swr_lts_upd_t        lts_cfg_est,
-    input logic         [31:0] mon_cfg_mse,
-    input logic         [31:0] mon_cfg_hist,
+    input  swr_lts_upd_t    lts_cfg_est,
+    input  swr_mon_head_t   mon_cfg_live,
+    // MON_SEQ reads the live header, so the read set's own header is not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  swr_mon_result_t mon_cfg_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            cfg_mon_freeze,
 
     // Sector done and discards from the output
     input logic                        out_cfg_done,
@@ -58,12 +64,16 @@ module swr_cfg
     input logic        [SWR_SEQ_W-1:0] out_cfg_seq,
     input logic                        out_cfg_discard,
 
+    // Defect detector
+    input swr_tad_report_t tad_cfg_report,
+    input logic            tad_cfg_event,
+
     output logic irq
 );
 
   // ADDRESS MAP
   localparam int unsigned SAVE_WORDS = 74;
-  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned IRQ_BITS = 10;
   localparam int unsigned COUNTERS = 7;
 
   localparam logic [5:0] REG_ID = 6'h00;
@@ -82,8 +92,15 @@ module swr_cfg
   localparam logic [5:0] REG_LTS_EST_LO = 6'h14;
   localparam logic [5:0] REG_LTS_EST_HI = 6'h15;
   localparam logic [5:0] REG_LTS_BANK = 6'h16;
-  localparam logic [5:0] REG_MON_MSE = 6'h18;
-  localparam logic [5:0] REG_MON_HIST = 6'h19;
+  localparam logic [5:0] REG_MON_SEQ = 6'h18;
+  localparam logic [5:0] REG_MON_SSE = 6'h19;
+  localparam logic [5:0] REG_MON_COUNT = 6'h1A;
+  localparam logic [5:0] REG_MON_SNR = 6'h1B;
+  localparam logic [5:0] REG_MON_MARGIN = 6'h1C;
+  localparam logic [5:0] REG_MON_HIST0 = 6'h1D;  // to REG_MON_HIST3 at 6'h20
+  localparam logic [5:0] REG_MON_HIST3 = 6'h20;
+  localparam logic [5:0] REG_TAD_SECTOR = 6'h21;
+  localparam logic [5:0] REG_TAD_WORDS = 6'h22;
 
   localparam logic [31:0] ID_VALUE = 32'h5357_5243;
   localparam logic [31:0] VERSION_VALUE = {14'd0, MON_EN, TAD_EN, 8'h01, 8'h00};
@@ -115,11 +132,16 @@ module swr_cfg
           result.writable = 1'b1;
         end
         REG_ID, REG_VERSION, REG_BANK_STATE, REG_BANK_OPEN, REG_SECTOR_CUR, REG_SECTOR_LAST,
-        REG_LTS_EST_LO, REG_LTS_EST_HI, REG_LTS_BANK, REG_MON_MSE, REG_MON_HIST: begin
+        REG_LTS_EST_LO, REG_LTS_EST_HI, REG_LTS_BANK,
+        REG_MON_SEQ, REG_MON_SSE, REG_MON_COUNT, REG_MON_SNR, REG_MON_MARGIN: begin
+          result.known = 1'b1;
+        end
+        REG_TAD_SECTOR, REG_TAD_WORDS: begin
           result.known = 1'b1;
         end
         default: begin
-          result.known = (addr[7:2] >= REG_CNT_FIRST) && (addr[7:2] <= REG_CNT_LAST);
+          result.known = ((addr[7:2] >= REG_CNT_FIRST) && (addr[7:2] <= REG_CNT_LAST))
+                       || ((addr[7:2] >= REG_MON_HIST0) && (addr[7:2] <= REG_MON_HIST3));
         end
       endcase
     end else if ((addr[15:12] == 4'h0) && ((addr[11:9] == 3'b001) || (addr[11:9] == 3'b010))) begin
@@ -149,12 +171,12 @@ module swr_cfg
     mask.eq.rsvd1      = '0;
     mask.det.rsvd      = '0;
     mask.ddnp.ctl.rsvd = '0;
+    mask.mon.rsvd0     = '0;
+    mask.mon.rsvd1     = '0;
     for (int p = 0; p < SWR_PATTERNS; p++) begin
       mask.ddnp.table_bits[p][63:56] = '0;
     end
     mask.lts.rsvd = '0;
-    mask.tad.rsvd = '0;
-    mask.mon.rsvd = '0;
     return mask;
   endfunction
   /* verilator coverage_on */
@@ -248,6 +270,8 @@ module swr_cfg
       .commit_apb_bank_error  (bank_error),
       .commit_bank_write_en   (bank_write_en),
       .det_cfg_close          (det_cfg_close),
+      .ddnp_cfg_done          (ddnp_cfg_done),
+      .lts_cfg_done           (lts_cfg_done),
       .ctrl_commit_snap_en    (ctrl_snap_en_q),
       .save_commit_busy       (save_busy),
       .cfg_fe_sector          (cfg_fe_sector),
@@ -336,6 +360,7 @@ module swr_cfg
   assign cnt_clear = cmd_valid && !cmd_error && write_data[8];
 
   assign irq_event = {
+    TAD_EN && tad_cfg_event,
     event_skip,
     event_snap_done,
     event_miss,
@@ -429,6 +454,19 @@ module swr_cfg
   logic [ 1:0][127:0][31:0] save_view;
   logic [ 3:0][127:0][31:0] bank_view;
   logic [31:0]              read_value;
+  logic [31:0]              mon_seq_word;
+  logic                     mon_register;
+
+  // MONITOR RESULTS
+  // A read of MON_SEQ freezes the monitor's read set in its first access cycle,
+  // so the other monitor registers describe the sector that MON_SEQ returned.
+  assign mon_seq_word = {
+    14'd0, mon_cfg_live.mse_lost, mon_cfg_live.valid, 6'd0, mon_cfg_live.bank, mon_cfg_live.seq
+  };
+  assign mon_register = read_decode.is_reg && (read_decode.reg_index >= REG_MON_SEQ)
+                      && (read_decode.reg_index <= REG_MON_HIST3);
+  assign cfg_mon_freeze = MON_EN && read_capture && read_decode.is_reg
+                        && (read_decode.reg_index == REG_MON_SEQ);
 
   for (genvar w = 0; w < 128; w++) begin : g_view
     for (genvar s = 0; s < 2; s++) begin : g_save
@@ -471,12 +509,25 @@ module swr_cfg
         REG_LTS_EST_LO:  read_value = lts_est_q[3:0];
         REG_LTS_EST_HI:  read_value = lts_est_q[7:4];
         REG_LTS_BANK:    read_value = {23'd0, lts_valid_q, 6'd0, lts_bank_q};
-        REG_MON_MSE:     read_value = MON_EN ? mon_cfg_mse : '0;
-        REG_MON_HIST:    read_value = MON_EN ? mon_cfg_hist : '0;
+        REG_MON_SEQ:     read_value = mon_seq_word;
+        REG_MON_SSE:     read_value = mon_cfg_result.sse;
+        REG_MON_COUNT:   read_value = {mon_cfg_result.bits, mon_cfg_result.errors};
+        REG_MON_SNR:     read_value = {16'd0, mon_cfg_result.snr};
+        REG_MON_MARGIN:  read_value = {11'd0, mon_cfg_result.thresh, mon_cfg_result.low};
+        REG_TAD_SECTOR: begin
+          read_value = TAD_EN ? {7'd0, tad_cfg_report.valid, tad_cfg_report.seq,
+                                 tad_cfg_report.md, tad_cfg_report.ta} : '0;
+        end
+        REG_TAD_WORDS:   read_value = TAD_EN ? {16'd0, tad_cfg_report.words} : '0;
         default: begin
           for (int c = 0; c < COUNTERS; c++) begin
             if (read_decode.reg_index == REG_CNT_FIRST + 6'(c) + 6'(c >= 1)) begin
               read_value = {16'd0, cnt_q[c]};
+            end
+          end
+          for (int h = 0; h < SWR_MON_BINS / 2; h++) begin
+            if (read_decode.reg_index == REG_MON_HIST0 + 6'(h)) begin
+              read_value = {mon_cfg_result.hist[2*h+1], mon_cfg_result.hist[2*h]};
             end
           end
         end
@@ -486,7 +537,7 @@ module swr_cfg
     end else if (read_decode.is_bank) begin
       read_value = bank_view[read_decode.bank][read_decode.word[6:0]];
     end
-    if (!read_decode.known) begin
+    if (!read_decode.known || (!MON_EN && mon_register)) begin
       read_value = '0;
     end
   end

@@ -3,6 +3,7 @@ rtl/swr_pkg.sv
 rtl/swr_det_pkg.sv
 rtl/swr_ddnp_pkg.sv
 rtl/swr_itr_pkg.sv
+rtl/swr_mon_pkg.sv
 rtl/macros/swr_fakeram_core.sv
 rtl/macros/swr_fakeregfile_core.sv
 rtl/macros/fakeram7_64x21.sv
@@ -21,10 +22,21 @@ rtl/swr_reset_sync.sv
 rtl/swr_ram_1r1w.sv
 rtl/swr_ram_sp.sv
 rtl/swr_fe.sv
+rtl/swr_tad.sv
 rtl/swr_itr_taps.sv
 rtl/swr_itr_nco.sv
 rtl/swr_itr_interp.sv
 rtl/swr_itr_pack.sv
+rtl/swr_itr_acq_add.sv
+rtl/swr_itr_acq_mult.sv
+rtl/swr_itr_acq_prod.sv
+rtl/swr_itr_acq_ref.sv
+rtl/swr_itr_acq_corr.sv
+rtl/swr_itr_acq_phase.sv
+rtl/swr_itr_acq_coef.sv
+rtl/swr_itr_acq_weight.sv
+rtl/swr_itr_acq_load.sv
+rtl/swr_itr_acq_mm.sv
 rtl/swr_itr_acq.sv
 rtl/swr_itr_loop.sv
 rtl/swr_itr_sync.sv
@@ -47,6 +59,9 @@ rtl/swr_ddnp_lane.sv
 rtl/swr_ddnp_adapt.sv
 rtl/swr_ddnp.sv
 rtl/swr_lts.sv
+rtl/swr_mon_err.sv
+rtl/swr_mon_hist.sv
+rtl/swr_mon.sv
 rtl/swr_cfg_commit.sv
 rtl/swr_cfg_save.sv
 rtl/swr_cfg.sv

@@ -90,11 +90,13 @@ module swr_top
   swr_bm_set_t    [SWR_ENGINES-1:0] ddnp_det_bm;
   swr_dec_word_t                    det_dec_word;
   swr_close_t                       det_cfg_close;
+  swr_close_t                       ddnp_cfg_done;
+  swr_close_t                       lts_cfg_done;
   swr_lts_upd_t                     lts_ddnp_est;
   swr_lts_upd_t                     lts_cfg_est;
   logic           [  SWR_LANES-1:0] tad_fe_erase;
-  logic           [           31:0] mon_cfg_mse;
-  logic           [           31:0] mon_cfg_hist;
+  swr_tad_report_t                  tad_cfg_report;
+  logic                             tad_cfg_event;
 
   swr_snap_hdr_t                    fe_cfg_snap_hdr;
   swr_fe_snap_t                     fe_cfg_snap;
@@ -112,12 +114,52 @@ module swr_top
   logic           [  SWR_SEQ_W-1:0] out_fmt_sector_seq;
   logic                             out_cfg_discard;
 
-  // OPTIONAL UNITS
-  // The defect detector and the monitor are not built yet, so both builds drive
-  // no erasures and read the monitor registers as zero.
-  assign tad_fe_erase = '0;
-  assign mon_cfg_mse  = '0;
-  assign mon_cfg_hist = '0;
+  // SIGNAL-QUALITY MONITOR
+  swr_det_rel_t    det_mon_rel;
+  logic            cfg_mon_freeze;
+  swr_mon_head_t   mon_cfg_live;
+  swr_mon_result_t mon_cfg_result;
+
+  if (SWR_MON_EN) begin : g_mon
+    swr_mon u_mon (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .cfg_banks     (cfg_banks),
+        .eq_loop_fb    (eq_loop_fb),
+        .det_dec_word  (det_dec_word),
+        .det_mon_rel   (det_mon_rel),
+        .cfg_mon_freeze(cfg_mon_freeze),
+        .mon_cfg_live  (mon_cfg_live),
+        .mon_cfg_result(mon_cfg_result)
+    );
+  end else begin : g_no_mon
+    logic unused_mon_inputs;
+
+    assign unused_mon_inputs = ^{det_mon_rel, cfg_mon_freeze};
+    assign mon_cfg_live      = '0;
+    assign mon_cfg_result    = '0;
+  end
+
+  // DEFECT DETECTOR
+  if (SWR_TAD_EN) begin : g_tad
+    swr_tad u_tad (
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .top_tad_adc_valid (top_fe_adc_valid),
+        .top_tad_adc_data  (top_fe_adc_data),
+        .top_tad_read_gate (top_fe_read_gate),
+        .top_tad_servo_gate(top_fe_servo_gate),
+        .cfg_tad_sector    (cfg_fe_sector),
+        .cfg_banks         (cfg_banks),
+        .tad_fe_erase      (tad_fe_erase),
+        .tad_cfg_report    (tad_cfg_report),
+        .tad_cfg_event     (tad_cfg_event)
+    );
+  end else begin : g_no_tad
+    assign tad_fe_erase   = '0;
+    assign tad_cfg_report = '0;
+    assign tad_cfg_event  = 1'b0;
+  end
 
   // REGISTERS AND COMMIT
   swr_cfg #(
@@ -143,6 +185,8 @@ module swr_top
       .cfg_fe_sector    (cfg_fe_sector),
       .cfg_banks        (cfg_banks),
       .det_cfg_close    (det_cfg_close),
+      .ddnp_cfg_done    (ddnp_cfg_done),
+      .lts_cfg_done     (lts_cfg_done),
       .fe_cfg_snap_hdr  (fe_cfg_snap_hdr),
       .fe_cfg_snap      (fe_cfg_snap),
       .itr_cfg_snap_hdr (itr_cfg_snap_hdr),
@@ -154,12 +198,15 @@ module swr_top
       .lts_cfg_snap_hdr (lts_cfg_snap_hdr),
       .lts_cfg_snap     (lts_cfg_snap),
       .lts_cfg_est      (lts_cfg_est),
-      .mon_cfg_mse      (mon_cfg_mse),
-      .mon_cfg_hist     (mon_cfg_hist),
+      .mon_cfg_live     (mon_cfg_live),
+      .mon_cfg_result   (mon_cfg_result),
+      .cfg_mon_freeze   (cfg_mon_freeze),
       .out_cfg_done     (out_fmt_sector_done),
       .out_cfg_status   (out_fmt_sector_status),
       .out_cfg_seq      (out_fmt_sector_seq),
       .out_cfg_discard  (out_cfg_discard),
+      .tad_cfg_report   (tad_cfg_report),
+      .tad_cfg_event    (tad_cfg_event),
       .irq              (irq)
   );
 
@@ -218,6 +265,7 @@ module swr_top
       .det_ddnp_bm_req(det_ddnp_bm_req),
       .ddnp_det_bm    (ddnp_det_bm),
       .det_dec_word   (det_dec_word),
+      .det_mon_rel    (det_mon_rel),
       .det_cfg_close  (det_cfg_close)
   );
 
@@ -232,7 +280,8 @@ module swr_top
       .eq_ddnp_tgt      (eq_ddnp_tgt),
       .lts_ddnp_est     (lts_ddnp_est),
       .ddnp_cfg_snap_hdr(ddnp_cfg_snap_hdr),
-      .ddnp_cfg_snap    (ddnp_cfg_snap)
+      .ddnp_cfg_snap    (ddnp_cfg_snap),
+      .ddnp_cfg_done    (ddnp_cfg_done)
   );
 
   // TRANSITION SHIFT LOOP
@@ -246,7 +295,8 @@ module swr_top
       .lts_ddnp_est    (lts_ddnp_est),
       .lts_cfg_est     (lts_cfg_est),
       .lts_cfg_snap_hdr(lts_cfg_snap_hdr),
-      .lts_cfg_snap    (lts_cfg_snap)
+      .lts_cfg_snap    (lts_cfg_snap),
+      .lts_cfg_done    (lts_cfg_done)
   );
 
   // OUTPUT

@@ -61,6 +61,10 @@ Ports
      - out
      - ``swr_close_t``
      - one cycle with ``valid`` when a sector's close word leaves the merge
+   * - ``det_mon_rel``
+     - out
+     - ``swr_det_rel_t``
+     - reliabilities of the bits on ``det_dec_word``, for the monitor
 
 A request on ``det_ddnp_bm_req[e]`` in cycle ``t`` has its metric set on
 ``ddnp_det_bm[e]`` in cycle ``t + 5``. The detector has no other flow control. It
@@ -154,10 +158,13 @@ Branch-metric requests
 The request of step ``n`` carries the window's bank tag and the samples of
 positions ``2n - 2`` to ``2n + 1`` (``y[0]`` to ``y[3]``). Positions -2 and -1 of
 a window other than window 0 are data bits ``128 w - 34`` and ``128 w - 33``. A
-sample that never arrived is sent as 0, and its ``zero_info`` bit is set:
-``zero_info[0]`` for position ``2n`` and ``zero_info[1]`` for position
-``2n + 1``. After a sector's close, a step whose two bits have not arrived
-therefore gets all 64 metrics equal to 0.
+sample that never arrived or carries the erasure flag is sent as 0, and its
+``zero_info`` bit is set: ``zero_info[0]`` for position ``2n`` and
+``zero_info[1]`` for position ``2n + 1``. After a sector's close, a step whose
+two bits have not arrived therefore gets all 64 metrics equal to 0, and so does
+a step over two erased bits. An erased sample at positions ``2n - 2`` or
+``2n - 1`` is sent as 0 without a ``zero_info`` bit, because only the
+predictors read it there.
 
 A step of a window is issued on a cycle of its slot's parity once positions up to
 ``2n + 1`` have arrived, or once the sector has closed. Otherwise the step waits
@@ -323,6 +330,12 @@ control-only. A sector with no data word gives one control-only close word.
 the detector, and is 0 on a close word. When the close word leaves the merge,
 ``det_cfg_close`` carries ``valid``, the close word's bank and its sequence
 number in the same cycle.
+
+``det_mon_rel`` is registered with ``det_dec_word`` and describes the same word.
+For every lane that holds a data bit, the lane's flag in ``bits`` is set and its
+entry of ``rel`` is the bit's reliability ``r`` (0 to 31), also for an erased
+bit. Both are 0 in the other
+lanes and on a close word. Only the signal-quality monitor reads it.
 
 Sample delay
 ------------

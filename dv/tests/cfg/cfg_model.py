@@ -22,7 +22,8 @@ COUNTER_NAMES = ("CNT_OVERFLOW", "CNT_REC_LOST", "CNT_SNAP_SKIP", "CNT_BANK_MISS
 STATUS_BITS = {"no_sync": 0, "abort_rg": 1, "abort_sg": 2, "overflow": 3, "itr_overrun": 4,
                "bank_miss": 5, "erasures": 6, "record_lost": 7}
 IRQ = {"SECTOR_DONE": 0, "SECTOR_ERR": 1, "OVERFLOW": 2, "RECORD_LOST": 3, "BANK_SWITCH": 4,
-       "BANK_IDLE": 5, "BANK_MISS": 6, "SNAP_DONE": 7, "SNAP_SKIP": 8}
+       "BANK_IDLE": 5, "BANK_MISS": 6, "SNAP_DONE": 7, "SNAP_SKIP": 8, "TAD_EVENT": 9}
+IRQ_MASK = (1 << len(IRQ)) - 1
 
 DOC = Doc()
 LAYOUT = Layout()
@@ -94,12 +95,14 @@ class Inputs:
         self.zone = 0
         self.close_valid = 0
         self.close_bank = 0
+        self.ddnp_done = None     # bank of a DDNP done report
+        self.lts_done = None      # bank of an LTS done report
         self.snap = {}
         self.lts_est = None
         self.done = None
         self.discard = 0
-        self.mon_mse = 0
-        self.mon_hist = 0
+        self.mon_live = 0
+        self.mon_result = 0
         for key, value in values.items():
             setattr(self, key, value)
 
@@ -141,6 +144,7 @@ class CfgModel:
         self.in_sector = False
         self.state = [IDLE] * BANKS
         self.open = [0] * BANKS
+        self.pending = [[0, 0, 0] for _ in range(BANKS)]   # unmatched close, DDNP and LTS reports
         self.prev_valid = False
         self.prev_bank = 0
         self.seq = 0
@@ -160,6 +164,34 @@ class CfgModel:
         self.read_error = False
         self.read_data = 0
         self.mon_values = (0, 0)
+
+    def mon_field(self, name):
+        lsb, width, _ = LAYOUT.fields["swr_mon_result_t"][name]
+        return self.mon_values[1] >> lsb & ((1 << width) - 1)
+
+    def mon_register(self, name):
+        if name == "MON_SEQ":
+            head = {field: self.mon_values[0] >> lsb & ((1 << width) - 1)
+                    for field, (lsb, width, _) in LAYOUT.fields["swr_mon_head_t"].items()}
+            return (head["seq"] | head["bank"] << 8 | head["valid"] << 16
+                    | head["mse_lost"] << 17)
+        if name == "MON_SSE":
+            return self.mon_field("sse")
+        if name == "MON_COUNT":
+            return self.mon_field("errors") | self.mon_field("bits") << 16
+        if name == "MON_SNR":
+            return self.mon_field("snr")
+        if name == "MON_MARGIN":
+            return self.mon_field("low") | self.mon_field("thresh") << 16
+        pair = int(name[len("MON_HIST"):])
+        return self.mon_field("hist") >> (32 * pair) & 0xFFFFFFFF
+
+    def mon_freeze(self, inputs):
+        """The freeze strobe of this cycle: a MON_SEQ read in its first access cycle."""
+        read_capture = (self.alive and inputs.psel and inputs.penable and not inputs.pwrite
+                        and not self.read_done)
+        return int(bool(self.mon and read_capture
+                        and self.decode(self.addr_q) == ("reg", "MON_SEQ")))
 
     # DECISIONS OF ONE CYCLE
     def bank_id(self, bank):
@@ -281,10 +313,10 @@ class CfgModel:
             return self.lts["est"] >> 32
         if name == "LTS_BANK":
             return self.lts["bank"] | self.lts["valid"] << 8
-        if name == "MON_MSE":
-            return self.mon_values[0] if self.mon else 0
-        if name == "MON_HIST":
-            return self.mon_values[1] if self.mon else 0
+        if name.startswith("MON_"):
+            return self.mon_register(name) if self.mon else 0
+        if name in ("TAD_SECTOR", "TAD_WORDS"):
+            return 0  # the testbench ties the defect detector's record to zero
         raise KeyError(name)
 
     def outputs(self, inputs):
@@ -299,11 +331,11 @@ class CfgModel:
         else:
             pslverr = int(self.read_error)
         return dict(sector=sector, pready=pready, pslverr=pslverr, prdata=self.read_data,
-                    irq=self.irq)
+                    irq=self.irq, mon_freeze=self.mon_freeze(inputs))
 
     # CLOCK EDGE
     def clock(self, inputs):
-        self.mon_values = (inputs.mon_mse, inputs.mon_hist)
+        self.mon_values = (inputs.mon_live, inputs.mon_result)
         sector = self.sector()
         start = sector is not None
         read_capture = (self.alive and inputs.psel and inputs.penable and not inputs.pwrite
@@ -328,13 +360,13 @@ class CfgModel:
             elif index == "CTRL" and inputs.pstrb & 1:
                 self.snap_enable = inputs.pwdata & 1
             elif index == "IRQ_ENABLE":
-                mask = strobe & 0x1FF
+                mask = strobe & IRQ_MASK
                 self.irq_enable = (self.irq_enable & ~mask) | (inputs.pwdata & mask)
             elif index == "CMD":
                 cmd = data
         irq_clear = 0
         if write_fire and self.decode(inputs.paddr) == ("reg", "IRQ_STATUS"):
-            irq_clear = self.strobed(inputs) & 0x1FF
+            irq_clear = self.strobed(inputs) & IRQ_MASK
 
         # Commit
         next_state = list(self.state)
@@ -350,9 +382,14 @@ class CfgModel:
                 next_state[b] = COMPLETE
             elif cmd is not None and cmd & 3 == b and cmd >> 5 & 1:
                 next_state[b] = IDLE
+        # A close leaves the count once the detector, the DDNP unit and the LTS loop
+        # have all reported it.
+        reports = (inputs.close_bank if inputs.close_valid else None, inputs.ddnp_done, inputs.lts_done)
         for b in range(BANKS):
-            self.open[b] = (self.open[b] + int(start and sector["bank"] == b)
-                            - int(bool(inputs.close_valid) and inputs.close_bank == b)) & 0xFF
+            now = [int(bank == b) for bank in reports]
+            retire = all(n or p for n, p in zip(now, self.pending[b]))
+            self.pending[b] = [p + n - int(retire) for p, n in zip(self.pending[b], now)]
+            self.open[b] = (self.open[b] + int(start and sector["bank"] == b) - int(retire)) & 0xFF
         self.state = next_state
         if start:
             events |= int(sector["hit"] is not None) << IRQ["BANK_SWITCH"]

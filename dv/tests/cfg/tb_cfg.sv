@@ -35,10 +35,14 @@ module tb_cfg
     output logic                                   sector_snap_en,
     output logic [SWR_BANKS*$bits(swr_bank_t)-1:0] banks,
 
-    // Close
+    // Close and its done reports
     input logic                  close_valid,
     input logic [SWR_BANK_W-1:0] close_bank,
     input logic [ SWR_SEQ_W-1:0] close_seq,
+    input logic                  ddnp_done_valid,
+    input logic [SWR_BANK_W-1:0] ddnp_done_bank,
+    input logic                  lts_done_valid,
+    input logic [SWR_BANK_W-1:0] lts_done_bank,
 
     // Snapshot writes, unit order fe, itr, eq, ddnp, lts
     input logic [                       4:0]                 snap_valid,
@@ -54,8 +58,10 @@ module tb_cfg
     input logic                  lts_est_valid,
     input logic [SWR_BANK_W-1:0] lts_est_bank,
     input logic [          63:0] lts_est,
-    input logic [          31:0] mon_mse,
-    input logic [          31:0] mon_hist,
+    input  logic [  $bits(swr_mon_head_t)-1:0] mon_live,
+    input  logic [$bits(swr_mon_result_t)-1:0] mon_result,
+    output logic                               mon_freeze,
+    output logic                               reduced_mon_freeze,
 
     // Output events
     input logic                 done,
@@ -112,6 +118,8 @@ module tb_cfg
       .cfg_fe_sector    (cfg_fe_sector),
       .cfg_banks        (cfg_banks),
       .det_cfg_close    ('{valid: close_valid, bank: close_bank, seq: close_seq}),
+      .ddnp_cfg_done    ('{valid: ddnp_done_valid, bank: ddnp_done_bank, seq: '0}),
+      .lts_cfg_done     ('{valid: lts_done_valid, bank: lts_done_bank, seq: '0}),
       .fe_cfg_snap_hdr  (hdr[0]),
       .fe_cfg_snap      (fe_snap),
       .itr_cfg_snap_hdr (hdr[1]),
@@ -123,12 +131,15 @@ module tb_cfg
       .lts_cfg_snap_hdr (hdr[4]),
       .lts_cfg_snap     (lts_snap),
       .lts_cfg_est      ('{valid: lts_est_valid, bank: lts_est_bank, est: lts_est}),
-      .mon_cfg_mse      (mon_mse),
-      .mon_cfg_hist     (mon_hist),
+      .mon_cfg_live     (mon_live),
+      .mon_cfg_result   (mon_result),
+      .cfg_mon_freeze   (mon_freeze),
       .out_cfg_done     (done),
       .out_cfg_status   (done_status),
       .out_cfg_seq      (done_seq),
       .out_cfg_discard  (discard),
+      .tad_cfg_report   ('0),
+      .tad_cfg_event    (1'b0),
       .irq              (irq)
   );
 
@@ -157,6 +168,8 @@ module tb_cfg
       .cfg_fe_sector    (),
       .cfg_banks        (),
       .det_cfg_close    ('{valid: close_valid, bank: close_bank, seq: close_seq}),
+      .ddnp_cfg_done    ('{valid: ddnp_done_valid, bank: ddnp_done_bank, seq: '0}),
+      .lts_cfg_done     ('{valid: lts_done_valid, bank: lts_done_bank, seq: '0}),
       .fe_cfg_snap_hdr  (hdr[0]),
       .fe_cfg_snap      (fe_snap),
       .itr_cfg_snap_hdr (hdr[1]),
@@ -168,12 +181,15 @@ module tb_cfg
       .lts_cfg_snap_hdr (hdr[4]),
       .lts_cfg_snap     (lts_snap),
       .lts_cfg_est      ('{valid: lts_est_valid, bank: lts_est_bank, est: lts_est}),
-      .mon_cfg_mse      (mon_mse),
-      .mon_cfg_hist     (mon_hist),
+      .mon_cfg_live     (mon_live),
+      .mon_cfg_result   (mon_result),
+      .cfg_mon_freeze   (reduced_mon_freeze),
       .out_cfg_done     (done),
       .out_cfg_status   (done_status),
       .out_cfg_seq      (done_seq),
       .out_cfg_discard  (discard),
+      .tad_cfg_report   ('0),
+      .tad_cfg_event    (1'b0),
       .irq              ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
