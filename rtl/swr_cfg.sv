@@ -309,7 +309,32 @@ module swr_cfg
   );
 
   // BANK REGISTERS
+  // The LTS step shift sits in byte 0 of the word after the estimates.
+  localparam int unsigned LtsStepBit = $bits(
+      swr_id_par_t
+  ) + $bits(
+      swr_fe_par_t
+  ) + $bits(
+      swr_itr_par_t
+  ) + $bits(
+      swr_eq_par_t
+  ) + $bits(
+      swr_det_par_t
+  ) + $bits(
+      swr_ddnp_par_t
+  ) + SWR_LTS_CLASSES * SWR_LTS_W;
+  localparam int unsigned LtsStepWord = LtsStepBit / 32;
+
   logic [SWR_BANK_WORDS-1:0][31:0] bank_q[SWR_BANKS];
+  logic [31:0] bank_wdata;
+
+  // A step shift below the stable range is stored as its lower limit.
+  always_comb begin
+    bank_wdata = pwdata;
+    if (write_decode.word == 8'(LtsStepWord) && pwdata[3:0] < 4'(SWR_LTS_SHIFT_MIN)) begin
+      bank_wdata[3:0] = 4'(SWR_LTS_SHIFT_MIN);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,7 +346,7 @@ module swr_cfg
         for (int w = 0; w < SWR_BANK_WORDS; w++) begin
           if (bank_write_en[b] && (write_decode.word == 8'(w))) begin
             bank_q[b][w] <= (bank_q[b][w] & ~(strobe_mask & BANK_MASK[w]))
-                            | (pwdata & strobe_mask & BANK_MASK[w]);
+                            | (bank_wdata & strobe_mask & BANK_MASK[w]);
           end
         end
       end

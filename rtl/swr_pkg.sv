@@ -24,7 +24,8 @@ package swr_pkg;
   localparam int unsigned SWR_LTS_CLASSES = 8;
   localparam int unsigned SWR_LTS_TAPS = 4;     // shift kernel over bits i-1 to i+2
   localparam int unsigned SWR_LTS_KERNEL_W = 6; // kernel correction, 1/64 per LSB
-  localparam int unsigned SWR_LTS_SHIFT_MIN = 8; // smallest stable step shift
+  localparam int unsigned SWR_LTS_SHIFT_MIN = 11; // smallest stable step shift
+  localparam int unsigned SWR_EQ_KE_W = 14;     // kernel correction times an estimate
 
   // EQUALIZER AND TARGET
   localparam int unsigned SWR_FIR_TAPS  = 10;

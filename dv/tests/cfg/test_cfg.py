@@ -326,6 +326,22 @@ async def strobes(dut):
     env.finish()
 
 
+@cocotb.test()
+async def lts_step_shift_clamp(dut):
+    """A bank write of the LTS step shift below 11 stores 11, and the rest of the word as written."""
+    env = await setup(dut)
+    word = bank_base(1) + 4 * 80
+    for shift, stored in ((0, 11), (1, 11), (8, 11), (10, 11), (11, 11), (12, 12), (15, 15)):
+        await env.write(word, 0x0AAAAAA0 | shift)
+        assert await env.read(word) == 0x0AAAAAA0 | stored, f"shift {shift}"
+    # without byte 0 the field keeps its value
+    await env.write(word, 0x15555553, strb=0b1110)
+    assert await env.read(word) == 0x155555AF
+    await env.write(word, 0x00000013, strb=0b0001)
+    assert await env.read(word) == 0x1555551B
+    env.finish()
+
+
 # BANK COMMIT
 @cocotb.test()
 async def commit_sequence(dut):
