@@ -28,7 +28,8 @@ module swr_fe
   localparam int unsigned AsymProdW = 27;
   localparam int unsigned HalfSumW = SWR_E_W + 3;
   localparam int unsigned SumW = SWR_E_W + 4;
-  localparam int unsigned StepW = SumW + 8;
+  localparam int unsigned StepW = SumW + 12;
+  localparam int unsigned QuietLanes = SWR_LANES - 2;  // lanes whose two later bits are in the word
   localparam int unsigned UnityGain = 1024;
 
   typedef logic signed [SWR_X_W-1:0] sample_t;
@@ -106,6 +107,8 @@ module swr_fe
   logic gain_en_q;
   logic [3:0] base_shift_q;
   logic [3:0] gain_shift_q;
+  logic [3:0] base_shift_data_q;
+  logic [3:0] gain_shift_data_q;
 
   // Tag 3 names no bank, and the case keeps the read inside the array.
   always_comb begin
@@ -118,17 +121,21 @@ module swr_fe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alpha_q      <= '0;
-      base_en_q    <= 1'b0;
-      gain_en_q    <= 1'b0;
-      base_shift_q <= '0;
-      gain_shift_q <= '0;
+      alpha_q           <= '0;
+      base_en_q         <= 1'b0;
+      gain_en_q         <= 1'b0;
+      base_shift_q      <= '0;
+      gain_shift_q      <= '0;
+      base_shift_data_q <= '0;
+      gain_shift_data_q <= '0;
     end else if (load_c) begin
-      alpha_q      <= bank_par.asym_alpha;
-      base_en_q    <= bank_par.base_en;
-      gain_en_q    <= bank_par.gain_en;
-      base_shift_q <= bank_par.base_shift;
-      gain_shift_q <= bank_par.gain_shift;
+      alpha_q           <= bank_par.asym_alpha;
+      base_en_q         <= bank_par.base_en;
+      gain_en_q         <= bank_par.gain_en;
+      base_shift_q      <= bank_par.base_shift;
+      gain_shift_q      <= bank_par.gain_shift;
+      base_shift_data_q <= bank_par.base_shift_data;
+      gain_shift_data_q <= bank_par.gain_shift_data;
     end
   end
 
@@ -221,8 +228,12 @@ module swr_fe
   end
 
   // STAGE 4: ASYMMETRY PRODUCT
+  // The square is split into two halves, and each half's product is registered, to
+  // keep one wide multiply out of the cycle. The sum of stage 5 is unchanged.
+  localparam int unsigned SquareLowW = 8;
   swr_ctl_t ctl_s4;
-  asym_prod_t [SWR_LANES-1:0] asym_s4;
+  asym_prod_t [SWR_LANES-1:0] asym_low_s4;
+  asym_prod_t [SWR_LANES-1:0] asym_high_s4;
   gain_prod_t [SWR_LANES-1:0] gained_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,7 +245,12 @@ module swr_fe
   always_ff @(posedge clk) begin
     if (ctl_s3.valid) begin
       for (int i = 0; i < SWR_LANES; i++) begin
-        asym_s4[i]   <= $signed(weight_q[i]) * $signed({1'b0, square_s3[i]});
+        asym_low_s4[i] <= $signed(weight_q[i]) * $signed({1'b0, square_s3[i][SquareLowW-1:0]});
+        asym_high_s4[i] <= $signed(
+            weight_q[i]
+        ) * $signed(
+            {1'b0, square_s3[i][SquareW-1:SquareLowW]}
+        );
         gained_s4[i] <= gained_s3[i];
       end
     end
@@ -249,7 +265,8 @@ module swr_fe
     for (int i = 0; i < SWR_LANES; i++) begin
       logic signed [AsymProdW:0] total;
       logic signed [AsymProdW-16:0] rounded;
-      total   = (AsymProdW + 1)'(gained_s4[i] * 64) + (AsymProdW + 1)'(asym_s4[i]);
+      total   = (AsymProdW + 1)'(gained_s4[i] * 64) + (AsymProdW + 1)'(asym_low_s4[i]) +
+                ((AsymProdW + 1)'(asym_high_s4[i]) <<< SquareLowW);
       rounded = (AsymProdW - 15)'((total + (AsymProdW + 1)'(1 << 15)) >>> 16);
       if (ctl_s4.empty) out_c[i] = '0;
       else if (rounded > 127) out_c[i] = 8'sd127;
@@ -279,27 +296,50 @@ module swr_fe
   // FEEDBACK SUMS
   logic fb_use_c;
   logic fb_snap_c;
+  logic fb_data_c;
+  logic [2:0] fb_hist_q;  // last three decisions of the previous returned word with samples
+  logic [SWR_LANES+2:0] fb_bits;
+  logic [SWR_LANES-1:0] counted_c;
   half_sum_t [1:0] err_half_c;
   half_sum_t [1:0] corr_half_c;
 
-  // Both loops learn on the preamble only, because in the data the LTS estimates share their directions.
-  assign fb_use_c = eq_loop_fb.ctl.valid && eq_loop_fb.ctl.preamble && !eq_loop_fb.ctl.empty &&
-                    !eq_loop_fb.ctl.servo && (eq_loop_fb.ctl.erase == '0);
+  assign fb_use_c = eq_loop_fb.ctl.valid && !eq_loop_fb.ctl.empty && !eq_loop_fb.ctl.servo &&
+                    (eq_loop_fb.ctl.erase == '0);
+  assign fb_data_c = !eq_loop_fb.ctl.preamble;
   assign fb_snap_c = eq_loop_fb.ctl.valid && eq_loop_fb.ctl.close && eq_loop_fb.ctl.snap_en;
+  assign fb_bits = {eq_loop_fb.ahat, fb_hist_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fb_hist_q <= '0;
+    else if (eq_loop_fb.ctl.valid && !eq_loop_fb.ctl.empty)
+      fb_hist_q <= eq_loop_fb.ahat[SWR_LANES-1-:3];
+  end
+
+  // In the data a lane counts only where no transition reaches it: bits i-3 to i+2 equal.
+  always_comb begin
+    for (int i = 0; i < SWR_LANES; i++) begin
+      if (!fb_data_c) counted_c[i] = 1'b1;
+      else if (i >= QuietLanes) counted_c[i] = 1'b0;
+      else counted_c[i] = (fb_bits[i+:6] == '0) || (fb_bits[i+:6] == '1);
+    end
+  end
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       err_half_c[h]  = '0;
       corr_half_c[h] = '0;
       for (int i = 4 * h; i < 4 * h + 4; i++) begin
-        err_half_c[h] += HalfSumW'(signed'(eq_loop_fb.err[i]));
-        if (eq_loop_fb.ahat[i]) corr_half_c[h] += HalfSumW'(signed'(eq_loop_fb.err[i]));
-        else corr_half_c[h] -= HalfSumW'(signed'(eq_loop_fb.err[i]));
+        if (counted_c[i]) begin
+          err_half_c[h] += HalfSumW'(signed'(eq_loop_fb.err[i]));
+          if (eq_loop_fb.ahat[i]) corr_half_c[h] += HalfSumW'(signed'(eq_loop_fb.err[i]));
+          else corr_half_c[h] -= HalfSumW'(signed'(eq_loop_fb.err[i]));
+        end
       end
     end
   end
 
   logic fb_use_f1;
+  logic fb_data_f1;
   logic fb_snap_f1;
   logic [SWR_SEQ_W-1:0] fb_seq_f1;
   logic [SWR_BANK_W-1:0] fb_bank_f1;
@@ -309,11 +349,13 @@ module swr_fe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fb_use_f1  <= 1'b0;
+      fb_data_f1 <= 1'b0;
       fb_snap_f1 <= 1'b0;
       fb_seq_f1  <= '0;
       fb_bank_f1 <= '0;
     end else begin
       fb_use_f1  <= fb_use_c;
+      fb_data_f1 <= fb_data_c;
       fb_snap_f1 <= fb_snap_c;
       if (eq_loop_fb.ctl.valid) begin
         fb_seq_f1  <= eq_loop_fb.ctl.seq;
@@ -329,31 +371,47 @@ module swr_fe
     end
   end
 
-  logic fb_use_f2;
+  // The totals are shifted into steps here, so the accumulators see a single add. The
+  // shifts change only at a bank load, which starts a sector whose words are not yet back.
   logic fb_snap_f2;
   logic [SWR_SEQ_W-1:0] fb_seq_f2;
   logic [SWR_BANK_W-1:0] fb_bank_f2;
-  sum_t err_sum_f2;
-  sum_t corr_sum_f2;
+  logic base_move_f2;
+  logic gain_move_f2;
+  logic signed [StepW-1:0] base_step_f2;
+  logic signed [StepW-1:0] gain_step_f2;
+  logic [3:0] base_shift_c;
+  logic [3:0] gain_shift_c;
+  logic [3:0] gain_lift_c;
+
+  assign base_shift_c = fb_data_f1 ? base_shift_data_q : base_shift_q;
+  assign gain_shift_c = fb_data_f1 ? gain_shift_data_q : gain_shift_q;
+  assign gain_lift_c  = fb_data_f1 ? 4'd12 : 4'd8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fb_use_f2  <= 1'b0;
-      fb_snap_f2 <= 1'b0;
-      fb_seq_f2  <= '0;
-      fb_bank_f2 <= '0;
+      fb_snap_f2   <= 1'b0;
+      fb_seq_f2    <= '0;
+      fb_bank_f2   <= '0;
+      base_move_f2 <= 1'b0;
+      gain_move_f2 <= 1'b0;
     end else begin
-      fb_use_f2  <= fb_use_f1;
-      fb_snap_f2 <= fb_snap_f1;
-      fb_seq_f2  <= fb_seq_f1;
-      fb_bank_f2 <= fb_bank_f1;
+      fb_snap_f2   <= fb_snap_f1;
+      fb_seq_f2    <= fb_seq_f1;
+      fb_bank_f2   <= fb_bank_f1;
+      base_move_f2 <= fb_use_f1 && !(fb_data_f1 && base_shift_data_q == '0);
+      gain_move_f2 <= fb_use_f1 && !(fb_data_f1 && gain_shift_data_q == '0);
     end
   end
 
   always_ff @(posedge clk) begin
+    sum_t err_sum;
+    sum_t corr_sum;
     if (fb_use_f1) begin
-      err_sum_f2  <= SumW'(err_half_f1[0]) + SumW'(err_half_f1[1]);
-      corr_sum_f2 <= SumW'(corr_half_f1[0]) + SumW'(corr_half_f1[1]);
+      err_sum  = SumW'(err_half_f1[0]) + SumW'(err_half_f1[1]);
+      corr_sum = SumW'(corr_half_f1[0]) + SumW'(corr_half_f1[1]);
+      base_step_f2 <= (StepW'(err_sum) <<< 8) >>> base_shift_c;
+      gain_step_f2 <= (StepW'(corr_sum) <<< gain_lift_c) >>> gain_shift_c;
     end
   end
 
@@ -361,22 +419,18 @@ module swr_fe
   logic fb_current;
   logic base_upd;
   logic gain_upd;
-  logic signed [StepW-1:0] base_step;
-  logic signed [StepW-1:0] gain_step;
   base_acc_t base_acc_upd;
   gain_acc_t gain_acc_upd;
 
   assign fb_current = sector_seen_q && (fb_seq_f2 == seq_q);
-  assign base_upd   = fb_use_f2 && fb_current && base_en_q;
-  assign gain_upd   = fb_use_f2 && fb_current && gain_en_q;
-  assign base_step  = (StepW'(err_sum_f2) <<< 8) >>> base_shift_q;
-  assign gain_step  = (StepW'(corr_sum_f2) <<< 8) >>> gain_shift_q;
+  assign base_upd   = base_move_f2 && fb_current && base_en_q;
+  assign gain_upd   = gain_move_f2 && fb_current && gain_en_q;
 
   always_comb begin
-    logic signed [  BaseAccW:0] base_next;
-    logic signed [GainAccW+1:0] gain_next;
-    base_next = (BaseAccW + 1)'(base_acc_q) + base_step;
-    gain_next = (GainAccW + 2)'({1'b0, gain_acc_q}) - (GainAccW + 2)'(gain_step);
+    logic signed [StepW:0] base_next;
+    logic signed [StepW:0] gain_next;
+    base_next = (StepW + 1)'(base_acc_q) + (StepW + 1)'(base_step_f2);
+    gain_next = (StepW + 1)'({1'b0, gain_acc_q}) - (StepW + 1)'(gain_step_f2);
     if (!base_upd) base_acc_upd = base_acc_q;
     else if (base_next > (2 ** (BaseAccW - 1)) - 1) base_acc_upd = {1'b0, {(BaseAccW - 1) {1'b1}}};
     else if (base_next < -(2 ** (BaseAccW - 1))) base_acc_upd = {1'b1, {(BaseAccW - 1) {1'b0}}};
