@@ -3,6 +3,7 @@ rtl/swr_pkg.sv
 rtl/swr_det_pkg.sv
 rtl/swr_ddnp_pkg.sv
 rtl/swr_itr_pkg.sv
+rtl/swr_lts_pkg.sv
 rtl/swr_mon_pkg.sv
 rtl/macros/swr_fakeram_core.sv
 rtl/macros/swr_fakeregfile_core.sv
@@ -58,6 +59,9 @@ rtl/swr_ddnp_build.sv
 rtl/swr_ddnp_lane.sv
 rtl/swr_ddnp_adapt.sv
 rtl/swr_ddnp.sv
+rtl/swr_lts_err.sv
+rtl/swr_lts_corr.sv
+rtl/swr_lts_int.sv
 rtl/swr_lts.sv
 rtl/swr_mon_err.sv
 rtl/swr_mon_hist.sv

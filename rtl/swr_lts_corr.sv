@@ -1,0 +1,152 @@
+// Transition-shift loop, stages 3 to 6: correlation with the kernel and window sums.
+module swr_lts_corr
+  import swr_pkg::*;
+  import swr_lts_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               err_corr_valid_l3,
+    input  swr_lts_marker_t                    err_corr_mark_l3,
+    input  swr_lts_errs_t                      err_corr_err_l3,
+    input  logic            [SWR_LTS_ERRS-1:0] err_corr_live_l3,
+    input  swr_lts_edges_t                     err_corr_edges_l3,
+    input  swr_lts_kernel_t                    err_corr_h_l3,
+    output logic                               corr_int_marked_u1,
+    output swr_lts_marker_t                    corr_int_mark_u1,
+    output swr_lts_sums_t                      corr_int_total_u1
+);
+
+  localparam int unsigned HeW = SWR_LTS_HE_W;
+  localparam int unsigned ZW = SWR_LTS_Z_W;
+  localparam int unsigned PsumW = SWR_LTS_PSUM_W;
+  localparam int unsigned SW = SWR_LTS_S_W;
+
+  // L3: KERNEL PRODUCTS
+  // Lane l's transition is into error entry l+1, so its kernel spans entries l to l+3.
+  logic valid_l4;
+  swr_lts_marker_t mark_l4;
+  logic signed [HeW-1:0] he_l4[SWR_LANES][SWR_LTS_TAPS];
+  logic [SWR_LANES-1:0] used_l4;
+  logic [SWR_LANES-1:0] rising_l4;
+  logic [SWR_LANES-1:0][SWR_LTS_CLASSES-1:0] class_l4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l4 <= 1'b0;
+    end else begin
+      valid_l4 <= err_corr_valid_l3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_corr_valid_l3) begin
+      mark_l4   <= err_corr_mark_l3;
+      rising_l4 <= err_corr_edges_l3.rising;
+      for (int l = 0; l < SWR_LANES; l++) begin
+        used_l4[l]  <= err_corr_edges_l3.used[l] && (err_corr_live_l3[l+:SWR_LTS_TAPS] == '1);
+        class_l4[l] <= SWR_LTS_CLASSES'(1) << err_corr_edges_l3.klass[l];
+        for (int n = 0; n < SWR_LTS_TAPS; n++) begin
+          he_l4[l][n] <= HeW'($signed(err_corr_h_l3[n])) * HeW'($signed(err_corr_err_l3[l+n]));
+        end
+      end
+    end
+  end
+
+  // L4: GRADIENT OF EACH TRANSITION
+  logic valid_l5;
+  swr_lts_marker_t mark_l5;
+  logic signed [ZW-1:0] grad_l5[SWR_LANES];
+  logic [SWR_LANES-1:0][SWR_LTS_CLASSES-1:0] class_l5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l5 <= 1'b0;
+    end else begin
+      valid_l5 <= valid_l4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [ZW-1:0] z;
+    if (valid_l4) begin
+      mark_l5  <= mark_l4;
+      class_l5 <= class_l4;
+      for (int l = 0; l < SWR_LANES; l++) begin
+        z = (ZW'(he_l4[l][0]) + ZW'(he_l4[l][1])) + (ZW'(he_l4[l][2]) + ZW'(he_l4[l][3]));
+        if (!used_l4[l]) begin
+          grad_l5[l] <= '0;
+        end else if (rising_l4[l]) begin
+          grad_l5[l] <= -z;
+        end else begin
+          grad_l5[l] <= z;
+        end
+      end
+    end
+  end
+
+  // L5: PARTIAL SUMS PER CLASS
+  // Each lane's gradient is masked by its one-hot class, and the four masked values of
+  // a half are added as a balanced pair of pairs.
+  logic valid_l6;
+  swr_lts_marker_t mark_l6;
+  logic signed [PsumW-1:0] psum_l6[SWR_LTS_CLASSES][2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l6 <= 1'b0;
+    end else begin
+      valid_l6 <= valid_l5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [PsumW-1:0] masked[4];
+    if (valid_l5) begin
+      mark_l6 <= mark_l5;
+      for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+        for (int h = 0; h < 2; h++) begin
+          for (int l = 0; l < 4; l++) begin
+            masked[l] = class_l5[4*h+l][c] ? PsumW'(grad_l5[4*h+l]) : '0;
+          end
+          psum_l6[c][h] <= (masked[0] + masked[1]) + (masked[2] + masked[3]);
+        end
+      end
+    end
+  end
+
+  // L6: WINDOW SUMS
+  logic signed [SW-1:0] window_sum[SWR_LTS_CLASSES];
+  logic signed [SW-1:0] total_d[SWR_LTS_CLASSES];
+
+  always_comb begin
+    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      total_d[c] = window_sum[c] + SW'(psum_l6[c][0]) + SW'(psum_l6[c][1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+        window_sum[c] <= '0;
+      end
+      corr_int_marked_u1 <= 1'b0;
+    end else begin
+      corr_int_marked_u1 <= valid_l6 && (mark_l6.window_end || mark_l6.load);
+      if (valid_l6) begin
+        for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+          window_sum[c] <= (mark_l6.window_end || mark_l6.load) ? '0 : total_d[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_l6) begin
+      corr_int_mark_u1 <= mark_l6;
+      for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+        corr_int_total_u1[c] <= total_d[c];
+      end
+    end
+  end
+
+endmodule

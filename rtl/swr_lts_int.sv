@@ -1,0 +1,203 @@
+// Transition-shift loop integrator: steps, accumulators, reports and snapshot.
+module swr_lts_int
+  import swr_pkg::*;
+  import swr_lts_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             corr_int_marked_u1,
+    input  swr_lts_marker_t                  corr_int_mark_u1,
+    input  swr_lts_sums_t                    corr_int_total_u1,
+    output logic                             int_lts_landing_u2,  // new estimates at this edge
+    output logic            [SWR_BANK_W-1:0] int_lts_bank_u2,
+    output swr_lts_est_t                     int_lts_est_u2,
+    output swr_lts_upd_t                     lts_ddnp_est,
+    output swr_lts_upd_t                     lts_cfg_est,
+    output swr_snap_hdr_t                    lts_cfg_snap_hdr,
+    output swr_lts_snap_t                    lts_cfg_snap,
+    output swr_close_t                       lts_cfg_done
+);
+
+  localparam int unsigned AccW = SWR_LTS_ACC_W;
+  localparam int unsigned DeltaW = SWR_LTS_DELTA_W;
+
+  typedef logic signed [AccW-1:0] acc_t;
+
+  function automatic acc_t sat_acc(input logic signed [DeltaW-1:0] value);
+    if (value > DeltaW'(2 ** (AccW - 1) - 1)) begin
+      return acc_t'(2 ** (AccW - 1) - 1);
+    end
+    if (value < -DeltaW'(2 ** (AccW - 1))) begin
+      return acc_t'(-(2 ** (AccW - 1)));
+    end
+    return acc_t'(value);
+  endfunction
+
+  // U1: STEP OF EACH CLASS
+  // The run-2 mean is taken out of the step rather than the accumulator, so the
+  // accumulator update is a single add and back-to-back window ends need no bypass.
+  // D[c] - floor((D[1] + D[5] + p) / 2) is formed as (2 D[c] - D[1] - D[5] + 1 - p) >>> 1,
+  // which is one carry-save sum in place of two adds in series.
+  logic loop_en;
+  logic [3:0] loop_shift;
+  logic step_u1;
+  logic load_u1;
+  logic signed [DeltaW-1:0] delta_d[SWR_LTS_CLASSES];
+  logic round_up;  // alternates the rounding of odd run-2 sums
+  logic run2_odd;
+  acc_t loaded_d[SWR_LTS_CLASSES];
+  logic step_u2;
+  logic load_u2;
+  logic close_u2;
+  logic snap_u2;
+  logic [SWR_SEQ_W-1:0] seq_u2;
+  logic [SWR_BANK_W-1:0] bank_u2;
+  logic signed [AccW:0] step_u2_value[SWR_LTS_CLASSES];
+  acc_t loaded_u2[SWR_LTS_CLASSES];
+
+  // A load word brings no transitions, so its step is zero whatever the gain, and
+  // the gain in force can be used for every word.
+  assign step_u1 = corr_int_marked_u1 && corr_int_mark_u1.window_end;
+  assign load_u1 = corr_int_marked_u1 && corr_int_mark_u1.load;
+
+  always_comb begin
+    logic signed [SWR_LTS_W:0] run2_sum;
+    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      delta_d[c] = (DeltaW'($signed(corr_int_total_u1[c])) <<< 10) >>> loop_shift;
+    end
+    run2_odd = delta_d[1][0] ^ delta_d[5][0];
+    run2_sum = (SWR_LTS_W + 1)'($signed(corr_int_mark_u1.est[1])) +
+        (SWR_LTS_W + 1)'($signed(corr_int_mark_u1.est[5]));
+    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      if (corr_int_mark_u1.en) begin
+        loaded_d[c] = sat_acc((DeltaW'($signed(corr_int_mark_u1.est[c])) <<< 16) -
+                              (DeltaW'(run2_sum) <<< 15));
+      end else begin
+        loaded_d[c] = acc_t'($signed(corr_int_mark_u1.est[c])) <<< 16;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_en    <= 1'b0;
+      loop_shift <= '0;
+      round_up   <= 1'b0;
+      step_u2    <= 1'b0;
+      load_u2    <= 1'b0;
+    end else begin
+      step_u2 <= step_u1;
+      load_u2 <= load_u1;
+      if (load_u1) begin
+        loop_en    <= corr_int_mark_u1.en;
+        loop_shift <= corr_int_mark_u1.shift;
+        round_up   <= 1'b0;
+      end else if (step_u1 && loop_en && run2_odd) begin
+        round_up <= !round_up;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [DeltaW+1:0] twice;
+    logic signed [  DeltaW:0] step;
+    if (step_u1 || load_u1) begin
+      close_u2  <= corr_int_mark_u1.close;
+      snap_u2   <= corr_int_mark_u1.snap_en;
+      seq_u2    <= corr_int_mark_u1.seq;
+      bank_u2   <= corr_int_mark_u1.bank;
+      loaded_u2 <= loaded_d;
+      for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+        twice = ((DeltaW + 2)'(delta_d[c]) <<< 1) - (DeltaW + 2)'(delta_d[1]) -
+            (DeltaW + 2)'(delta_d[5]) + (round_up ? (DeltaW + 2)'(0) : (DeltaW + 2)'(1));
+        step = loop_en ? (DeltaW + 1)'(twice >>> 1) : '0;
+        if (step > (DeltaW + 1)'(2 ** AccW - 1)) begin
+          step_u2_value[c] <= (AccW + 1)'(2 ** AccW - 1);
+        end else if (step < -(DeltaW + 1)'(2 ** AccW)) begin
+          step_u2_value[c] <= -(AccW + 1)'(2 ** AccW);
+        end else begin
+          step_u2_value[c] <= (AccW + 1)'(step);
+        end
+      end
+    end
+  end
+
+  // U2: ACCUMULATE
+  acc_t         acc      [SWR_LTS_CLASSES];
+  acc_t         acc_next [SWR_LTS_CLASSES];
+  swr_lts_est_t next_est;
+
+  always_comb begin
+    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      if (load_u2) begin
+        acc_next[c] = loaded_u2[c];
+      end else if (step_u2) begin
+        acc_next[c] = sat_acc(DeltaW'(acc[c]) + DeltaW'(step_u2_value[c]));
+      end else begin
+        acc_next[c] = acc[c];
+      end
+      next_est[c] = SWR_LTS_W'(acc_next[c] >>> 16);
+    end
+  end
+
+  // The estimates are readable from reset on, so the accumulators are reset too
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+        acc[c] <= '0;
+      end
+    end else if (load_u2 || step_u2) begin
+      acc <= acc_next;
+    end
+  end
+
+  assign int_lts_landing_u2 = load_u2 || (step_u2 && loop_en);
+  assign int_lts_bank_u2    = bank_u2;
+  assign int_lts_est_u2     = next_est;
+
+  // REPORTS
+  // The reported estimates are held apart from the accumulators, which a load of
+  // the next bank changes before that bank's first report.
+  logic landed;
+  logic reported;
+  logic [SWR_BANK_W-1:0] landed_bank;
+  swr_lts_est_t report_est;
+  swr_lts_est_t snap_est;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed           <= 1'b0;
+      reported         <= 1'b0;
+      landed_bank      <= '0;
+      report_est       <= '0;
+      snap_est         <= '0;
+      lts_cfg_snap_hdr <= '0;
+      lts_cfg_done     <= '0;
+    end else begin
+      landed                 <= step_u2 && loop_en;
+      reported               <= reported || (step_u2 && loop_en);
+      lts_cfg_snap_hdr.valid <= step_u2 && close_u2 && snap_u2;
+      lts_cfg_done.valid     <= step_u2 && close_u2;
+      if (step_u2 && loop_en) begin
+        landed_bank <= bank_u2;
+        report_est  <= next_est;
+      end
+      if (step_u2) begin
+        lts_cfg_snap_hdr.seq  <= seq_u2;
+        lts_cfg_snap_hdr.bank <= bank_u2;
+        lts_cfg_done.seq      <= seq_u2;
+        lts_cfg_done.bank     <= bank_u2;
+        snap_est              <= next_est;
+      end
+    end
+  end
+
+  assign lts_ddnp_est.valid = landed;
+  assign lts_ddnp_est.bank  = landed_bank;
+  assign lts_ddnp_est.est   = report_est;
+  assign lts_cfg_est.valid  = reported;
+  assign lts_cfg_est.bank   = landed_bank;
+  assign lts_cfg_est.est    = report_est;
+  assign lts_cfg_snap.est   = snap_est;
+
+endmodule
