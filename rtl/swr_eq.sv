@@ -25,6 +25,8 @@ module swr_eq
   localparam int unsigned LevelW = 11;
   localparam int unsigned TgtProdW = SWR_TGT_W + LevelW;
   localparam int unsigned ExpectW = TgtProdW + 2;
+  localparam int unsigned KernelW = SWR_EQ_KE_W + 2;
+  localparam int unsigned Edges = SWR_LANES + 3;  // transitions into bits -2 to 8 of a word
 
   typedef logic signed [SWR_FIR_W-1:0] coef_t;
   typedef logic signed [SWR_TGT_W-1:0] tgt_t;
@@ -39,9 +41,26 @@ module swr_eq
   typedef swr_y_t [SWR_LANES-1:0] y_lanes_t;
   typedef tgt_t [SWR_TGT_TAPS-1:0] target_t;
   typedef est_t [SWR_LTS_CLASSES-1:0] estimates_t;
+  typedef logic [SWR_LTS_TAPS-1:0][SWR_LTS_CLASSES-1:0][SWR_EQ_KE_W-1:0] table_t;
+  typedef logic signed [KernelW-1:0] kernel_t;
+
+  // A transition's sign and class, for the kernel terms
+  typedef struct packed {
+    logic       present;
+    logic       fall;
+    logic [2:0] klass;
+  } edge_t;
 
   // Tag 3 names no bank, and the case keeps every read inside the arrays.
   function automatic target_t target_of(target_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
+    case (tag)
+      2'd1: return all[1];
+      2'd2: return all[2];
+      default: return all[0];
+    endcase
+  endfunction
+
+  function automatic table_t table_of(table_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
     case (tag)
       2'd1: return all[1];
       2'd2: return all[2];
@@ -63,6 +82,7 @@ module swr_eq
   coef_t [SWR_FIR_TAPS-1:0] coef_use;
   target_t [SWR_BANKS-1:0] target;
   estimates_t [SWR_BANKS-1:0] estimate;
+  table_t [SWR_BANKS-1:0] kernel_table;
 
   swr_ctl_t fb_ctl;
   logic [SWR_LANES-1:0] fb_ahat;
@@ -307,6 +327,8 @@ module swr_eq
   shift_t [SWR_LANES:0] shift;
   level_t [SWR_LANES-1:0] level_c;
   est_t [SWR_LTS_CLASSES-1:0] est_rel;
+  edge_t [SWR_LANES:0] edge_c;
+  edge_t [1:0] edge_hist_q;
 
   assign est_rel = estimates_of(estimate, release_ctl.bank);
 
@@ -325,7 +347,10 @@ module swr_eq
         end
       end
       klass = {!bits[i+4], run_less_one};
-      if (bits[i+4] == bits[i+3] || (i == SWR_LANES && !next_bit_ok)) shift[i] = '0;
+      edge_c[i].present = !(bits[i+4] == bits[i+3] || (i == SWR_LANES && !next_bit_ok));
+      edge_c[i].fall = !bits[i+4];
+      edge_c[i].klass = klass;
+      if (!edge_c[i].present) shift[i] = '0;
       else if (bits[i+4]) shift[i] = ShiftW'(est_rel[klass]);
       else shift[i] = -ShiftW'(est_rel[klass]);
     end
@@ -339,12 +364,15 @@ module swr_eq
     if (!rst_n) begin
       bit_hist_q   <= '0;
       level_hist_q <= {-level_t'(256), -level_t'(256)};
+      edge_hist_q  <= '0;
     end else if (release_now && !release_ctl.empty) begin
       bit_hist_q   <= decided_rel.ahat[SWR_LANES-1-:4];
       level_hist_q <= level_c[SWR_LANES-1-:2];
+      edge_hist_q  <= edge_c[SWR_LANES-1-:2];
     end else if (release_now && release_ctl.sos) begin
       bit_hist_q   <= '0;
       level_hist_q <= {-level_t'(256), -level_t'(256)};
+      edge_hist_q  <= '0;
     end
   end
 
@@ -356,6 +384,7 @@ module swr_eq
   level_t [SWR_LANES+1:0] levels_x;
   target_t target_x;
   logic [1:0] history_x;
+  edge_t [Edges-1:0] edges_x;  // entry e is the transition into bit e-2
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctl_x <= '0;
@@ -371,6 +400,7 @@ module swr_eq
       levels_x  <= {level_c, release_ctl.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
       target_x  <= target_of(target, release_ctl.bank);
       history_x <= bits[3:2];
+      edges_x   <= {edge_c, release_ctl.sos ? (2 * $bits(edge_t))'(0) : edge_hist_q};
     end
   end
 
@@ -382,7 +412,27 @@ module swr_eq
   level_t [SWR_LANES-1:0] level_t_q;
   tgt_prod_t [SWR_LANES-1:0] first_t;
   tgt_prod_t [SWR_LANES-1:0] second_t;
+  kernel_t [SWR_LANES-1:0] kernel_t_q;
   logic [1:0] history_t;
+  table_t table_x;
+  kernel_t [SWR_LANES-1:0] kernel_c;
+
+  // The bank's table holds the products of the estimates that formed this word's levels.
+  assign table_x = table_of(kernel_table, ctl_x.bank);
+
+  always_comb begin
+    for (int n = 0; n < SWR_LANES; n++) begin
+      kernel_c[n] = '0;
+      for (int j = 0; j < SWR_LTS_TAPS; j++) begin
+        edge_t e;
+        e = edges_x[n+3-j];
+        if (e.present) begin
+          if (e.fall) kernel_c[n] -= KernelW'($signed(table_x[j][e.klass]));
+          else kernel_c[n] += KernelW'($signed(table_x[j][e.klass]));
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctl_t <= '0;
@@ -398,8 +448,9 @@ module swr_eq
       history_t  <= history_x;
       for (int n = 0; n < SWR_LANES; n++) begin
         level_t_q[n] <= levels_x[n+2];
-        first_t[n]   <= target_x[0] * levels_x[n+1];
-        second_t[n]  <= target_x[1] * levels_x[n];
+        first_t[n] <= target_x[0] * levels_x[n+1];
+        second_t[n] <= target_x[1] * levels_x[n];
+        kernel_t_q[n] <= kernel_c[n];
       end
     end
   end
@@ -412,7 +463,8 @@ module swr_eq
       logic signed [ ExpectW-1:0] expect_sum;
       logic signed [ExpectW-13:0] expected;
       logic signed [ExpectW-12:0] diff;
-      expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + ExpectW'(first_t[n]) + ExpectW'(second_t[n]);
+      expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + ExpectW'(first_t[n]) + ExpectW'(second_t[n]) -
+          (ExpectW'(kernel_t_q[n]) <<< 2);
       expected = (ExpectW - 12)'((expect_sum + ExpectW'(2048)) >>> 12);
       diff = (ExpectW - 11)'(y_t[n]) - (ExpectW - 11)'(expected);
       if (ctl_t.empty) err_c[n] = '0;
@@ -461,6 +513,7 @@ module swr_eq
       .state_coef     (coef),
       .state_target   (target),
       .state_estimate (estimate),
+      .state_table    (kernel_table),
       .eq_ddnp_tgt    (eq_ddnp_tgt),
       .eq_cfg_snap_hdr(eq_cfg_snap_hdr),
       .eq_cfg_snap    (eq_cfg_snap)

@@ -2,23 +2,25 @@
 module swr_eq_state
   import swr_pkg::*;
 (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-    input  swr_banks_t                                                           cfg_banks,
-    input  swr_lts_upd_t                                                         lts_eq_est,
-    input  swr_ctl_t                                                             emit_ctl,
-    input  logic          [SWR_FIR_TAPS-1:0][      SWR_FIR_W-1:0]                emit_coef,
-    input  swr_ctl_t                                                             fb_ctl,
-    input  logic          [   SWR_LANES-1:0]                                     fb_ahat,
-    input  swr_e_t        [   SWR_LANES-1:0]                                     fb_err,
-    input  swr_z_t        [   SWR_LANES+8:0]                                     fb_window,
-    input  logic          [             1:0]                                     fb_history,
-    output logic          [SWR_FIR_TAPS-1:0][      SWR_FIR_W-1:0]                state_coef,
-    output logic          [   SWR_BANKS-1:0][   SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] state_target,
-    output logic          [   SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] state_estimate,
-    output swr_tgt_upd_t                                                         eq_ddnp_tgt,
-    output swr_snap_hdr_t                                                        eq_cfg_snap_hdr,
-    output swr_eq_snap_t                                                         eq_cfg_snap
+    input logic clk,
+    input logic rst_n,
+    input swr_banks_t cfg_banks,
+    input swr_lts_upd_t lts_eq_est,
+    input swr_ctl_t emit_ctl,
+    input logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] emit_coef,
+    input swr_ctl_t fb_ctl,
+    input logic [SWR_LANES-1:0] fb_ahat,
+    input swr_e_t [SWR_LANES-1:0] fb_err,
+    input swr_z_t [SWR_LANES+8:0] fb_window,
+    input logic [1:0] fb_history,
+    output logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] state_coef,
+    output logic [SWR_BANKS-1:0][SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] state_target,
+    output logic [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] state_estimate,
+    // kernel corrections times the estimates, one cycle after either changes
+    output logic [SWR_BANKS-1:0][SWR_LTS_TAPS-1:0][SWR_LTS_CLASSES-1:0][SWR_EQ_KE_W-1:0] state_table,
+    output swr_tgt_upd_t eq_ddnp_tgt,
+    output swr_snap_hdr_t eq_cfg_snap_hdr,
+    output swr_eq_snap_t eq_cfg_snap
 );
 
   localparam int unsigned MainTap = 3;
@@ -313,6 +315,30 @@ module swr_eq_state
   end
 
   assign state_estimate = est_q;
+
+  // KERNEL CORRECTION AND ITS TABLE, ONE PER BANK
+  logic [SWR_BANKS-1:0][SWR_LTS_TAPS-1:0][SWR_LTS_KERNEL_W-1:0] kernel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kernel_q <= '0;
+    end else begin
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        if (load && emit_ctl.bank == SWR_BANK_W'(b)) kernel_q[b] <= load_bank.lts.kernel;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      for (int n = 0; n < SWR_LTS_TAPS; n++) begin
+        for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+          state_table[b][n][c] <= SWR_EQ_KE_W'($signed(kernel_q[b][n])) *
+              SWR_EQ_KE_W'($signed(est_q[b][c]));
+        end
+      end
+    end
+  end
 
   // SNAPSHOT ON THE CLOSE
   swr_snap_hdr_t snap_hdr_q;
