@@ -1009,9 +1009,9 @@ A DDNP table entry (``swr_ddnp_entry_t``) holds ``w1`` in bits 7:0, ``w2`` in
 of each field are given in the unit's chapter of the specification. The tad and
 mon blocks are stored in both builds.
 
-The LTS step ``SHIFT`` is stable from 8 to 15. A write to word 80 of a bank with
-byte 0 enabled and a ``SHIFT`` value below 8 stores 8 in the field, and the rest
-of the write is taken as it is. The clamped value is what reads back.
+The LTS step ``SHIFT`` is stable from 11 to 15. A write to word 80 of a bank with
+byte 0 enabled and a ``SHIFT`` value below 11 stores 11 in the field, and the
+rest of the write is taken as it is. The clamped value is what reads back.
 
 Bank states and commit
 ----------------------

@@ -232,13 +232,33 @@ cycle f+3. The first ADC word that sees the change is the one at the input in
 cycle f+2, for both loops.
 
 The loops must follow an amplitude that drifts by up to 5 % and a baseline that
-drifts by up to 0.05 A over one 40,000-bit sector, where A is the peak of an
-isolated transition. Over the second half of such a sector the gain must stay
-within 2 % and the baseline within 0.02 A of the values that hold the samples
-at their undrifted level. At the accuracy SNR of the default channel,
-``gain_shift_data`` and ``base_shift_data`` of 3 give time constants of about
-9,000 and 11,000 bits, which meet this with the transition-shift estimates
-still inside their target.
+drifts by up to 0.05 A per 40,000-bit sector, running on from sector to
+sector, where A is the peak of an isolated transition. Over the second half of
+the third such sector the gain must stay within 2 % and the baseline within
+0.02 A of the values that held the samples at their level at the start of the
+data. The data are taken as random (scrambled), so that about one bit in 43
+counts. A sector of dense data has no quiet lane, and its loops hold.
+
+At the accuracy SNR of the default channel, ``gain_shift_data`` and
+``base_shift_data`` of 3 give time constants of about 9,000 and 11,000 bits.
+In the floating-point chain (the accuracy study in the LTS chapter,
+``make lts-study``) the gain stayed within 0.7 % to 2.1 % and the baseline
+within 0.008 A to 0.013 A on the four LTS cases, so the gain bound is missed
+by 0.1 % in one case. The lagging loops leave a DC and gain error that the
+run-1 and run-4+ classes take up, and the worst class error rose to 0.020 T
+to 0.025 T, against 0.007 T to 0.012 T without drift. The estimates are
+therefore not inside their target under this drift. Loops held on the
+preamble alone do not follow it at all, and those runs slipped bits.
+
+Both data shifts must be 3 or more. On long-run data a word can have six
+quiet lanes, and with the loop delay of about 20 cycles a shift of 1 diverges
+and 2 rings. The register does not clamp them.
+
+The words between the end of the preamble and the sync decision still carry
+``ctl.preamble`` and count on every lane at the preamble steps. These are the
+sync mark and about 100 data bits of each sector, or the whole sync window of
+a sector that closes with ``no_sync``. At the preamble shifts of the LTS tests
+(6 and 4) their pull on the loops is small, but it is not zero.
 
 A bank load sets ``acc_b = base_init << 8`` and ``acc_g = gain_init << 12``. It
 takes priority over a loop update at the same clock edge. Reset leaves

@@ -240,13 +240,18 @@ time constants of the rarest class, and the estimate jitter is about 0.003 T RMS
 per class at an error of 0.3 target units. This is the setting for the tracking
 target.
 
-The loop is stable for ``SHIFT`` from 8 to 15. A run-1 class has about 16
-transitions in a window, so at ``SHIFT`` = 6 one update moves it by about twice
-its error and the loop diverges. At 7 it is stable but its estimates were still
-0.15 T off after a 20,000-bit sector at 18.5 dB, against 0.06 T at 8 and
-0.03 T at 10. The bank register clamps a written ``SHIFT`` below 8 to 8 (see
-the bank fields in the interface description), so the loop never runs outside
-this range. The loop itself computes every value of the field as given.
+The loop is stable while ``2^SHIFT`` exceeds half the largest loop gain of one
+window. The worst window is dense data. A 128-bit window of alternating bits
+holds 64 run-1 transitions of each polarity, and the mode in which the rising
+and falling run-1 classes move apart has a window gain of ``64 H^2``, where
+``H = h[0] + h[1] + h[2] + h[3]`` is about ``2 (1 + g1 + g2)``. The condition is
+therefore ``2^SHIFT > 32 H^2``. For the default target (H about 4.9) that is
+``SHIFT`` of 10 or more, and ``SHIFT`` = 11 holds up to H = 8, which covers every
+target with ``1 + g1 + g2`` below 4. Random data alone is stable from 7 (at 6 it
+diverges, and at 7 the estimates were still 0.15 T off after a 20,000-bit
+sector at 18.5 dB). The bank register clamps a written ``SHIFT`` below 11 to 11
+(see the bank fields in the interface description), so the stable range is 11
+to 15. The loop itself computes every value of the field as given.
 
 After every update the loop sends ``lts_ddnp_est`` with the new estimates and the
 sector's bank, 9 cycles after the word that ended the window, and
@@ -520,8 +525,18 @@ dense data. Only the timing loop held still (at the channel's own frequency,
 which a real loop must find) brings it inside the target. A larger ``SHIFT``
 (13) left it at 0.023 T and a smaller one (11) made it 0.025 T, so it is a bias
 from the tentative decisions and the phase wander described above, not
-estimator noise. Where a run slipped a bit, its sector's estimates are not a
-loop figure, and the table marks it.
+estimator noise. The several-class case therefore misses the requirement's
+figure, and the miss stands as a known issue. Where a run slipped a bit, its
+sector's estimates are not a loop figure, and the table marks it.
+
+Every figure of this study feeds the loop the written bits. The loop as built
+reads the detector's decisions, whose BER is 1e-3 at this SNR, and drops a
+transition next to a zero LLR. The detector also gives LLR 0 to decided bits
+whose metric difference is below ``2^llr_shift``, so that rule drops the
+transitions that noise pushed towards the competing path, a one-sided
+selection that can pull every class towards zero. These figures are therefore
+a best case for the loop as built. The rerun with the floating-point detector,
+and with several seeds per case, has not been made.
 
 .. list-table:: Worst class error after three sectors (T), design
    :header-rows: 1
@@ -577,6 +592,32 @@ loop figure, and the table marks it.
      - 0.0252
      - 0.0085
 
+With the amplitude drifting 5 % and the baseline 0.05 A per sector, running on
+across the three sectors, the worst class rose as below. The gain and
+baseline loops lag by about their time constant times the drift rate, and the
+run-1 and run-4+ classes take up the DC and gain error that is left, as a
+running mean of the quiet-lane error would not. The drift therefore costs
+about 0.01 T, and the figure under drift is missed.
+
+.. list-table:: Worst class error after three sectors (T), drifting
+   :header-rows: 1
+
+   * - variant
+     - single rise run 1
+     - single fall run 4+
+     - several classes
+     - common offset
+   * - design
+     - 0.0217
+     - 0.0199
+     - 0.4984 (a bit slipped)
+     - 0.0252
+   * - gain and baseline on the preamble only
+     - 0.4971 (a bit slipped)
+     - 0.5709 (a bit slipped)
+     - 0.6858 (a bit slipped)
+     - 0.6543 (a bit slipped)
+
 Sync mark
 ~~~~~~~~~
 
@@ -586,5 +627,12 @@ one slicer error there spreads through the decision feedback (g1 is about 1).
 Of 200 sectors at 18.5 dB, the tentative decisions missed the mark by more
 than two bits in 6 with no shift, 23 with +0.15 T and 22 with -0.15 T on
 class 0, and 28 with the several-class shifts. Sliced with the mark's own bits
-as the feedback, no sector had more than two errors. The timing recovery
-chapter now specifies that search.
+as the feedback, no sector had more than two errors. That search (each sample
+compared once with the four thresholds of the target, each candidate taking
+the comparison that its pattern bits select) is the fix, but it is not built
+yet, and the timing recovery chapter still specifies the search on the
+tentative decisions. Before it is built, its false early matches over a window
+that starts before the mark must be measured, because a candidate sliced with
+its own bits as feedback tends to confirm itself, and the feedback bits ahead
+of the mark must come from the measured preamble phase rather than be taken as
+0.
