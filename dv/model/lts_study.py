@@ -65,9 +65,12 @@ def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB
     """Estimates after each sector, every adapted value carried from sector to sector as a bank does."""
     rng = np.random.default_rng(seed)
     history, syncs, fronts = [], [], []
-    for _ in range(sectors):
+    for number in range(sectors):
+        # a drift runs on from sector to sector instead of starting again at each one
+        amplitude = 1.0 + channel_options.get("amplitude_drift", 0.0) * bits * number
+        offset = channel_options.get("offset_drift", 0.0) * bits * number
         channel_config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=float(rng.uniform()),
-                                               **channel_options)
+                                               adc_peak=20.0 * amplitude, offset=offset, **channel_options)
         sector = channel.readback(None, channel_config, rng, data_len=bits)
         result = flt.FloatChain(config).run(sector)
         carried = dict(lts_est=tuple(result.lts_est))
@@ -86,22 +89,23 @@ def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB
     return np.array(history), config, syncs, fronts
 
 
-def front_end_error(result, sector, config):
-    """Largest gain (relative) and baseline (units of A) excursion over the second half of the data.
+def front_end_error(result, sector, config, settle_bits=2000):
+    """Largest gain (relative) and baseline (units of A) error over the second half of the data.
 
     The loops should hold gain times channel amplitude, and baseline less channel
-    offset, constant. Each is compared with its own mean over that span.
+    offset, at the values they had over the first ``settle_bits`` of the data.
     """
     channel_config = sector.config
     words = np.arange(len(result.gain))
     elapsed = (8 * words - sector.bit_time[0]) / sector.tau_true
+    start = (elapsed > sector.data.start) & (elapsed < sector.data.start + settle_bits)
     half = (elapsed > 0.5 * (sector.data.start + sector.data.stop)) & (elapsed < sector.data.stop)
-    if not np.any(half):
+    if not np.any(half) or not np.any(start):
         return 0.0, 0.0
-    held_gain = result.gain[half] * (1.0 + channel_config.amplitude_drift * elapsed[half])
-    held_base = result.baseline[half] / channel_config.adc_peak - channel_config.offset_drift * elapsed[half]
-    return (float(np.max(np.abs(held_gain / np.mean(held_gain) - 1.0))),
-            float(np.max(np.abs(held_base - np.mean(held_base)))))
+    held_gain = result.gain * (1.0 + channel_config.amplitude_drift * elapsed)
+    held_base = result.baseline / channel_config.adc_peak - channel_config.offset_drift * elapsed
+    return (float(np.max(np.abs(held_gain[half] / np.mean(held_gain[start]) - 1.0))),
+            float(np.max(np.abs(held_base[half] - np.mean(held_base[start])))))
 
 
 def converged(config, seed=300):
@@ -189,8 +193,8 @@ def print_table(title, table, fronts=False):
             f"{worst(row[name][0]):18.4f}" + ("*" if any(slip for _, slip in row[name][1]) else " ")
             for name in names))
         if fronts:
-            print(f"  {'  gain, baseline error':30s}" + "".join(
-                f"{max(f[0] for f in row[name][2]):9.4f}{max(f[1] for f in row[name][2]):9.4f}" for name in names))
+            print(f"  {'  gain, baseline error, sector 3':30s}" + "".join(
+                f"{row[name][2][-1][0]:9.4f}{row[name][2][-1][1]:9.4f} " for name in names))
     print("  * a sector of the run slipped a bit, so its estimates are not a loop figure")
     print()
 

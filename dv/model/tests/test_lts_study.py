@@ -36,14 +36,14 @@ def test_calibrated_kernel_is_the_equalized_response(calibration):
 
 
 def test_design_tracks_a_run1_class_with_every_loop_on_and_drift():
-    """One 20,000-bit sector with amplitude and baseline drifting at the stated rates."""
+    """Two 20,000-bit sectors with amplitude and baseline drifting at the stated rates."""
     config = lts_study.settings(**lts_study.DESIGN)
     shifts = (0.15, 0, 0, 0, 0, 0, 0, 0)
     drift = dict(amplitude_drift=0.05 / 40000, offset_drift=0.05 / 40000)
-    history, state, syncs, fronts = lts_study.track(shifts, 305, config, sectors=1, bits=20000, **drift)
+    history, state, syncs, fronts = lts_study.track(shifts, 305, config, sectors=2, bits=20000, **drift)
     error = tracking_error(history[-1], shifts)
     assert np.max(np.abs(error)) < 0.03
-    gain_error, base_error = fronts[0]
+    gain_error, base_error = fronts[-1]
     assert gain_error < 0.02
     assert base_error < 0.02
     assert state.gain != config.gain and state.baseline != config.baseline

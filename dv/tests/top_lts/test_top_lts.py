@@ -87,7 +87,10 @@ async def track(dut, name, shifts, seed, drift_from=None):
     history, front, misses = [], [], []
     for sector in range(SECTORS):
         drifting = drift_from is not None and sector >= drift_from
-        drift = dict(amplitude_drift=AMPLITUDE_DRIFT / SECTOR_BITS, offset_drift=OFFSET_DRIFT_A / SECTOR_BITS)
+        # the drift runs on from sector to sector, so sector k of it starts where k-1 ended
+        runs = sector - drift_from if drifting else 0
+        drift = dict(amplitude_drift=AMPLITUDE_DRIFT / SECTOR_BITS, offset_drift=OFFSET_DRIFT_A / SECTOR_BITS,
+                     adc_peak=20.0 * (1 + AMPLITUDE_DRIFT * runs), offset=OFFSET_DRIFT_A * runs)
         config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=float(rng.uniform()),
                                        **(drift if drifting else {}))
         plan = SectorPlan(channel.readback(None, config, rng, data_len=SECTOR_BITS), head=HEAD, zone=ZONE, gap=8)
@@ -105,8 +108,10 @@ async def track(dut, name, shifts, seed, drift_from=None):
                 # the loops hold gain times amplitude, and baseline less offset, at the undrifted values
                 gain, base = front[-1]
                 gain0, base0 = front[drift_from - 1]
-                gain_error = gain * (1 + AMPLITUDE_DRIFT) / gain0 - 1
-                base_error = (base / 64 - OFFSET_DRIFT_A * config.adc_peak - base0 / 64) / config.adc_peak
+                amplitude = (1 + AMPLITUDE_DRIFT * runs) * (1 + AMPLITUDE_DRIFT)
+                offset_codes = OFFSET_DRIFT_A * (runs + 1) * config.adc_peak
+                gain_error = gain * amplitude / gain0 - 1
+                base_error = (base / 64 - offset_codes - base0 / 64) / 20.0
                 if abs(gain_error) > GAIN_LIMIT:
                     misses.append(f"sector {sector} gain {gain_error:+.4f} off, limit {GAIN_LIMIT}")
                 if abs(base_error) > BASE_LIMIT_A:
