@@ -228,12 +228,13 @@ module swr_fe
   end
 
   // STAGE 4: ASYMMETRY PRODUCT
-  // The square is split into two halves, and each half's product is registered, to
-  // keep one wide multiply out of the cycle. The sum of stage 5 is unchanged.
-  localparam int unsigned SquareLowW = 8;
+  // The square is cut into three 5-bit parts and each part's product is registered,
+  // so no wide multiply and its long carry chain fall in one cycle. Stage 5 adds them.
+  localparam int unsigned SquarePartW = 5;
+  localparam int unsigned SquareParts = 3;
+  localparam int unsigned PartProdW = WeightW + SquarePartW + 1;
   swr_ctl_t ctl_s4;
-  asym_prod_t [SWR_LANES-1:0] asym_low_s4;
-  asym_prod_t [SWR_LANES-1:0] asym_high_s4;
+  logic signed [SWR_LANES-1:0][SquareParts-1:0][PartProdW-1:0] asym_s4;
   gain_prod_t [SWR_LANES-1:0] gained_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,12 +246,10 @@ module swr_fe
   always_ff @(posedge clk) begin
     if (ctl_s3.valid) begin
       for (int i = 0; i < SWR_LANES; i++) begin
-        asym_low_s4[i] <= $signed(weight_q[i]) * $signed({1'b0, square_s3[i][SquareLowW-1:0]});
-        asym_high_s4[i] <= $signed(
-            weight_q[i]
-        ) * $signed(
-            {1'b0, square_s3[i][SquareW-1:SquareLowW]}
-        );
+        for (int k = 0; k < SquareParts; k++) begin
+          asym_s4[i][k] <= $signed(weight_q[i]) *
+              $signed({1'b0, square_s3[i][SquarePartW*k+:SquarePartW]});
+        end
         gained_s4[i] <= gained_s3[i];
       end
     end
@@ -265,8 +264,9 @@ module swr_fe
     for (int i = 0; i < SWR_LANES; i++) begin
       logic signed [AsymProdW:0] total;
       logic signed [AsymProdW-16:0] rounded;
-      total   = (AsymProdW + 1)'(gained_s4[i] * 64) + (AsymProdW + 1)'(asym_low_s4[i]) +
-                ((AsymProdW + 1)'(asym_high_s4[i]) <<< SquareLowW);
+      total = (AsymProdW + 1)'(gained_s4[i] * 64) + (AsymProdW + 1)'($signed(asym_s4[i][0])) +
+          ((AsymProdW + 1)'($signed(asym_s4[i][1])) <<< SquarePartW) +
+          ((AsymProdW + 1)'($signed(asym_s4[i][2])) <<< (2 * SquarePartW));
       rounded = (AsymProdW - 15)'((total + (AsymProdW + 1)'(1 << 15)) >>> 16);
       if (ctl_s4.empty) out_c[i] = '0;
       else if (rounded > 127) out_c[i] = 8'sd127;
@@ -300,8 +300,8 @@ module swr_fe
   logic [2:0] fb_hist_q;  // last three decisions of the previous returned word with samples
   logic [SWR_LANES+2:0] fb_bits;
   logic [SWR_LANES-1:0] counted_c;
-  half_sum_t [1:0] err_half_c;
-  half_sum_t [1:0] corr_half_c;
+  half_sum_t [3:0] err_half_c;  // sums of lane pairs
+  half_sum_t [3:0] corr_half_c;
 
   assign fb_use_c = eq_loop_fb.ctl.valid && !eq_loop_fb.ctl.empty && !eq_loop_fb.ctl.servo &&
                     (eq_loop_fb.ctl.erase == '0);
@@ -325,10 +325,10 @@ module swr_fe
   end
 
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < 4; h++) begin
       err_half_c[h]  = '0;
       corr_half_c[h] = '0;
-      for (int i = 4 * h; i < 4 * h + 4; i++) begin
+      for (int i = 2 * h; i < 2 * h + 2; i++) begin
         if (counted_c[i]) begin
           err_half_c[h] += HalfSumW'(signed'(eq_loop_fb.err[i]));
           if (eq_loop_fb.ahat[i]) corr_half_c[h] += HalfSumW'(signed'(eq_loop_fb.err[i]));
@@ -343,8 +343,8 @@ module swr_fe
   logic fb_snap_f1;
   logic [SWR_SEQ_W-1:0] fb_seq_f1;
   logic [SWR_BANK_W-1:0] fb_bank_f1;
-  half_sum_t [1:0] err_half_f1;
-  half_sum_t [1:0] corr_half_f1;
+  half_sum_t [3:0] err_half_f1;
+  half_sum_t [3:0] corr_half_f1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,8 +408,10 @@ module swr_fe
     sum_t err_sum;
     sum_t corr_sum;
     if (fb_use_f1) begin
-      err_sum  = SumW'(err_half_f1[0]) + SumW'(err_half_f1[1]);
-      corr_sum = SumW'(corr_half_f1[0]) + SumW'(corr_half_f1[1]);
+      err_sum  = (SumW'(err_half_f1[0]) + SumW'(err_half_f1[1])) +
+          (SumW'(err_half_f1[2]) + SumW'(err_half_f1[3]));
+      corr_sum = (SumW'(corr_half_f1[0]) + SumW'(corr_half_f1[1])) +
+          (SumW'(corr_half_f1[2]) + SumW'(corr_half_f1[3]));
       base_step_f2 <= (StepW'(err_sum) <<< 8) >>> base_shift_c;
       gain_step_f2 <= (StepW'(corr_sum) <<< gain_lift_c) >>> gain_shift_c;
     end

@@ -19,15 +19,17 @@ module swr_lts_int
 );
 
   localparam int unsigned AccW = SWR_LTS_ACC_W;
-  localparam int unsigned DeltaW = SWR_LTS_DELTA_W;
+  localparam int unsigned DeltaW = SWR_LTS_S_W + 10;  // a window sum scaled by 1024
+  localparam int unsigned StepW = DeltaW + 1;
+  localparam int unsigned SumW = StepW + 1;
 
   typedef logic signed [AccW-1:0] acc_t;
 
-  function automatic acc_t sat_acc(input logic signed [DeltaW-1:0] value);
-    if (value > DeltaW'(2 ** (AccW - 1) - 1)) begin
+  function automatic acc_t sat_acc(input logic signed [SumW-1:0] value);
+    if (value > SumW'(2 ** (AccW - 1) - 1)) begin
       return acc_t'(2 ** (AccW - 1) - 1);
     end
-    if (value < -DeltaW'(2 ** (AccW - 1))) begin
+    if (value < -SumW'(2 ** (AccW - 1))) begin
       return acc_t'(-(2 ** (AccW - 1)));
     end
     return acc_t'(value);
@@ -52,7 +54,9 @@ module swr_lts_int
   logic snap_u2;
   logic [SWR_SEQ_W-1:0] seq_u2;
   logic [SWR_BANK_W-1:0] bank_u2;
-  logic signed [AccW:0] step_u2_value[SWR_LTS_CLASSES];
+  // The step is not saturated here. The accumulator saturates the sum, which gives the
+  // same value because the accumulator is narrower than any step that would saturate.
+  logic signed [StepW-1:0] step_u2_value[SWR_LTS_CLASSES];
   acc_t loaded_u2[SWR_LTS_CLASSES];
 
   // A load word brings no transitions, so its step is zero whatever the gain, and
@@ -70,8 +74,8 @@ module swr_lts_int
         (SWR_LTS_W + 1)'($signed(corr_int_mark_u1.est[5]));
     for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
       if (corr_int_mark_u1.en) begin
-        loaded_d[c] = sat_acc((DeltaW'($signed(corr_int_mark_u1.est[c])) <<< 16) -
-                              (DeltaW'(run2_sum) <<< 15));
+        loaded_d[c] =
+            sat_acc((SumW'($signed(corr_int_mark_u1.est[c])) <<< 16) - (SumW'(run2_sum) <<< 15));
       end else begin
         loaded_d[c] = acc_t'($signed(corr_int_mark_u1.est[c])) <<< 16;
       end
@@ -99,8 +103,7 @@ module swr_lts_int
   end
 
   always_ff @(posedge clk) begin
-    logic signed [DeltaW+1:0] twice;
-    logic signed [  DeltaW:0] step;
+    logic signed [SumW-1:0] twice;
     if (step_u1 || load_u1) begin
       close_u2  <= corr_int_mark_u1.close;
       snap_u2   <= corr_int_mark_u1.snap_en;
@@ -108,16 +111,9 @@ module swr_lts_int
       bank_u2   <= corr_int_mark_u1.bank;
       loaded_u2 <= loaded_d;
       for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-        twice = ((DeltaW + 2)'(delta_d[c]) <<< 1) - (DeltaW + 2)'(delta_d[1]) -
-            (DeltaW + 2)'(delta_d[5]) + (round_up ? (DeltaW + 2)'(0) : (DeltaW + 2)'(1));
-        step = loop_en ? (DeltaW + 1)'(twice >>> 1) : '0;
-        if (step > (DeltaW + 1)'(2 ** AccW - 1)) begin
-          step_u2_value[c] <= (AccW + 1)'(2 ** AccW - 1);
-        end else if (step < -(DeltaW + 1)'(2 ** AccW)) begin
-          step_u2_value[c] <= -(AccW + 1)'(2 ** AccW);
-        end else begin
-          step_u2_value[c] <= (AccW + 1)'(step);
-        end
+        twice = (SumW'(delta_d[c]) <<< 1) - SumW'(delta_d[1]) - SumW'(delta_d[5]) +
+            (round_up ? SumW'(0) : SumW'(1));
+        step_u2_value[c] <= loop_en ? StepW'(twice >>> 1) : '0;
       end
     end
   end
@@ -132,7 +128,7 @@ module swr_lts_int
       if (load_u2) begin
         acc_next[c] = loaded_u2[c];
       end else if (step_u2) begin
-        acc_next[c] = sat_acc(DeltaW'(acc[c]) + DeltaW'(step_u2_value[c]));
+        acc_next[c] = sat_acc(SumW'(acc[c]) + SumW'(step_u2_value[c]));
       end else begin
         acc_next[c] = acc[c];
       end

@@ -22,7 +22,6 @@ package swr_lts_pkg;
   localparam int unsigned SWR_LTS_PSUM_W = 28;
   localparam int unsigned SWR_LTS_S_W = 32;
   localparam int unsigned SWR_LTS_ACC_W = 24;
-  localparam int unsigned SWR_LTS_DELTA_W = 44;
   localparam int unsigned SWR_LTS_ERRS = SWR_LTS_LAST_ERR - SWR_LTS_FIRST_ERR + 1;
 
   typedef logic signed [SWR_TGT_W-1:0] swr_lts_tap_t;

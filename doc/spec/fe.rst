@@ -164,7 +164,8 @@ are the register values in the cycle named.
    * - c+2
      - ``Q = d*d`` (u15) and ``M = G*d`` (s21), with ``G`` of cycle c+1
    * - c+3
-     - ``P = H*Q`` (s27), with ``H`` of cycle c+3
+     - ``P = H*Q`` (s27), with ``H`` of cycle c+3, registered as the two
+       products of ``H`` with the low 8 and the high 7 bits of ``Q``
    * - c+4
      - ``x = sat(round(64*M + P, 16), 8)``, forced to zero on a control-only word
 
@@ -212,9 +213,9 @@ With ``q_i`` set for a counted lane, lane i's error ``e_i`` (s9), and
 * ``SE = q_0*e_0 + ... + q_7*e_7`` (s12), for the baseline,
 * ``SA = q_0*s_0*e_0 + ... + q_7*s_7*e_7`` (s13), for the gain.
 
-Each sum is formed as two sums of four lanes, registered at the end of cycle f,
-and their total, registered at the end of f+1. At the end of f+2 the
-accumulators take
+Each sum is formed as four sums of two lanes, registered at the end of cycle f,
+and their total, shifted into the step below and registered at the end of f+1.
+At the end of f+2 the accumulators take
 
 * ``acc_b = sat(acc_b + ((SE << 8) >>> base_shift), 20)``,
 * ``acc_g = min(max(acc_g - ((SA << 8) >>> gain_shift), 0), 2^24 - 1)``,
