@@ -128,17 +128,14 @@ module swr_lts_err
   logic signed [KW-1:0] kernel_d[FirstErr:LastErr];
 
   always_comb begin
+    logic signed [KW-1:0] term[SWR_LTS_TAPS];
     for (int j = FirstErr; j <= LastErr; j++) begin
-      kernel_d[j] = '0;
       for (int n = 0; n < SWR_LTS_TAPS; n++) begin
-        if (edge_l1[j+1-n]) begin
-          if (fall_l1[j+1-n]) begin
-            kernel_d[j] -= KW'($signed(lts_err_table[n][class_l1[j+1-n]]));
-          end else begin
-            kernel_d[j] += KW'($signed(lts_err_table[n][class_l1[j+1-n]]));
-          end
-        end
+        term[n] = KW'($signed(lts_err_table[n][class_l1[j+1-n]]));
+        if (!edge_l1[j+1-n]) term[n] = '0;
+        else if (fall_l1[j+1-n]) term[n] = -term[n];
       end
+      kernel_d[j] = term[0] + term[1] + term[2] + term[3];
     end
   end
 
