@@ -350,9 +350,12 @@ leaves a single add in the recursion, and back-to-back window ends need no
 bypass. The reported estimates are held in their own register, because a load of
 the next bank changes the accumulators before that bank reports.
 
-We synthesized the loop alone at the slow corner: 34,540 cells, 4,752 um2 and
-4,533 registers. The layout estimate meets the 2,083 ps clock with 24 ps to
-spare, on the kernel products of stage 3.
+We synthesized the loop alone at the slow corner (``make synth`` with
+``SYNTH_TOP=swr_lts``): 44,730 cells, 6,329 um2 and 5,595 registers. The
+layout estimate meets the 2,083 ps clock with 10 ps to spare. With ideal clocks
+the class partial sums of stage 5 miss it by 65 ps and the window sums of
+stage 6 by about 50 ps. Both need a stage of their own, which would move every
+update one cycle later.
 
 The DDNP unit keeps the central difference for the shift part of its means.
 The kernel correction changes a mean by at most 0.04 target units at 0.15 T,
