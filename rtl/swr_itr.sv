@@ -16,31 +16,32 @@ module swr_itr
 );
 
   // SEQUENCER
-  logic                                                seq_nco_push;
-  logic                                                seq_nco_clear;
-  logic                                                seq_nco_zero;
-  logic            [       SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples;
-  logic            [       SWR_LANES-1:0]              seq_nco_erase;
-  logic                                                seq_nco_zps;
-  logic                                                seq_nco_sector_start;
-  logic            [   SWR_ITR_TAU_W-1:0]              seq_nco_tau;
-  logic                                                seq_acq_load;
-  logic            [      SWR_BANK_W-1:0]              seq_acq_bank;
-  logic                                                seq_nco_decide;
-  logic                                                seq_nco_sos;
-  swr_itr_flush_t                                      seq_nco_flush;
-  swr_itr_sector_t                                     seq_nco_sector;
-  logic                                                seq_open;
-  logic            [       SWR_SEQ_W-1:0]              seq_seq;
-  swr_itr_par_t                                        par_itr;
-  logic            [SWR_DATA_WORDS_W-1:0]              par_data_words;
+  logic                                                  seq_nco_push;
+  logic                                                  seq_nco_clear;
+  logic                                                  seq_nco_zero;
+  logic            [       SWR_LANES-1:0][  SWR_X_W-1:0] seq_nco_samples;
+  logic            [       SWR_LANES-1:0]                seq_nco_erase;
+  logic                                                  seq_nco_zps;
+  logic                                                  seq_nco_sector_start;
+  logic            [   SWR_ITR_TAU_W-1:0]                seq_nco_tau;
+  logic                                                  seq_acq_load;
+  logic            [      SWR_BANK_W-1:0]                seq_acq_bank;
+  logic                                                  seq_nco_decide;
+  logic                                                  seq_nco_sos;
+  swr_itr_flush_t                                        seq_nco_flush;
+  swr_itr_sector_t                                       seq_nco_sector;
+  logic                                                  seq_open;
+  logic            [       SWR_SEQ_W-1:0]                seq_seq;
+  swr_itr_par_t                                          par_itr;
+  logic            [    SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] par_tgt;
+  logic            [SWR_DATA_WORDS_W-1:0]                par_data_words;
 
-  logic                                                nco_overrun;
-  logic                                                pack_close;
-  logic            [       SWR_SEQ_W-1:0]              pack_close_seq;
-  logic                                                sync_found;
-  logic                                                sync_none;
-  swr_itr_bit_t                                        sync_data_start;
+  logic                                                  nco_overrun;
+  logic                                                  pack_close;
+  logic            [       SWR_SEQ_W-1:0]                pack_close_seq;
+  logic                                                  sync_found;
+  logic                                                  sync_none;
+  swr_itr_bit_t                                          sync_data_start;
 
   swr_itr_seq u_seq (
       .clk                 (clk),
@@ -69,6 +70,7 @@ module swr_itr
       .seq_open            (seq_open),
       .seq_seq             (seq_seq),
       .par_itr             (par_itr),
+      .par_tgt             (par_tgt),
       .par_data_words      (par_data_words)
   );
 
@@ -187,6 +189,7 @@ module swr_itr
       .par_len           (par_itr.sync_len),
       .par_max_err       (par_itr.sync_max_err),
       .par_window        (par_itr.sync_window),
+      .par_tgt           (par_tgt),
       .sync_fb_use       (sync_fb_use),
       .sync_fb_bit       (sync_fb_bit),
       .sync_fb_level     (sync_fb_level),

@@ -3,36 +3,37 @@ module swr_itr_seq
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  swr_x_word_t                                         fe_itr_word,
-    input  swr_banks_t                                          cfg_banks,
-    input  logic                                                nco_overrun,
-    input  logic                                                pack_close,
-    input  logic            [       SWR_SEQ_W-1:0]              pack_close_seq,
-    input  logic                                                sync_found,
-    input  logic                                                sync_none,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  swr_x_word_t                                           fe_itr_word,
+    input  swr_banks_t                                            cfg_banks,
+    input  logic                                                  nco_overrun,
+    input  logic                                                  pack_close,
+    input  logic            [       SWR_SEQ_W-1:0]                pack_close_seq,
+    input  logic                                                  sync_found,
+    input  logic                                                  sync_none,
     // history and zero-phase start, at the end of this cycle
-    output logic                                                seq_nco_push,
-    output logic                                                seq_nco_clear,
-    output logic                                                seq_nco_zero,
-    output logic            [       SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples,
-    output logic            [       SWR_LANES-1:0]              seq_nco_erase,
-    output logic                                                seq_nco_zps,
-    output logic                                                seq_nco_sector_start,
-    output logic            [   SWR_ITR_TAU_W-1:0]              seq_nco_tau,
-    output logic                                                seq_acq_load,
-    output logic            [      SWR_BANK_W-1:0]              seq_acq_bank,
+    output logic                                                  seq_nco_push,
+    output logic                                                  seq_nco_clear,
+    output logic                                                  seq_nco_zero,
+    output logic            [       SWR_LANES-1:0][  SWR_X_W-1:0] seq_nco_samples,
+    output logic            [       SWR_LANES-1:0]                seq_nco_erase,
+    output logic                                                  seq_nco_zps,
+    output logic                                                  seq_nco_sector_start,
+    output logic            [   SWR_ITR_TAU_W-1:0]                seq_nco_tau,
+    output logic                                                  seq_acq_load,
+    output logic            [      SWR_BANK_W-1:0]                seq_acq_bank,
     // slot of this cycle
-    output logic                                                seq_nco_decide,
-    output logic                                                seq_nco_sos,
-    output swr_itr_flush_t                                      seq_nco_flush,
-    output swr_itr_sector_t                                     seq_nco_sector,
+    output logic                                                  seq_nco_decide,
+    output logic                                                  seq_nco_sos,
+    output swr_itr_flush_t                                        seq_nco_flush,
+    output swr_itr_sector_t                                       seq_nco_sector,
     // sector state and parameters
-    output logic                                                seq_open,
-    output logic            [       SWR_SEQ_W-1:0]              seq_seq,
-    output swr_itr_par_t                                        par_itr,
-    output logic            [SWR_DATA_WORDS_W-1:0]              par_data_words
+    output logic                                                  seq_open,
+    output logic            [       SWR_SEQ_W-1:0]                seq_seq,
+    output swr_itr_par_t                                          par_itr,
+    output logic            [    SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] par_tgt,
+    output logic            [SWR_DATA_WORDS_W-1:0]                par_data_words
 );
 
   swr_ctl_t ctl;
@@ -153,16 +154,19 @@ module swr_itr_seq
   assign seq_seq        = sector_q.seq;
 
   // PARAMETERS
-  swr_itr_par_t                        par_q;
-  logic         [SWR_DATA_WORDS_W-1:0] data_words_q;
+  swr_itr_par_t                                       par_q;
+  logic         [SWR_DATA_WORDS_W-1:0]                data_words_q;
+  logic         [    SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       par_q        <= '0;
       data_words_q <= '0;
+      tgt_q        <= '0;
     end else if (load) begin
       par_q        <= cfg_banks[ctl.bank].itr;
       data_words_q <= cfg_banks[ctl.bank].det.data_words;
+      tgt_q        <= cfg_banks[ctl.bank].eq.tgt;
     end
   end
 
@@ -171,5 +175,6 @@ module swr_itr_seq
   assign seq_acq_bank   = ctl.bank;
   assign par_itr        = par_q;
   assign par_data_words = data_words_q;
+  assign par_tgt        = tgt_q;
 
 endmodule

@@ -3,27 +3,28 @@ module swr_itr_sync
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  swr_fb_word_t                               eq_loop_fb,
-    input  logic                                       seq_sync_open,
-    input  logic          [SWR_SEQ_W-1:0]              seq_sync_seq,
-    input  swr_itr_bit_t                               nco_preamble_end,
-    input  logic          [         31:0]              par_pattern,
-    input  logic          [          5:0]              par_len,
-    input  logic          [          3:0]              par_max_err,
-    input  logic          [         15:0]              par_window,
+    input logic clk,
+    input logic rst_n,
+    input swr_fb_word_t eq_loop_fb,
+    input logic seq_sync_open,
+    input logic [SWR_SEQ_W-1:0] seq_sync_seq,
+    input swr_itr_bit_t nco_preamble_end,
+    input logic [31:0] par_pattern,
+    input logic [5:0] par_len,
+    input logic [3:0] par_max_err,
+    input logic [15:0] par_window,
+    input logic [SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] par_tgt,  // g2 upper, g1 lower
     // captured returned word, valid in the cycle after it was on the port
-    output logic                                       sync_fb_use,
-    output swr_itr_bit_t                               sync_fb_bit,
-    output logic          [SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level,
-    output logic          [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
+    output logic sync_fb_use,
+    output swr_itr_bit_t sync_fb_bit,
+    output logic [SWR_LANES-1:0][SWR_Y_W+1:0] sync_fb_level,
+    output logic [SWR_LANES-1:0][SWR_E_W-1:0] sync_fb_err,
     // search result, registered
-    output swr_sync_pos_t                              itr_det_sync,
-    output logic                                       itr_fmt_sync_found,
-    output logic                                       sync_found,
-    output swr_itr_bit_t                               sync_data_start,
-    output logic                                       sync_none
+    output swr_sync_pos_t itr_det_sync,
+    output logic itr_fmt_sync_found,
+    output logic sync_found,
+    output swr_itr_bit_t sync_data_start,
+    output logic sync_none
 );
 
   localparam int unsigned HistW = 32 + SWR_LANES - 1;
@@ -35,7 +36,7 @@ module swr_itr_sync
   logic cap_use_q;
   logic cap_search_q;
   swr_itr_bit_t cap_bit_q;
-  logic [SWR_LANES-1:0] cap_ahat_q;
+  logic [SWR_LANES-1:0][3:0] cap_slice_q;  // the sample against each pair of earlier bits
   logic [SWR_LANES-1:0] cap_erase_q;
   logic [SWR_LANES-1:0][SWR_Y_W+1:0] cap_level_q;
   logic [SWR_LANES-1:0][SWR_E_W-1:0] cap_err_q;
@@ -43,6 +44,26 @@ module swr_itr_sync
 
   logic fb_ours;
   logic fb_data;
+
+  // SLICES ON THE MARK'S OWN BITS
+  // Entry {a, b} of a sample is its decision when the two bits sent before it were
+  // a and b, so a candidate reads each sample with the mark's bits as feedback and
+  // an earlier slicer error cannot carry into the next bit.
+  logic signed [SWR_TGT_W+2:0] slice_thresh[4];
+  logic [SWR_LANES-1:0][3:0] slice_c;
+
+  always_comb begin
+    for (int sel = 0; sel < 4; sel++) begin
+      slice_thresh[sel] = (sel[1] ? (SWR_TGT_W + 3)'($signed(par_tgt[0])) :
+                           -(SWR_TGT_W + 3)'($signed(par_tgt[0]))) +
+          (sel[0] ? (SWR_TGT_W + 3)'($signed(par_tgt[1])) : -(SWR_TGT_W + 3)'($signed(par_tgt[1])));
+    end
+    for (int l = 0; l < SWR_LANES; l++) begin
+      for (int sel = 0; sel < 4; sel++) begin
+        slice_c[l][sel] = ((SWR_TGT_W + 3)'($signed(eq_loop_fb.y[l])) <<< 4) >= slice_thresh[sel];
+      end
+    end
+  end
 
   assign fb_ours = eq_loop_fb.ctl.valid && seq_sync_open && (eq_loop_fb.ctl.seq == seq_sync_seq);
   assign fb_data = fb_ours && fb_sector_q && !eq_loop_fb.ctl.sos && !eq_loop_fb.ctl.empty;
@@ -54,7 +75,7 @@ module swr_itr_sync
       cap_use_q     <= 1'b0;
       cap_search_q  <= 1'b0;
       cap_bit_q     <= '0;
-      cap_ahat_q    <= '0;
+      cap_slice_q   <= '0;
       cap_erase_q   <= '0;
       cap_level_q   <= '0;
       cap_err_q     <= '0;
@@ -71,7 +92,7 @@ module swr_itr_sync
       cap_search_q <= fb_data;
       if (fb_data) begin
         cap_bit_q   <= fb_next_bit_q;
-        cap_ahat_q  <= eq_loop_fb.ahat;
+        cap_slice_q <= slice_c;
         cap_erase_q <= eq_loop_fb.ctl.erase;
         for (int l = 0; l < SWR_LANES; l++) begin
           cap_level_q[l] <= (SWR_Y_W + 2)'(signed'(eq_loop_fb.y[l])) -
@@ -87,18 +108,26 @@ module swr_itr_sync
   assign sync_fb_level = cap_level_q;
   assign sync_fb_err   = cap_err_q;
 
-  // DECISION HISTORY, NEWEST IN BIT 0
-  // An erased decision is kept as a mismatch whatever its value.
-  logic [HistW-1:0] hist_q;
-  logic [HistW-1:0] hist_c;
+  // The search slices the samples itself, so the returned decisions are not read.
+  logic unused_ahat;
+  assign unused_ahat = ^eq_loop_fb.ahat;
+
+  // SLICE HISTORY, NEWEST IN BIT 0
+  // An erased sample is kept as a mismatch whatever its value.
+  logic [3:0][HistW-1:0] hist_q;
+  logic [3:0][HistW-1:0] hist_c;
   logic [HistW-1:0] erase_hist_q;
   logic [HistW-1:0] erase_hist_c;
 
   always_comb begin
-    hist_c       = hist_q << SWR_LANES;
     erase_hist_c = erase_hist_q << SWR_LANES;
+    for (int sel = 0; sel < 4; sel++) begin
+      hist_c[sel] = hist_q[sel] << SWR_LANES;
+      for (int l = 0; l < SWR_LANES; l++) begin
+        hist_c[sel][SWR_LANES-1-l] = cap_slice_q[l][sel];
+      end
+    end
     for (int l = 0; l < SWR_LANES; l++) begin
-      hist_c[SWR_LANES-1-l]       = cap_ahat_q[l];
       erase_hist_c[SWR_LANES-1-l] = cap_erase_q[l];
     end
   end
@@ -114,12 +143,19 @@ module swr_itr_sync
   end
 
   // MISMATCH COUNTS
+  // Pattern bit b reads the slice that its two earlier pattern bits select, and the
+  // bits before the first pattern bit are the preamble's last two, both 0.
   logic [31:0] len_mask;
+  logic [31:0][1:0] pick;
 
   always_comb begin
     len_mask = '0;
     for (int b = 0; b < 32; b++) begin
       len_mask[b] = b < int'(par_len);
+    end
+    for (int b = 0; b < 32; b++) begin
+      pick[b][1] = (b + 1 < 32) ? (par_pattern[(b+1)%32] && (b + 1 < int'(par_len))) : 1'b0;
+      pick[b][0] = (b + 2 < 32) ? (par_pattern[(b+2)%32] && (b + 2 < int'(par_len))) : 1'b0;
     end
   end
 
@@ -147,15 +183,17 @@ module swr_itr_sync
       stage_bit_q <= cap_bit_q;
       ends_q      <= (last_end >= cap_bit_q) && (last_end < cap_bit_q + swr_itr_bit_t'(SWR_LANES));
       for (int l = 0; l < SWR_LANES; l++) begin
-        logic [31:0] window;
+        logic [3:0][31:0] window;
         logic [31:0] erased;
         swr_itr_bit_t k;
         logic [CountW-1:0] miss;
-        window = 32'(hist_c >> (SWR_LANES - 1 - l));
+        for (int sel = 0; sel < 4; sel++) begin
+          window[sel] = 32'(hist_c[sel] >> (SWR_LANES - 1 - l));
+        end
         erased = 32'(erase_hist_c >> (SWR_LANES - 1 - l));
         miss   = '0;
         for (int b = 0; b < 32; b++) begin
-          miss = miss + CountW'(len_mask[b] && ((window[b] != par_pattern[b]) || erased[b]));
+          miss = miss + CountW'(len_mask[b] && ((window[pick[b]][b] != par_pattern[b]) || erased[b]));
         end
         k = cap_bit_q + swr_itr_bit_t'(l);
         miss_q[l]     <= miss;

@@ -89,6 +89,8 @@ sector without ``bank_load``.
    * - ``itr.sync_pattern``, ``itr.sync_len``, ``itr.sync_max_err``,
        ``itr.sync_window``
      - sync-mark search, ``sync_len`` from 1 to 32
+   * - ``eq.tgt``
+     - target (g1, g2) of the sync-mark slicer
    * - ``det.data_words``
      - data length L = 8 * ``data_words`` bits, from 16 to 5,120 words
 
@@ -580,13 +582,42 @@ after it.
 Sync mark
 ---------
 
-The search runs on the returned decisions of bits PB to PB + ``sync_window`` - 1.
+The search runs on the returned samples ``y`` of bits PB to PB + ``sync_window`` - 1.
 The pattern's bit ``sync_len`` - 1 is sent first and bit 0 last. For a bit k,
-the last ``sync_len`` decisions ending at k are compared with the pattern, and k
-matches when they differ in at most ``sync_max_err`` places and
-``k >= PB + sync_len - 1``. A decision whose erasure flag is set counts as a
-place where they differ, whatever its value. The first matching k gives data
-bit 0 at ``k0 = k + 1``.
+each of the last ``sync_len`` samples ending at k is sliced as if the pattern
+had been written there, with the pattern's own two earlier bits as the decision
+feedback. Pattern bit m meets the sample of bit ``k - m``, and reads as 1 when
+
+.. code-block:: text
+
+   16 y[k-m] >= g1 s(P[m+1]) + g2 s(P[m+2])
+
+where ``s`` is +1 for a 1 and -1 for a 0, g1 and g2 are the bank's ``eq.tgt``
+loaded with the other parameters, and the bits before the first pattern bit
+(``m+1`` or ``m+2`` of ``sync_len`` and above) are 0, the last two bits of the
+preamble. k matches when these bits differ from the pattern in at most
+``sync_max_err`` places and ``k >= PB + sync_len - 1``. A sample whose erasure
+flag is set counts as a place where they differ, whatever its value. The first
+matching k gives data bit 0 at ``k0 = k + 1``.
+
+The search does not read the equalizer's tentative decisions, because a single
+wrong decision there feeds back through g1 (about 1) and often takes several
+more bits with it. At 18.5 dB the tentative decisions missed the default mark
+by more than two bits in 3 % of sectors with no transition shift, and in 11 to
+14 % with 0.15 T on a run-1 class or with the shifts of the several-class LTS
+test, which closed those sectors with ``no_sync``. Sliced on its own bits the
+mark had at most two errors in every one of 200 sectors in each case (see the
+accuracy study in the LTS chapter). Each returned sample is compared once with
+the four thresholds, and each candidate takes the comparison that its pattern
+bits select.
+
+Three limits of this search are known and not yet measured. The target is the
+bank's and does not follow the equalizer's adaptation, so a target that has
+moved by ``dg1`` and ``dg2`` costs each mark bit about ``|dg1| + |dg2|`` of its
+unit margin. A preamble that does not end in two 0 bits costs one error of
+``sync_max_err`` on a mark that starts with 0. A candidate sliced with its own
+bits as feedback tends to confirm itself, so the rate of false matches at
+candidates after a missed true position is higher than with plain decisions.
 
 For a returned word in cycle f the mismatch counts of all eight lanes are
 registered at the end of f+1 and the match flags and the first matching lane at
