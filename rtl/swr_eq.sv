@@ -27,6 +27,8 @@ module swr_eq
   localparam int unsigned ExpectW = TgtProdW + 2;
   localparam int unsigned TgtLowW = SWR_TGT_W / 2;
   localparam int unsigned PartW = SWR_TGT_W - TgtLowW + LevelW + 1;
+  localparam int unsigned KernelW = SWR_EQ_KE_W + 2;
+  localparam int unsigned Edges = SWR_LANES + 3;  // transitions into bits -2 to 8 of a word
 
   typedef logic signed [SWR_FIR_W-1:0] coef_t;
   typedef logic signed [SWR_TGT_W-1:0] tgt_t;
@@ -41,9 +43,26 @@ module swr_eq
   typedef swr_y_t [SWR_LANES-1:0] y_lanes_t;
   typedef tgt_t [SWR_TGT_TAPS-1:0] target_t;
   typedef est_t [SWR_LTS_CLASSES-1:0] estimates_t;
+  typedef logic [SWR_LTS_TAPS-1:0][SWR_LTS_CLASSES-1:0][SWR_EQ_KE_W-1:0] table_t;
+  typedef logic signed [KernelW-1:0] kernel_t;
+
+  // A transition's sign and class, for the kernel terms
+  typedef struct packed {
+    logic       present;
+    logic       fall;
+    logic [2:0] klass;
+  } edge_t;
 
   // Tag 3 names no bank, and the case keeps every read inside the arrays.
   function automatic target_t target_of(target_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
+    case (tag)
+      2'd1: return all[1];
+      2'd2: return all[2];
+      default: return all[0];
+    endcase
+  endfunction
+
+  function automatic table_t table_of(table_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
     case (tag)
       2'd1: return all[1];
       2'd2: return all[2];
@@ -65,6 +84,7 @@ module swr_eq
   coef_t [SWR_FIR_TAPS-1:0] coef_use_q;
   target_t [SWR_BANKS-1:0] target;
   estimates_t [SWR_BANKS-1:0] estimate_next;
+  table_t [SWR_BANKS-1:0] kernel_table;
 
   swr_ctl_t fb_ctl;
   logic [SWR_LANES-1:0] fb_ahat;
@@ -328,6 +348,8 @@ module swr_eq
   shift_t [SWR_LANES:0] shift;
   level_t [SWR_LANES-1:0] level_c;
   estimates_t est_rel_q;
+  edge_t [SWR_LANES:0] edge_c;
+  edge_t [1:0] edge_hist_q;
 
   // The estimates of the held word's bank are selected a cycle ahead from their
   // next values, which keeps the bank select off the class and shift logic.
@@ -351,7 +373,10 @@ module swr_eq
         end
       end
       klass = {!bits[i+4], run_less_one};
-      if (bits[i+4] == bits[i+3] || (i == SWR_LANES && !next_bit_ok)) shift[i] = '0;
+      edge_c[i].present = !(bits[i+4] == bits[i+3] || (i == SWR_LANES && !next_bit_ok));
+      edge_c[i].fall = !bits[i+4];
+      edge_c[i].klass = klass;
+      if (!edge_c[i].present) shift[i] = '0;
       else if (bits[i+4]) shift[i] = ShiftW'(est_rel_q[klass]);
       else shift[i] = -ShiftW'(est_rel_q[klass]);
     end
@@ -365,12 +390,15 @@ module swr_eq
     if (!rst_n) begin
       bit_hist_q   <= '0;
       level_hist_q <= {-level_t'(256), -level_t'(256)};
+      edge_hist_q  <= '0;
     end else if (release_now && !release_ctl.empty) begin
       bit_hist_q   <= decided_rel.ahat[SWR_LANES-1-:4];
       level_hist_q <= level_c[SWR_LANES-1-:2];
+      edge_hist_q  <= edge_c[SWR_LANES-1-:2];
     end else if (release_now && release_ctl.sos) begin
       bit_hist_q   <= '0;
       level_hist_q <= {-level_t'(256), -level_t'(256)};
+      edge_hist_q  <= '0;
     end
   end
 
@@ -382,6 +410,7 @@ module swr_eq
   level_t [SWR_LANES+1:0] levels_x;
   target_t target_x;
   logic [1:0] history_x;
+  edge_t [Edges-1:0] edges_x;  // entry e is the transition into bit e-2
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctl_x <= '0;
@@ -397,6 +426,7 @@ module swr_eq
       levels_x  <= {level_c, release_ctl.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
       target_x  <= target_of(target, release_ctl.bank);
       history_x <= bits[3:2];
+      edges_x   <= {edge_c, release_ctl.sos ? (2 * $bits(edge_t))'(0) : edge_hist_q};
     end
   end
 
@@ -411,7 +441,27 @@ module swr_eq
   // behind the fan-out of the target registers. Index 1 is the upper half.
   part_t [SWR_LANES-1:0][1:0] first_t;
   part_t [SWR_LANES-1:0][1:0] second_t;
+  kernel_t [SWR_LANES-1:0] kernel_t_q;
   logic [1:0] history_t;
+  table_t table_x;
+  kernel_t [SWR_LANES-1:0] kernel_c;
+
+  // The bank's table holds the products of the estimates that formed this word's levels.
+  assign table_x = table_of(kernel_table, ctl_x.bank);
+
+  always_comb begin
+    for (int n = 0; n < SWR_LANES; n++) begin
+      kernel_c[n] = '0;
+      for (int j = 0; j < SWR_LTS_TAPS; j++) begin
+        edge_t e;
+        e = edges_x[n+3-j];
+        if (e.present) begin
+          if (e.fall) kernel_c[n] -= KernelW'($signed(table_x[j][e.klass]));
+          else kernel_c[n] += KernelW'($signed(table_x[j][e.klass]));
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctl_t <= '0;
@@ -431,6 +481,7 @@ module swr_eq
         first_t[n][0]  <= signed'({1'b0, target_x[0][TgtLowW-1:0]}) * levels_x[n+1];
         second_t[n][1] <= signed'(target_x[1][SWR_TGT_W-1:TgtLowW]) * levels_x[n];
         second_t[n][0] <= signed'({1'b0, target_x[1][TgtLowW-1:0]}) * levels_x[n];
+        kernel_t_q[n]   <= kernel_c[n];
       end
     end
   end
@@ -445,7 +496,7 @@ module swr_eq
       logic signed [ExpectW-12:0] diff;
       expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + (ExpectW'(first_t[n][1]) <<< TgtLowW) +
           ExpectW'(first_t[n][0]) + (ExpectW'(second_t[n][1]) <<< TgtLowW) +
-          ExpectW'(second_t[n][0]);
+          ExpectW'(second_t[n][0]) - (ExpectW'(kernel_t_q[n]) <<< 2);
       expected = (ExpectW - 12)'((expect_sum + ExpectW'(2048)) >>> 12);
       diff = (ExpectW - 11)'(y_t[n]) - (ExpectW - 11)'(expected);
       if (ctl_t.empty) err_c[n] = '0;
@@ -494,6 +545,7 @@ module swr_eq
       .state_coef_next    (coef_next),
       .state_target       (target),
       .state_estimate_next(estimate_next),
+      .state_table        (kernel_table),
       .eq_ddnp_tgt        (eq_ddnp_tgt),
       .eq_cfg_snap_hdr    (eq_cfg_snap_hdr),
       .eq_cfg_snap        (eq_cfg_snap)

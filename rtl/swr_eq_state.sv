@@ -16,6 +16,8 @@ module swr_eq_state
     output logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] state_coef_next,
     output logic [SWR_BANKS-1:0][SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] state_target,
     output logic [SWR_BANKS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] state_estimate_next,
+    // kernel corrections times the estimates, one cycle after either changes
+    output logic [SWR_BANKS-1:0][SWR_LTS_TAPS-1:0][SWR_LTS_CLASSES-1:0][SWR_EQ_KE_W-1:0] state_table,
     output swr_tgt_upd_t eq_ddnp_tgt,
     output swr_snap_hdr_t eq_cfg_snap_hdr,
     output swr_eq_snap_t eq_cfg_snap
@@ -324,6 +326,30 @@ module swr_eq_state
   end
 
   assign state_estimate_next = est_d;
+
+  // KERNEL CORRECTION AND ITS TABLE, ONE PER BANK
+  logic [SWR_BANKS-1:0][SWR_LTS_TAPS-1:0][SWR_LTS_KERNEL_W-1:0] kernel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kernel_q <= '0;
+    end else begin
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        if (load && emit_ctl.bank == SWR_BANK_W'(b)) kernel_q[b] <= load_bank.lts.kernel;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      for (int n = 0; n < SWR_LTS_TAPS; n++) begin
+        for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+          state_table[b][n][c] <= SWR_EQ_KE_W'($signed(kernel_q[b][n])) *
+              SWR_EQ_KE_W'($signed(est_q[b][c]));
+        end
+      end
+    end
+  end
 
   // SNAPSHOT ON THE CLOSE
   swr_snap_hdr_t snap_hdr_q;

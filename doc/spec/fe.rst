@@ -4,9 +4,9 @@ Front end
 The front end takes the registered ADC word and the registered formatter gates,
 builds the sector's words, and corrects every sample in a five-stage pipeline:
 baseline subtraction, quadratic asymmetry correction and gain. Two loops run on
-the error that the equalizer returns on the preamble. The baseline loop removes
-the DC offset and the gain loop owns the signal amplitude, which is why the FIR
-main tap is fixed.
+the error that the equalizer returns, over the whole preamble and on the quiet
+bits of the data. The baseline loop removes the DC offset and the gain loop owns
+the signal amplitude, which is why the FIR main tap is fixed.
 
 Ports
 -----
@@ -112,8 +112,8 @@ Parameters
 On a sector's first word with ``bank_load`` set, at the end of cycle c, the front
 end loads from ``cfg_banks[bank].fe``:
 
-* ``asym_alpha``, ``base_en``, ``gain_en``, ``base_shift``, ``gain_shift`` into its
-  parameter registers,
+* ``asym_alpha``, ``base_en``, ``gain_en``, ``base_shift``, ``gain_shift``,
+  ``base_shift_data`` and ``gain_shift_data`` into its parameter registers,
 * the loop accumulators from ``base_init`` and ``gain_init`` (see below).
 
 The loop state is not reloaded on a sector of the same bank, so the adapted
@@ -164,7 +164,8 @@ are the register values in the cycle named.
    * - c+2
      - ``Q = d*d`` (u15) and ``M = G*d`` (s21), with ``G`` of cycle c+1
    * - c+3
-     - ``P = H*Q`` (s27), with ``H`` of cycle c+3
+     - ``P = H*Q`` (s27), with ``H`` of cycle c+3, registered as the two
+       products of ``H`` with the low 8 and the high 7 bits of ``Q``
    * - c+4
      - ``x = sat(round(64*M + P, 16), 8)``, forced to zero on a control-only word
 
@@ -181,41 +182,84 @@ Loops
 The loops update from words of ``eq_loop_fb``. A returned word in cycle f is
 used when all of these hold:
 
-* ``ctl.valid`` and ``ctl.preamble`` are set and ``ctl.empty``, ``ctl.servo``
-  and every ``ctl.erase`` bit are clear,
+* ``ctl.valid`` is set and ``ctl.empty``, ``ctl.servo`` and every ``ctl.erase``
+  bit are clear,
 * its ``ctl.seq`` equals the sequence number of the last sector started, checked
   in cycle f+2, and a sector has started since reset,
 * the loop's enable (``base_en`` or ``gain_en``) is set in cycle f+2.
 
-A loop is therefore frozen in the data, during the servo gate, over erased
-samples, and outside sectors, and a late word of an older sector never moves
-the state of a newer one.
+A used word with ``ctl.preamble`` set is a preamble word, and any other used word
+is a data word. A loop is frozen during the servo gate, over erased samples and
+outside sectors, and a late word of an older sector never moves the state of a
+newer one. The adapted state carries over from sector to sector of the same
+bank.
 
-The loops are held in the data because there they share directions with the
+In the data the loops must not take the directions that belong to the
 transition-shift estimates. A common shift of the two run-1 classes changes the
-amplitude of dense patterns, which the gain loop would also correct, and a
-difference between the rising and falling classes moves the mean of the
-samples, which the baseline loop would also correct. Either pair of loops then
-drifts along the shared direction and the class estimates end up biased. The
-preamble holds only run-2 transitions, whose mean the LTS loop keeps at zero,
-so it fixes amplitude and offset with no help from the estimates. The adapted
-state carries over from sector to sector of the same bank. With lane i's error ``e_i`` (s9) and ``s_i = +1`` where ``ahat[i]`` is
-set and ``-1`` where it is clear, the sums are
+amplitude of dense patterns, and a difference between rising and falling
+classes moves the mean of the samples. A data word therefore counts only its
+quiet lanes, whose samples no transition's shift reaches. A transition into bit
+t moves the equalized samples of bits t-2 to t+2 (see the accuracy study in the
+LTS chapter), so lane i is quiet when the decisions of bits i-3 to i+2 are all
+equal. Bits i+1 and i+2 must lie in the word, so only lanes 0 to 5 can be quiet.
+Bits before lane 0 are the last three decisions of the previous returned word
+with ``ctl.valid`` set and ``ctl.empty`` clear, whatever its sector. Every lane
+of a preamble word counts, because the preamble holds only run-2 transitions,
+whose mean the LTS loop holds at zero.
 
-* ``SE = e_0 + ... + e_7`` (s12), for the baseline,
-* ``SA = s_0*e_0 + ... + s_7*e_7`` (s13), for the gain.
+With ``q_i`` set for a counted lane, lane i's error ``e_i`` (s9), and
+``s_i = +1`` where ``ahat[i]`` is set and ``-1`` where it is clear, the sums are
 
-Each sum is formed as two sums of four lanes, registered at the end of cycle f,
-and their total, registered at the end of f+1. At the end of f+2 the
-accumulators take
+* ``SE = q_0*e_0 + ... + q_7*e_7`` (s12), for the baseline,
+* ``SA = q_0*s_0*e_0 + ... + q_7*s_7*e_7`` (s13), for the gain.
+
+Each sum is formed as four sums of two lanes, registered at the end of cycle f,
+and their total, shifted into the step below and registered at the end of f+1.
+At the end of f+2 the accumulators take
 
 * ``acc_b = sat(acc_b + ((SE << 8) >>> base_shift), 20)``,
 * ``acc_g = min(max(acc_g - ((SA << 8) >>> gain_shift), 0), 2^24 - 1)``,
 
-where ``>>>`` is an arithmetic shift (floor). ``B = acc_b >>> 8`` and
-``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in
+for a preamble word, and for a data word
+
+* ``acc_b = sat(acc_b + ((SE << 8) >>> base_shift_data), 20)``,
+* ``acc_g = min(max(acc_g - ((SA << 12) >>> gain_shift_data), 0), 2^24 - 1)``,
+
+where ``>>>`` is an arithmetic shift (floor). A data shift of zero holds its
+loop in the data. The data gain step is 16 times the preamble's at the same
+shift, because only about one bit in 43 counts in the data. ``B = acc_b >>> 8``
+and ``G = acc_g >> 12``, so a returned word in cycle f first moves ``B`` and ``G`` in
 cycle f+3. The first ADC word that sees the change is the one at the input in
 cycle f+2, for both loops.
+
+The loops must follow an amplitude that drifts by up to 5 % and a baseline that
+drifts by up to 0.05 A per 40,000-bit sector, running on from sector to
+sector, where A is the peak of an isolated transition. Over the second half of
+the third such sector the gain must stay within 2 % and the baseline within
+0.02 A of the values that held the samples at their level at the start of the
+data. The data are taken as random (scrambled), so that about one bit in 43
+counts. A sector of dense data has no quiet lane, and its loops hold.
+
+At the accuracy SNR of the default channel, ``gain_shift_data`` and
+``base_shift_data`` of 3 give time constants of about 9,000 and 11,000 bits.
+In the floating-point chain (the accuracy study in the LTS chapter,
+``make lts-study``) the gain stayed within 0.7 % to 2.1 % and the baseline
+within 0.008 A to 0.013 A on the four LTS cases, so the gain bound is missed
+by 0.1 % in one case. The lagging loops leave a DC and gain error that the
+run-1 and run-4+ classes take up, and the worst class error rose to 0.020 T
+to 0.025 T, against 0.007 T to 0.012 T without drift. The estimates are
+therefore not inside their target under this drift. Loops held on the
+preamble alone do not follow it at all, and those runs slipped bits.
+
+Both data shifts must be 3 or more. On long-run data a word can have six
+quiet lanes, and with the loop delay of about 20 cycles a shift of 1 diverges
+and 2 rings. The register does not clamp them.
+
+The words between the end of the preamble and the sync decision still carry
+``ctl.preamble`` and count on every lane at the preamble steps. These are the
+sync mark and about 100 data bits of each sector, or the whole sync window of
+a sector that closes with ``no_sync``. At the preamble shifts of the LTS tests
+(6 and 4) their pull on the loops is small, but it is not zero.
 
 A bank load sets ``acc_b = base_init << 8`` and ``acc_g = gain_init << 12``. It
 takes priority over a loop update at the same clock edge. Reset leaves
