@@ -184,6 +184,116 @@ Second review
        it.
      - ``top``: ``test_read_gate_drop_in_postamble`` (one close for a fall in the tail) and ``test_read_gate_drop_after_tail``. ``det`` and ``itr_unit``: close placement. Passes.
 
+Review of the transition-shift redesign
+---------------------------------------
+
+The redesign of how the loops share the signal (calibrated shift kernel,
+gain and baseline loops in the data on quiet lanes, step-shift clamp and the
+mark-sliced sync search) was reviewed before its RTL by one reviewer who had
+only the requirements and the revised chapters. The findings and what was done
+with them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - L1
+     - With every loop live, the several-class case ends 0.023 T from its
+       shift after three sectors in the floating-point chain, over the 0.02 T
+       figure.
+     - high
+     - None. The cause is the bias that the loops' tentative decisions and the
+       timing loop's phase wander put on the common shift of the two run-1
+       classes. It is listed as a missed target.
+     - ``make lts-study``. ``top_lts``: ``test_lts_several_classes`` (known failure).
+   * - L2
+     - The study feeds the LTS loop the written bits, not the detector's
+       decisions, and runs one three-sector case per row.
+     - high
+     - Stated in the LTS chapter as a best case. The rerun with detector
+       decisions and several seeds was not done.
+     - Open. The RTL figures of ``top_lts`` use the detector's decisions.
+   * - L3
+     - A zero LLR marks a weak bit as well as a missing sample, so excluding
+       transitions next to one biases the estimates.
+     - medium
+     - Measured in RTL: without the exclusion the worst class moved by less
+       than 0.001 T. The rule is unchanged.
+     - ``top_lts`` runs.
+   * - L4
+     - Alternating data diverges at a step shift of 8 or 9, because the
+       rise-minus-fall mode has a window gain of about 1,550.
+     - high
+     - The stable range is 11 to 15, and the bank register clamps a lower
+       value to 11. The chapter gives the stability condition.
+     - ``cfg``: ``lts_step_shift_clamp``. ``lts_unit``: alternating data at the clamp.
+   * - L5
+     - A baseline lag under the stated drift is taken by the rise and fall
+       classes (about 0.01 T), and a gain lag by the run-1 classes.
+     - high
+     - Measured and stated as a miss. The DC part is not taken out of the
+       regressor.
+     - ``make lts-study``. ``top_lts``: ``test_lts_with_front_end_drift`` (known failure).
+   * - L6
+     - Words flagged as preamble up to the sync decision adapt gain and
+       baseline at the preamble steps on every lane.
+     - medium
+     - Stated in the front-end chapter, not changed.
+     - Open.
+   * - L7
+     - Dense data has no quiet lanes, so gain and baseline hold for the whole
+       sector.
+     - medium
+     - The chapter states the random-data assumption. No fallback is built.
+     - Open.
+   * - L8
+     - No stable range is given for the data-phase gain step.
+     - medium
+     - The chapter gives 3 or more. The register does not clamp it.
+     - Open.
+   * - L9
+     - The sync slicer uses the bank's programmed target while the equalizer
+       adapts its own.
+     - medium
+     - Stated as a limit.
+     - Open.
+   * - L10
+     - The slicer assumes the preamble ends in two 0 bits.
+     - low
+     - Stated as a limit.
+     - Open.
+   * - L11
+     - Slicing with the mark's own bits lowers the mismatch count at positions
+       before the mark, and false early matches were not measured.
+     - low
+     - Stated as a limit.
+     - Open.
+   * - L12
+     - For the first window after a load, the LTS loop uses the estimates with
+       the run-2 mean removed while the equalizer and DDNP unit use them as
+       loaded.
+     - low
+     - Not addressed.
+     - Open.
+   * - L13
+     - The procedure that gives the kernel correction is not specified, and
+       it resets to zero.
+     - medium
+     - Not specified. With the correction at zero the RTL read 0.035 T and
+       0.061 T on two cases, against 0.027 T and 0.034 T with it.
+     - Open.
+   * - L14
+     - Bit slips in the several-class case were seen in two study variants,
+       and their rate at the design settings is not known.
+     - medium
+     - Not measured.
+     - Open.
+
 Faults found in design and verification
 ---------------------------------------
 
