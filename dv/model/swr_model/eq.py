@@ -107,6 +107,7 @@ class Equalizer:
         self.acc_fir = [0] * TAPS
         self.acc_tgt = [[0, 0] for _ in range(BANKS)]
         self.estimates = [[0] * 8 for _ in range(BANKS)]
+        self.kernels = [[0] * 4 for _ in range(BANKS)]
         self.lms_en = self.tgt_en = self.lms_shift = self.tgt_shift = 0
         self.sos_seq = None
         self.fir_history = [0] * HISTORY
@@ -219,6 +220,7 @@ class Equalizer:
             return None
         bank = ctl["bank"]
         estimates = self.estimates[bank]
+        k0, k1, k2, k3 = self.kernels[bank]
         g1, g2 = self.target(bank)
         bits = word.bits
         if word.ahead_out:
@@ -231,8 +233,11 @@ class Equalizer:
             return sign * estimates[klass] if sign else 0
 
         levels = [256 * level(bits[HISTORY + n]) - shift(HISTORY + n) - shift(HISTORY + n + 1) for n in range(LANES)]
+        corrections = [k0 * shift(i + 1) + k1 * shift(i) + k2 * shift(i - 1) + k3 * shift(i - 2)
+                       for i in range(HISTORY, HISTORY + LANES)]
         v = self.v_history + levels
-        word.err = [sat(word.y[n] - round_shift(256 * v[n + 2] + g1 * v[n + 1] + g2 * v[n], 12), 9) for n in range(LANES)]
+        expected = [256 * v[n + 2] + g1 * v[n + 1] + g2 * v[n] - 4 * corrections[n] for n in range(LANES)]
+        word.err = [sat(word.y[n] - round_shift(expected[n], 12), 9) for n in range(LANES)]
         self.v_history = levels[-2:]
 
         if ctl["servo"] or ctl["preamble"] or ctl["erase"]:
@@ -268,5 +273,6 @@ class Equalizer:
         self.acc_fir = [signed_field(tap, 10) << 12 for tap in eq["fir"]]
         self.acc_tgt[bank_index] = [signed_field(tap, 10) << 10 for tap in eq["tgt"]]
         self.estimates[bank_index] = [signed_field(est, 8) for est in bank["lts"]["est"]]
+        self.kernels[bank_index] = [signed_field(tap, 6) for tap in bank["lts"]["kernel"]]
         self.lms_en, self.tgt_en = eq["lms_en"], eq["tgt_en"]
         self.lms_shift, self.tgt_shift = eq["lms_shift"], eq["tgt_shift"]

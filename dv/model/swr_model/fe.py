@@ -6,6 +6,7 @@ LANES = 8
 LATENCY = 5
 BASE_W = 20
 GAIN_MAX = (1 << 24) - 1
+QUIET_LANES = 6          # lanes whose bits i+1 and i+2 lie in the word
 
 
 # DATAPATH
@@ -34,6 +35,18 @@ def correct_word(samples, baseline, gain, alpha, weight=None):
 # LOOPS AND WORDS
 
 
+def quiet_lanes(previous, bits, preamble):
+    """q of each lane: every lane of a preamble word, else lanes 0 to 5 whose bits i-3 to i+2 agree.
+
+    ``previous`` holds the decisions of lanes 5 to 7 of the last returned word
+    with samples.
+    """
+    if preamble:
+        return [1] * LANES
+    span = list(previous) + list(bits)
+    return [int(lane < QUIET_LANES and len(set(span[lane:lane + 6])) == 1) for lane in range(LANES)]
+
+
 @dataclass
 class FeParams:
     asym_alpha: int = 0
@@ -41,6 +54,8 @@ class FeParams:
     gain_en: int = 0
     base_shift: int = 0
     gain_shift: int = 0
+    base_shift_data: int = 0
+    gain_shift_data: int = 0
     base_init: int = 0
     gain_init: int = 1024
 
@@ -53,6 +68,8 @@ class FeParams:
             gain_en=fe["gain_en"],
             base_shift=fe["base_shift"],
             gain_shift=fe["gain_shift"],
+            base_shift_data=fe["base_shift_data"],
+            gain_shift_data=fe["gain_shift_data"],
             base_init=fe["base_init"],
             gain_init=fe["gain_init"],
         )
@@ -79,7 +96,8 @@ class FrontEnd:
     snap_en: int = 0
     bank_miss: int = 0
     bank_load: int = 0
-    pending: list = field(default_factory=list)   # (edge cycle, kind, value, seq)
+    pending: list = field(default_factory=list)   # (edge cycle, kind, value, seq, data word)
+    last_bits: list = field(default_factory=lambda: [0, 0, 0])  # decisions of lanes 5 to 7 of the last word
     start_history: list = field(default_factory=list)  # (edge cycle, seq, acc_b, acc_g)
     snapshots: list = field(default_factory=list)
 
@@ -95,16 +113,25 @@ class FrontEnd:
         """Apply every loop update and snapshot due at an edge before ``cycle``."""
         due = sorted((item for item in self.pending if item[0] < cycle), key=lambda item: (item[0], item[1] == "snap"))
         self.pending = [item for item in self.pending if item[0] >= cycle]
-        for edge, kind, value, seq in due:
+        for edge, kind, value, seq, data in due:
             if kind == "snap":
                 self._snapshot(edge, seq, value)
                 continue
             if self._seq_at(edge) != seq:
                 continue
-            if kind == "base" and self.params.base_en:
-                self.acc_b = sat(self.acc_b + floor_shift(value << 8, self.params.base_shift), BASE_W)
-            elif kind == "gain" and self.params.gain_en:
-                step = floor_shift(value << 8, self.params.gain_shift)
+            params = self.params
+            if kind == "base" and params.base_en:
+                if not data:
+                    self.acc_b = sat(self.acc_b + floor_shift(value << 8, params.base_shift), BASE_W)
+                elif params.base_shift_data:
+                    self.acc_b = sat(self.acc_b + floor_shift(value << 8, params.base_shift_data), BASE_W)
+            elif kind == "gain" and params.gain_en:
+                if not data:
+                    step = floor_shift(value << 8, params.gain_shift)
+                elif params.gain_shift_data:
+                    step = floor_shift(value << 12, params.gain_shift_data)
+                else:
+                    continue
                 self.acc_g = min(max(self.acc_g - step, 0), GAIN_MAX)
 
     def feedback(self, cycle, word):
@@ -117,15 +144,21 @@ class FrontEnd:
             return
         edge = cycle + 2
         if ctl["close"] and ctl["snap_en"]:
-            self.pending.append((edge, "snap", ctl["bank"], ctl["seq"]))
-        if not ctl["preamble"] or ctl["empty"] or ctl["servo"] or ctl["erase"]:
+            self.pending.append((edge, "snap", ctl["bank"], ctl["seq"], 0))
+        if ctl["empty"]:
+            return
+        bits = [(word["ahat"] >> lane) & 1 for lane in range(LANES)]
+        counted = quiet_lanes(self.last_bits, bits, ctl["preamble"])
+        self.last_bits = bits[-3:]
+        if ctl["servo"] or ctl["erase"]:
             return
         errors = [sat(e, 9) for e in word["err"]]
-        signs = [1 if (word["ahat"] >> lane) & 1 else -1 for lane in range(LANES)]
-        total = sum(errors)
-        signed = sum(s * e for s, e in zip(signs, errors))
-        self.pending.append((edge, "base", total, ctl["seq"]))
-        self.pending.append((edge, "gain", signed, ctl["seq"]))
+        signs = [1 if bit else -1 for bit in bits]
+        total = sum(q * e for q, e in zip(counted, errors))
+        signed = sum(q * s * e for q, s, e in zip(counted, signs, errors))
+        data = 0 if ctl["preamble"] else 1
+        self.pending.append((edge, "base", total, ctl["seq"], data))
+        self.pending.append((edge, "gain", signed, ctl["seq"], data))
 
     def _seq_at(self, edge):
         """Sequence number of the last sector started before the cycle ``edge``."""

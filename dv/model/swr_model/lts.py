@@ -6,6 +6,11 @@ CLASSES = 8
 WORDS_PER_WINDOW = 16
 ESTIMATE_DELAY = 9       # cycles from a window's last word, or a load, to the first word that uses the new estimates
 ACC_BITS = 24
+TAPS = 4
+KERNEL_W = 6
+SHIFT_MIN = 8            # smallest stable step shift, the register clamps below it
+SHIFT_MAX = 15
+SHIFT_WORD = 80          # bank word that holds SHIFT in bits 3:0
 
 
 def transition_class(bits, index):
@@ -26,8 +31,46 @@ def transition_class(bits, index):
     return 4 * polarity + min(run, 4) - 1, 1 if bits[index] else -1
 
 
-def expected_error(bits, samples, index, est, g1, g2, classes=None):
-    """err[index] = 4 y - floor((X + 512) / 1024), LSB 1/64.
+# KERNEL
+
+
+def bank_kernel(bank):
+    """Signed kernel correction k[0..3] of an unpacked bank."""
+    return [wrap(int(v), KERNEL_W) for v in bank["lts"]["kernel"]]
+
+
+def kernel_taps(g1, g2, kernel):
+    """h[0..3] over the bits i-1 to i+2, LSB 1/256."""
+    k0, k1, k2, k3 = kernel
+    return [256 + 4 * k0, 256 + g1 + 4 * k1, g1 + g2 + 4 * k2, g2 + 4 * k3]
+
+
+def kernel_table(kernel, est):
+    """4 k[n] est[c] for the four taps and eight classes."""
+    return [[4 * k * e for e in est] for k in kernel]
+
+
+# REGISTER CLAMP
+
+
+def clamp_shift(value):
+    return max(int(value) & 0xF, SHIFT_MIN)
+
+
+def shift_word_write(old, data, strb, mask=0xFFFFFFFF):
+    """Bank word 80 after a write: a byte-0 write below SHIFT_MIN stores SHIFT_MIN."""
+    lanes = sum(0xFF << (8 * byte) for byte in range(4) if (strb >> byte) & 1) & mask
+    value = (old & ~lanes) | (data & lanes)
+    if strb & 1 and (data & 0xF) < SHIFT_MIN:
+        value = (value & ~0xF) | SHIFT_MIN
+    return value
+
+
+# ERROR
+
+
+def expected_error(bits, samples, index, est, g1, g2, classes=None, kernel=(0, 0, 0, 0)):
+    """err[index] = 4 y - floor((X + 512) / 1024), LSB 1/64, with the kernel term K.
 
     classes, when given, holds transition_class() of every bit.
     """
@@ -42,7 +85,9 @@ def expected_error(bits, samples, index, est, g1, g2, classes=None):
             return 0
         return 256 * (2 * bits[i] - 1) - shift(i) - shift(i + 1)
 
-    x = 256 * level(index) + g1 * level(index - 1) + g2 * level(index - 2)
+    k0, k1, k2, k3 = kernel
+    correction = k0 * shift(index + 1) + k1 * shift(index) + k2 * shift(index - 1) + k3 * shift(index - 2)
+    x = 256 * level(index) + g1 * level(index - 1) + g2 * level(index - 2) - 4 * correction
     return 4 * samples[index] - ((x + 512) >> 10)
 
 
@@ -57,6 +102,7 @@ class Update:
 class LtsState:
     enable: int = 0
     shift: int = 0
+    kernel: list = field(default_factory=lambda: [0] * TAPS)
     bank: int = 0
     parity: int = 0
     acc: list = field(default_factory=lambda: [0] * CLASSES)
@@ -128,6 +174,7 @@ class LtsModel:
         par = self.banks[bank]["lts"]
         state.enable = int(par["en"])
         state.shift = int(par["shift"])
+        state.kernel = bank_kernel(self.banks[bank])
         state.bank = bank
         state.parity = 0
         state.est = [wrap(v, 8) for v in par["est"]]
@@ -149,7 +196,8 @@ class LtsModel:
         """Transitions of data word `word` (from 1), now that word + 1 has arrived."""
         if word < 1:
             return
-        est, (g1, g2) = self.est_in_use, self.target_in_use
+        est, (g1, g2), kernel = self.est_in_use, self.target_in_use, self.state.kernel
+        taps = kernel_taps(g1, g2, kernel)
         bits, samples, llrs = self.bits, self.samples, self.llrs
         for index in range(8 * word, 8 * word + 8):
             found = self.classes[index]
@@ -157,9 +205,9 @@ class LtsModel:
                 continue
             if any(llrs[i] == 0 for i in range(index - 1, index + 3)):
                 continue
-            errors = [expected_error(bits, samples, index + offset, est, g1, g2, self.classes)
+            errors = [expected_error(bits, samples, index + offset, est, g1, g2, self.classes, kernel)
                       for offset in (-1, 0, 1, 2)]
-            z = 256 * errors[0] + (256 + g1) * errors[1] + (g1 + g2) * errors[2] + g2 * errors[3]
+            z = sum(h * e for h, e in zip(taps, errors))
             klass, sign = found
             self.state.sums[klass] = self.state.sums[klass] - sign * z
 

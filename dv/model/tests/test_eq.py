@@ -3,13 +3,15 @@ import numpy as np
 from swr_model import eq, fixed
 
 
-def bank(fir=None, tgt=(128, 0), lts=None, **fields):
+def bank(fir=None, tgt=(128, 0), lts=None, kernel=None, **fields):
     value = fixed.BANK.zero()
     taps = fir if fir is not None else [0, 0, 0, 256, 0, 0, 0, 0, 0, 0]
     value["eq"].update(fir=[t & 0x3FF for t in taps], tgt=[tgt[0] & 0x3FF, tgt[1] & 0x3FF])
     value["eq"].update(fields)
     if lts is not None:
         value["lts"]["est"] = [e & 0xFF for e in lts]
+    if kernel is not None:
+        value["lts"]["kernel"] = [k & 0x3F for k in kernel]
     return value
 
 
@@ -140,3 +142,33 @@ def test_snapshot_holds_the_values_in_force():
     assert model.snapshots == [
         {"cycle": 12, "seq": 0, "bank": 0, "fir": [0, 0, 0, 256, 0, 0, 0, 0, 0, 0], "tgt": [128, 0]}
     ]
+
+
+def test_kernel_correction_on_a_late_rising_transition():
+    bits = np.array([0] * 8 + [1] * 8 + [0] * 8 + [1] * 8 + [1] * 16)
+    y = ideal_words(bits, 0, 0)
+    estimates = [0] * 8
+    estimates[3] = 64
+    kernel = (16, 31, -16, 16)
+    model = eq.Equalizer([bank(tgt=(0, 0), lts=estimates, kernel=kernel)] * 3)
+    out = model.run(stream(y.reshape(-1, 8)))
+    errors = np.concatenate([word.err for word in out])
+    # 4 k[n] E over 4096 adds 1, 2 (1.94), -1 and 1 to the errors of bits i-1 to i+2
+    assert list(np.flatnonzero(errors)) == [7, 8, 9, 10, 23, 24, 25, 26]
+    assert list(errors[[7, 8, 9, 10]]) == [5, 6, -1, 1]
+    assert list(errors[[23, 24, 25, 26]]) == [5, 6, -1, 1]
+
+
+def test_kernel_terms_cross_the_word_edge():
+    """A falling transition into lane 6 reaches lane 0 of the next word through k[3] only."""
+    bits = np.array([1] * 8 + [1] * 6 + [0] * 2 + [0] * 32)
+    y = ideal_words(bits, 0, 0, history_bits=(1, 1))
+    estimates = [0] * 8
+    estimates[7] = -32   # falling after four or more ones, early
+    model = eq.Equalizer([bank(tgt=(0, 0), lts=estimates, kernel=(0, 0, 0, 31))] * 3)
+    out = model.run(stream(y.reshape(-1, 8)))
+    errors = np.concatenate([word.err for word in out])
+    # E = s D = +32 at bit 14; levels of bits 13 and 14 move by -32/256 (2 in y units), K of bit 16 is 31 * 32
+    assert errors[13] == 2 and errors[14] == 2
+    assert errors[16] == eq.round_shift(4 * 31 * 32, 12)
+    assert not errors[[15, 17]].any()

@@ -1,6 +1,7 @@
 import numpy as np
 
 from swr_model import fe, fixed
+from swr_model.fixed import floor_shift
 
 
 def bank(**fields):
@@ -121,3 +122,54 @@ def test_load_wins_and_snapshot():
     assert model.snapshots == [
         {"cycle": 6, "seq": 1, "bank": 0, "base": ((5 << 8) + ((16 << 8) >> 2)) >> 8, "gain": 1024}
     ]
+
+
+def test_quiet_lanes():
+    assert fe.quiet_lanes([0, 0, 0], [0] * 8, 1) == [1] * 8
+    assert fe.quiet_lanes([0, 0, 0], [0] * 8, 0) == [1] * 6 + [0, 0]
+    assert fe.quiet_lanes([1, 0, 0], [0] * 8, 0) == [0] + [1] * 5 + [0, 0]
+    # a transition into lane 4 silences lanes 2 to 5, lanes 0, 1 only see the history
+    assert fe.quiet_lanes([1, 1, 1], [1, 1, 1, 1, 0, 0, 0, 0], 0) == [1, 1, 0, 0, 0, 0, 0, 0]
+    assert fe.quiet_lanes([1, 1, 1], [1, 1, 1, 1, 1, 1, 0, 0], 0) == [1, 1, 1, 1, 0, 0, 0, 0]
+
+
+def test_data_word_counts_quiet_lanes_with_data_shifts():
+    model = fe.FrontEnd([bank(base_en=1, gain_en=1, base_shift_data=3, gain_shift_data=5)] * 3)
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=3))
+    err = [3, -7, 11, 5, -2, 9, 40, -40]
+    # history of ones, lanes 0 to 3 quiet, a transition into lane 6
+    model.feedback(1, fb_word(3, [0] * 8, ahat=0xFF, preamble=0))
+    model.feedback(2, fb_word(3, err, ahat=0b00111111, preamble=0))
+    for cycle in range(1, 8):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    base_first, base_second = 0, floor_shift(sum(err[:4]) << 8, 3)
+    gain_second = floor_shift(sum(err[:4]) << 12, 5)
+    assert model.acc_b == base_first + base_second
+    assert model.acc_g == (1024 << 12) - gain_second
+
+
+def test_zero_data_shift_holds_in_the_data_only():
+    model = fe.FrontEnd([bank(base_en=1, gain_en=1, base_shift_data=0, gain_shift_data=4)] * 3)
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=3))
+    model.feedback(1, fb_word(3, [6] * 8, ahat=0, preamble=0))
+    for cycle in range(1, 6):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    # six quiet lanes of zeros: SE = 36 held, SA = -36 taken
+    assert model.acc_b == 0
+    assert model.acc_g == (1024 << 12) + floor_shift(36 << 12, 4)
+    model.feedback(6, fb_word(3, [6] * 8, ahat=0))
+    for cycle in range(6, 10):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    assert model.acc_b == (48 << 8) >> 2
+
+
+def test_history_skips_empty_words_and_keeps_servo_words():
+    model = fe.FrontEnd([bank(base_en=1, base_shift_data=1)] * 3)
+    model.cycle(0, 1, [0] * 8, 1, 0, sector(seq=3))
+    model.feedback(1, fb_word(3, [0] * 8, ahat=0x1F, preamble=0, servo=1))
+    model.feedback(2, fb_word(3, [0] * 8, ahat=0xFF, preamble=0, empty=1))
+    model.feedback(3, fb_word(3, [4] * 8, ahat=0, preamble=0))
+    for cycle in range(1, 8):
+        model.cycle(cycle, 1, [0] * 8, 1, 0)
+    # the servo word ends in zeros, so every one of lanes 0 to 5 is quiet
+    assert model.acc_b == floor_shift(24 << 8, 1)
