@@ -15,10 +15,10 @@ LTS_SNAP = PKG["swr_lts_snap_t"]
 WINDOW_WORDS = 16
 
 
-def lts_bank(g1, g2, est=(0,) * 8, en=1, shift=9):
+def lts_bank(g1, g2, est=(0,) * 8, en=1, shift=9, kernel=(0, 0, 0, 0)):
     bank = BANK.zero()
     bank["eq"]["tgt"] = [g1 & 0x3FF, g2 & 0x3FF]
-    bank["lts"].update(est=[v & 0xFF for v in est], en=en, shift=shift)
+    bank["lts"].update(est=[v & 0xFF for v in est], en=en, shift=shift, kernel=[k & 0x3F for k in kernel])
     return bank
 
 
@@ -176,9 +176,15 @@ def three_banks():
 SHIFTS = ((20, 0, -10, 25, -15, 0, 10, -25), (12, 6, -8, 30, -18, -4, 4, -30), (-20, 3, 15, -10, 10, -3, -5, 20))
 
 
-async def run_stream(dut, seed, settle, bubble, sectors):
+def kernel_banks():
+    return [lts_bank(205, 51, (0,) * 8, en=1, shift=8, kernel=(-4, 6, 10, -5)),
+            lts_bank(180, 70, (6, -3, 2, 9, -5, 3, -1, -7), en=1, shift=15, kernel=(31, -32, 31, -32)),
+            lts_bank(230, 20, (-4, 1, 0, 3, 2, -1, 5, -2), en=1, shift=8, kernel=(-32, 31, -1, 1))]
+
+
+async def run_stream(dut, seed, settle, bubble, sectors, banks=None):
     rng = random.Random(seed)
-    bench = Bench(dut, three_banks())
+    bench = Bench(dut, banks or three_banks())
     bench.settle = settle
     await bench.start()
     for bank in range(3):
@@ -320,3 +326,21 @@ async def test_saturation_bit_exact(dut):
     extremes = sum(v in (127, -128) for _, _, est in bench.updates for v in est)
     dut._log.info(f"{len(bench.updates)} updates, {extremes} estimates at a limit")
     assert extremes >= 20, "the accumulators never reached a limit"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_kernel_settled_stream_bit_exact(dut):
+    """Kernel corrections at and near both ends of their field, nine idle cycles after window ends and loads."""
+    bench = await run_stream(dut, 37, ESTIMATE_DELAY, 0.1, 12, kernel_banks())
+    bench.compare()
+    dut._log.info(f"{len(bench.updates)} updates and {len(bench.snaps)} snapshots agree with the model")
+    assert len(bench.updates) >= 30 and len(bench.snaps) >= 4
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_kernel_back_to_back_bit_exact(dut):
+    """The kernel table follows every change of the estimates in use when words meet updates in flight."""
+    bench = await run_stream(dut, 38, 0, 0.0, 14, kernel_banks())
+    bench.compare()
+    dut._log.info(f"{len(bench.updates)} updates and {len(bench.snaps)} snapshots agree with the model")
+    assert len(bench.updates) >= 30 and len(bench.snaps) >= 4

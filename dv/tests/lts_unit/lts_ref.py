@@ -20,6 +20,17 @@ def transition(bits, j):
     return 4 * polarity + run - 1, bool(bits[j])
 
 
+def kernel_terms(bits, table, first, last):
+    """4 K[j] for j in first..last, read from the table of 4 k[n] est[c] with the sign of each transition."""
+    def entry(tap, j):
+        found = transition(bits, j)
+        if found is None:
+            return 0
+        return table[tap][found[0]] if found[1] else -table[tap][found[0]]
+
+    return {j: entry(0, j + 1) + entry(1, j) + entry(2, j - 1) + entry(3, j - 2) for j in range(first, last + 1)}
+
+
 def expected_levels(bits, est, first, last):
     """v[j] for j in first..last, LSB 1/256, from the signed shifts of the estimates."""
     def shift(j):
@@ -44,6 +55,7 @@ class LtsRef:
         self.bank = 0
         self.en = False
         self.shift = 0
+        self.kernel = [0] * 4
         self.acc = [0] * CLASSES
         self.use_est = [0] * CLASSES
         self.use_g = (0, 0)
@@ -64,9 +76,10 @@ class LtsRef:
 
     # DECISION WORDS
     def word(self, ctl, bits, llr, y, par):
-        """ctl: dict of markers; bits, llr, y: 8 lanes each; par: (en, shift, est) of the word's bank."""
+        """ctl: dict of markers; bits, llr, y: 8 lanes each; par: (en, shift, est[, kernel]) of the word's bank."""
         if ctl.get("bank_load"):
-            en, shift, est = par
+            en, shift, est = par[:3]
+            self.kernel = list(par[3]) if len(par) > 3 else [0] * 4
             self.bank = ctl["bank"]
             self.en, self.shift = bool(en), shift
             self.sums = [0] * CLASSES
@@ -101,9 +114,13 @@ class LtsRef:
         y = [*previous[2], *current[2], *arriving[2]]
         g1, g2 = self.use_g
         level = expected_levels(bits, self.use_est, 5, 17)
+        table = [[4 * k * e for e in self.use_est] for k in self.kernel]
+        correction = kernel_terms(bits, table, 7, 17)
+        h = [256 + 4 * self.kernel[0], 256 + g1 + 4 * self.kernel[1], g1 + g2 + 4 * self.kernel[2],
+             g2 + 4 * self.kernel[3]]
         err = {}
         for j in range(7, 18):
-            x = 256 * level[j] + g1 * level[j - 1] + g2 * level[j - 2]
+            x = 256 * level[j] + g1 * level[j - 1] + g2 * level[j - 2] - correction[j]
             err[j] = 4 * y[j] - ((x + 512) >> 10)
         for lane in range(8):
             j = 8 + lane
@@ -111,7 +128,7 @@ class LtsRef:
             if found is None or not all(live[j - 1:j + 3]):
                 continue
             cls, rising = found
-            z = 256 * err[j - 1] + (256 + g1) * err[j] + (g1 + g2) * err[j + 1] + g2 * err[j + 2]
+            z = h[0] * err[j - 1] + h[1] * err[j] + h[2] * err[j + 1] + h[3] * err[j + 2]
             self.sums[cls] += -z if rising else z
 
     def _update(self):

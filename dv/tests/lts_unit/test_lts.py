@@ -4,7 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from lts_ref import LtsRef, expected_levels
+from lts_ref import LtsRef, expected_levels, kernel_terms
 from swr_model.fixed import BANK, BANKS, CTL, DEC_WORD, PKG, wrap
 
 TGT_UPD = PKG["swr_tgt_upd_t"]
@@ -14,8 +14,9 @@ LTS_SNAP = PKG["swr_lts_snap_t"]
 SETTLE = 12   # idle cycles after a word that ends a window or loads a bank
 
 
-def make_bank(g1, g2, est, en=1, shift=8):
+def make_bank(g1, g2, est, en=1, shift=8, kernel=(0, 0, 0, 0)):
     bank = BANK.zero()
+    bank["lts"]["kernel"] = [k & 0x3F for k in kernel]
     bank["eq"]["tgt"] = [g1 & 0x3FF, g2 & 0x3FF]
     bank["lts"]["est"] = [v & 0xFF for v in est]
     bank["lts"]["en"] = en
@@ -24,7 +25,8 @@ def make_bank(g1, g2, est, en=1, shift=8):
 
 
 def bank_par(bank):
-    return bank["lts"]["en"], bank["lts"]["shift"], [wrap(v, 8) for v in bank["lts"]["est"]]
+    return (bank["lts"]["en"], bank["lts"]["shift"], [wrap(v, 8) for v in bank["lts"]["est"]],
+            [wrap(k, 6) for k in bank["lts"]["kernel"]])
 
 
 def signed_est(values):
@@ -107,22 +109,23 @@ class Bench:
         assert self.snaps == self.ref.snaps, f"snapshots differ: seen {self.snaps}, expected {self.ref.snaps}"
 
 
-def channel(rng, bits, history, g1, g2, shifts, noise):
+def channel(rng, bits, history, g1, g2, shifts, noise, kernel=(0, 0, 0, 0)):
     """Equalized samples of bits with per-class shifts (1/256 T), in 1/16 target units."""
     stream = [*history, *bits, 0, 0]
     levels = expected_levels(stream, shifts, 5, len(stream) - 2)
+    correction = kernel_terms(stream, [[4 * k * e for e in shifts] for k in kernel], 5, len(stream) - 3)
     samples = []
     for j in range(len(history), len(history) + len(bits)):
-        x = 256 * levels[j] + g1 * levels[j - 1] + g2 * levels[j - 2]
+        x = 256 * levels[j] + g1 * levels[j - 1] + g2 * levels[j - 2] - correction[j]
         samples.append(max(-128, min(127, round(x / 4096 + rng.gauss(0, noise)))))
     return samples
 
 
 async def run_sector(bench, rng, bank, words, g1, g2, shifts, load=False, seq=0, snap_en=0, noise=1.0,
-                     zero_llr=0.0, close_on_data=False):
+                     zero_llr=0.0, close_on_data=False, kernel=(0, 0, 0, 0)):
     history = [rng.randint(0, 1) for _ in range(8)]
     bits = [rng.randint(0, 1) for _ in range(8 * words)]
-    y = channel(rng, bits, history, g1, g2, shifts, noise)
+    y = channel(rng, bits, history, g1, g2, shifts, noise, kernel)
     llr = [0 if rng.random() < zero_llr else rng.randint(1, 31) for _ in bits]
     for w in range(words):
         ctl = {"bank": bank, "seq": seq, "snap_en": snap_en}
@@ -281,3 +284,67 @@ async def reset_in_traffic(dut):
     await run_sector(bench, rng, 1, 40, g1, g2, shifts, load=True, seq=7, snap_en=1)
     bench.compare()
     assert len(bench.reports) == 3
+
+
+# KERNEL CORRECTION AND STEP RANGE
+
+
+@cocotb.test()
+async def kernel_correction_matches_reference(dut):
+    """Banks with kernel corrections up to both ends of the field, on samples that carry the same kernel."""
+    rng = random.Random(17)
+    bench = Bench(dut)
+    await bench.start()
+    kernels = ((-4, 6, 10, -5), (31, -32, 31, -32), (-32, 31, -32, 31))
+    targets = ((208, 48), (180, 70), (230, 20))
+    for bank, (kernel, (g1, g2)) in enumerate(zip(kernels, targets)):
+        bench.set_bank(bank, make_bank(g1, g2, [6, -3, 2, 9, -5, 3, -1, -7], en=1, shift=8, kernel=kernel))
+        await bench.load_targets(bank)
+    shifts = [24, 4, -12, 30, -18, -4, 10, -22]
+    for seq, bank in enumerate((0, 0, 1, 2, 0)):
+        g1, g2 = targets[bank]
+        await run_sector(bench, rng, bank, 48, g1, g2, shifts, load=seq == 0 or bank != 0 or seq == 4, seq=seq,
+                         snap_en=1, noise=1.5, zero_llr=0.02, kernel=kernels[bank])
+    bench.compare()
+    assert len(bench.reports) >= 15 and len(bench.snaps) == 5
+
+
+@cocotb.test()
+async def kernel_tracks_its_own_channel(dut):
+    """With the channel's kernel loaded the estimates settle on the injected shifts relative to run 2."""
+    rng = random.Random(18)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 208, 48
+    kernel = (-4, 6, 10, -5)
+    bench.set_bank(0, make_bank(g1, g2, [0] * 8, en=1, shift=9, kernel=kernel))
+    await bench.load_targets(0)
+    shifts = [30, 10, -15, 38, -20, -10, 15, -26]
+    for sector in range(3):
+        await run_sector(bench, rng, 0, 400, g1, g2, shifts, load=sector == 0, seq=sector, snap_en=1, noise=1.0,
+                         kernel=kernel)
+    bench.compare()
+    run2 = (shifts[1] + shifts[5]) / 2
+    final = bench.snaps[-1][2]
+    error = [abs(e - (s - run2)) for e, s in zip(final, shifts)]
+    cocotb.log.info(f"final estimates {final}, errors in LSB {error}")
+    assert max(error) <= 4, f"worst class is {max(error)} LSB off"
+
+
+@cocotb.test()
+async def step_shift_range_ends(dut):
+    """SHIFT 8 and 15, the ends of the stable range, and 7 and 0 below it, which the unit takes as given."""
+    rng = random.Random(19)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 200, 48
+    shifts = [20, 0, -10, 25, -15, 0, 10, -25]
+    for seq, shift in enumerate((8, 15, 7, 0)):
+        bank = seq % 3
+        bench.set_bank(bank, make_bank(g1, g2, [3, -2, 0, 5, -1, 2, 0, -4], en=1, shift=shift, kernel=(2, -3, 5, -1)))
+        await bench.load_targets(bank)
+        await run_sector(bench, rng, bank, 40, g1, g2, shifts, load=True, seq=seq, snap_en=1, noise=6.0)
+    bench.compare()
+    moved = [max(abs(a - b) for a, b in zip(bench.reports[3 * n + 2][1], bench.reports[3 * n][1])) for n in range(4)]
+    cocotb.log.info(f"largest move over a sector at SHIFT 8, 15, 7 and 0: {moved}")
+    assert len(bench.reports) == 12 and moved[3] > moved[0] > moved[1]
