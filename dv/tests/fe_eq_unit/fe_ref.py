@@ -27,6 +27,8 @@ class FeParams:
     gain_en: int = 0
     base_shift: int = 0
     gain_shift: int = 0
+    base_shift_data: int = 0
+    gain_shift_data: int = 0
     asym_alpha: int = 0
     base_init: int = 0
     gain_init: int = 1024
@@ -45,7 +47,8 @@ def fe_model(cycles, params):
     result = FeResult()
     in_sector = seen = servo_prev = 0
     bank = seq = snap_en = bank_miss = 0
-    alpha = base_en = gain_en = base_shift = gain_shift = 0
+    alpha = base_en = gain_en = base_shift = gain_shift = base_shift_data = gain_shift_data = 0
+    tail = (0, 0, 0)                # decisions of lanes 5 to 7 of the last returned word with samples
     acc_b, acc_g = 0, 1024 << 12
     after = {}                      # sector number: state at the start of the next sector
     alpha_at = []
@@ -77,21 +80,36 @@ def fe_model(cycles, params):
         fb = inp.fb
         if fb is not None and fb["ctl"]["valid"]:
             c = fb["ctl"]
-            use = c["preamble"] and (not c["empty"]) and (not c["servo"]) and c["erase"] == 0
+            use = (not c["empty"]) and (not c["servo"]) and c["erase"] == 0
             err = fb["err"]
             ahat = fb["ahat"]
+            bits = [(ahat >> i) & 1 for i in range(LANES)]
+            if c["preamble"]:
+                counted = [1] * LANES
+            else:
+                window = [*tail, *bits]
+                counted = [int(i < 6 and min(window[i:i + 6]) == max(window[i:i + 6])) for i in range(LANES)]
+            if not c["empty"]:
+                tail = tuple(bits[5:])
             pending[t + 2] = dict(
-                use=use, snap=bool(c["close"] and c["snap_en"]), seq=c["seq"], bank=c["bank"],
-                se=sum(err), sa=sum(e if (ahat >> i) & 1 else -e for i, e in enumerate(err)))
+                use=use, data=not c["preamble"], snap=bool(c["close"] and c["snap_en"]), seq=c["seq"],
+                bank=c["bank"], se=sum(q * e for q, e in zip(counted, err)),
+                sa=sum(q * (e if b else -e) for q, b, e in zip(counted, bits, err)))
 
         upd_b, upd_g = acc_b, acc_g
         job = pending.pop(t, None)
         if job is not None:
             current = seen and job["seq"] == seq
-            if job["use"] and current and base_en:
-                upd_b = sat(acc_b + floor_shift(job["se"] << 8, base_shift), 20)
-            if job["use"] and current and gain_en:
-                upd_g = satu(acc_g - floor_shift(job["sa"] << 8, gain_shift), 24)
+            if job["data"]:
+                b_shift, g_shift, g_scale = base_shift_data, gain_shift_data, 12
+                b_on, g_on = base_en and base_shift_data, gain_en and gain_shift_data
+            else:
+                b_shift, g_shift, g_scale = base_shift, gain_shift, 8
+                b_on, g_on = base_en, gain_en
+            if job["use"] and current and b_on:
+                upd_b = sat(acc_b + floor_shift(job["se"] << 8, b_shift), 20)
+            if job["use"] and current and g_on:
+                upd_g = satu(acc_g - floor_shift(job["sa"] << g_scale, g_shift), 24)
             if job["snap"]:
                 state = (floor_shift(upd_b, 8), upd_g >> 12) if current else after[job["seq"]]
                 result.snaps.append((t + 1, job["seq"], job["bank"], state[0], state[1]))
@@ -103,6 +121,7 @@ def fe_model(cycles, params):
             par = params[inp.bank]
             alpha, base_en, gain_en = par.asym_alpha, par.base_en, par.gain_en
             base_shift, gain_shift = par.base_shift, par.gain_shift
+            base_shift_data, gain_shift_data = par.base_shift_data, par.gain_shift_data
             acc_b = par.base_init << 8
             acc_g = par.gain_init << 12
         else:

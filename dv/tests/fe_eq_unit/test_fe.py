@@ -20,7 +20,8 @@ LANES = 8
 def pack_par(par):
     return FE_PAR.pack(base_en=par.base_en, gain_en=par.gain_en, base_shift=par.base_shift,
                        gain_shift=par.gain_shift, asym_alpha=par.asym_alpha,
-                       base_init=par.base_init, gain_init=par.gain_init)
+                       base_init=par.base_init, gain_init=par.gain_init,
+                       base_shift_data=par.base_shift_data, gain_shift_data=par.gain_shift_data)
 
 
 def pack_fb(fb):
@@ -92,7 +93,8 @@ def package_model(cycles, params):
         bank = BANK.zero()
         bank["fe"].update(base_en=par.base_en, gain_en=par.gain_en, base_shift=par.base_shift,
                           gain_shift=par.gain_shift, asym_alpha=par.asym_alpha,
-                          base_init=par.base_init, gain_init=par.gain_init)
+                          base_init=par.base_init, gain_init=par.gain_init,
+                          base_shift_data=par.base_shift_data, gain_shift_data=par.gain_shift_data)
         banks.append(bank)
     model = fe_model_pkg.FrontEnd(banks)
     words = []
@@ -379,3 +381,100 @@ async def extreme_errors(dut):
         cycles.append(fmt.cycle(1, 0, 1, (31,) * LANES, fb=fb, bank=0))
     _, _, model = await check(dut, cycles, params)
     assert min(model.gain) == 0 and min(model.base) == -2048
+
+
+# DATA-PHASE LOOPS
+
+
+class RunBits:
+    """Decisions in runs of 1 to 12 bits, so that quiet lanes are common."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.bit = 0
+        self.left = 0
+
+    def word(self):
+        value = 0
+        for lane in range(LANES):
+            if not self.left:
+                self.bit ^= 1
+                self.left = self.rng.randint(1, 12)
+            value |= self.bit << lane
+            self.left -= 1
+        return value
+
+
+def data_traffic(rng, fmt, length, preamble_rate=0.2):
+    runs = RunBits(rng)
+    cycles = []
+    read_gate = 0
+    for _ in range(length):
+        if read_gate and rng.random() < 0.01:
+            read_gate = 0
+        elif not read_gate and rng.random() < 0.3:
+            read_gate = 1
+        fb = random_fb(rng, fmt)
+        if fb is not None:
+            fb["ctl"]["preamble"] = int(rng.random() < preamble_rate)
+            fb["ahat"] = runs.word()
+        adc = tuple(rng.randrange(-32, 32) for _ in range(LANES))
+        cycles.append(fmt.cycle(read_gate, int(rng.random() < 0.02), int(rng.random() < 0.9), adc, fb))
+    return cycles
+
+
+@cocotb.test()
+async def data_loops_on_quiet_lanes(dut):
+    """Gain and baseline adapt on the quiet lanes of data words with their own shifts, zero included."""
+    rng = random.Random(21)
+    params = [FeParams(base_en=1, gain_en=1, base_shift=5, gain_shift=6, base_shift_data=3, gain_shift_data=3,
+                       base_init=10, gain_init=1100),
+              FeParams(base_en=1, gain_en=1, base_shift=4, gain_shift=4, base_shift_data=0, gain_shift_data=7,
+                       gain_init=900),
+              FeParams(base_en=1, gain_en=0, base_shift=6, gain_shift=2, base_shift_data=15, gain_shift_data=1,
+                       base_init=-40, gain_init=1024)]
+    await reset(dut, params)
+    fmt = Formatter(rng, params)
+    cycles = data_traffic(rng, fmt, 5000)
+    words, snaps, model = await check(dut, cycles, params)
+    package_words, package_snaps = package_model(cycles, params)
+    compare(words, package_words, "words against the model package")
+    compare(snaps, package_snaps, "snapshots against the model package")
+    quiet = sum(1 for inp in cycles if inp.fb and not inp.fb["ctl"]["preamble"])
+    assert quiet > 2000 and len(set(model.gain)) > 20 and len(set(model.base)) > 20
+
+
+@cocotb.test()
+async def zero_data_shift_holds(dut):
+    """With both data shifts zero, data words move nothing and preamble words still do."""
+    rng = random.Random(22)
+    params = [FeParams(base_en=1, gain_en=1, base_shift=4, gain_shift=5, base_shift_data=0, gain_shift_data=0,
+                       gain_init=1024)] * 3
+    await reset(dut, params)
+    fmt = Formatter(rng, params)
+    cycles = data_traffic(rng, fmt, 1500, preamble_rate=0.0)
+    cycles += data_traffic(rng, fmt, 1500, preamble_rate=0.5)
+    _, _, model = await check(dut, cycles, params)
+    held = slice(0, 1500 + 3)
+    assert len(set(model.gain[held])) == 1 and len(set(model.base[held])) == 1, "a data word moved a held loop"
+    assert len(set(model.gain)) > 5, "the preamble words did not move the gain"
+
+
+@cocotb.test()
+async def quiet_lane_edges(dut):
+    """Directed words: lane 0 takes its history from the last word with samples, lanes 6 and 7 never count."""
+    params = [FeParams(base_en=1, gain_en=1, base_shift=2, gain_shift=2, base_shift_data=1, gain_shift_data=1,
+                       gain_init=1024)] * 3
+    await reset(dut, params)
+    fmt = Formatter(random.Random(23), params)
+    cycles = [fmt.cycle(1, 0, 1, (0,) * LANES, bank=0)]
+    ahats = (0x00, 0xFF, 0x07, 0x00, 0xE0, 0xF8, 0x3F, 0x81, 0x00, 0x00)
+    for index, ahat in enumerate(ahats * 4):
+        ctl = CTL.zero()
+        ctl.update(valid=1, seq=fmt.sector["seq"], bank=0, empty=int(index % 5 == 3), servo=int(index % 7 == 6))
+        err = [(11 * index + 3 * lane) % 31 - 15 for lane in range(LANES)]
+        cycles.append(fmt.cycle(1, 0, 1, (1,) * LANES, fb=dict(ctl=ctl, ahat=ahat, err=err)))
+        cycles.append(fmt.cycle(1, 0, 1, (1,) * LANES))
+    cycles += [fmt.cycle(1, 0, 1, (1,) * LANES) for _ in range(8)]
+    _, _, model = await check(dut, cycles, params)
+    assert len(set(model.base)) > 5
