@@ -25,10 +25,14 @@ TRK_SHIFTS = (7, 12)
 
 def make_bank(fir, target, tau=1.001, data_words=64, acq=ACQ_SHIFTS, trk=TRK_SHIFTS, sync_pattern=channel.DEFAULT_SYNC,
               sync_len=channel.DEFAULT_SYNC_LEN, sync_max_err=0, sync_window=64, fe_loops=False, lms=False,
-              gain_init=1024, base_init=0, asym_alpha=0, lms_shift=8, tgt_shift=10, lts=None):
+              gain_init=1024, base_init=0, asym_alpha=0, lms_shift=8, tgt_shift=10, lts=None, kernel=None,
+              data_shifts=(0, 0)):
     bank = BANK.zero()
     if lts is not None:
         bank["lts"]["est"] = [int(e) & 0xFF for e in lts]
+    if kernel is not None:
+        bank["lts"]["kernel"] = [int(k) & 0x3F for k in kernel]
+    bank["fe"].update(gain_shift_data=data_shifts[0], base_shift_data=data_shifts[1])
     bank["fe"].update(gain_init=gain_init, base_init=base_init & 0xFFF, asym_alpha=asym_alpha & 0xFF,
                       gain_en=int(fe_loops), base_en=int(fe_loops), gain_shift=6, base_shift=4)
     bank["itr"].update(tau=int(round(tau * 2**30)), acq_kp_shift=acq[0], acq_ki_shift=acq[1],

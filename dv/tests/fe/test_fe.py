@@ -100,6 +100,37 @@ def frozen_build():
     return banks, first + second, dict(readbacks=[first_readback, second_readback])
 
 
+def kernel_build():
+    """Frozen loops with class estimates and a kernel correction on two banks, and estimate updates."""
+    fir, target = TAPS
+    frozen = dict(acq=(0, 0), trk=(0, 0))
+    banks = [chain.make_bank(fir, target, data_words=64, lts=[12, 0, -9, 20, -15, 0, 7, -25], kernel=(-4, 6, 10, -5),
+                             **frozen),
+             chain.make_bank(fir, target, tau=1.003, data_words=32, sync_window=48,
+                             lts=[-20, 3, 15, -10, 10, -3, -5, 20], kernel=(31, -32, 31, -32), **frozen),
+             chain.make_bank(fir, target, **frozen)]
+    first_readback, first = make_sector(channel.ChannelConfig(snr_db=24.0, phase=0.05), 3, 512, bubbles=(9, 30))
+    first[60]["lts"] = (0, [30, -4, 0, 0, 9, 0, 0, -30])
+    first[64]["lts"] = (1, [127, -128, 127, -128, 127, -128, 127, -128])
+    second_readback, second = make_sector(channel.ChannelConfig(snr_db=24.0, phase=0.1, tau=1.003), 4, 256,
+                                          chain.sector_fields(seq=2, bank=1), lead=2)
+    second[40]["lts"] = (1, [-128, 127, -128, 127, -128, 127, -128, 127])
+    return banks, first + second, dict(readbacks=[first_readback, second_readback])
+
+
+def data_loops_build(sectors=3, data_shifts=(3, 3)):
+    """The loop ranges scenario with gain and baseline adapting on the quiet data bits."""
+    fir, target = TAPS
+    banks = [chain.make_bank(fir, target, data_words=512, fe_loops=True, lms=True, gain_init=922, sync_max_err=2,
+                             data_shifts=data_shifts)] * 3
+    config = channel.ChannelConfig(snr_db=20.0, ppm=600.0, asymmetry=0.05, offset=0.03)
+    plan = []
+    for index in range(sectors):
+        fields = chain.sector_fields(seq=index + 1, bank_load=int(index == 0))
+        plan += make_sector(config, 80 + index, 4096, fields)[1]
+    return banks, plan, dict(sectors=sectors)
+
+
 def frozen_check(banks, plan, record, context):
     problems, itr_model, _ = check_units(banks, plan, record)
     assert_clean(problems)
@@ -265,10 +296,16 @@ def servo_check(banks, plan, record, context):
 
 
 def sync_build(wrong_bits):
+    """A programmed mark with wrong bits, each costing exactly one mismatch.
+
+    The mark is sliced with its own bits as the feedback, so a wrong bit can also
+    flip the bits after it. Bits 0, 15 and 12 of the default mark do not on this
+    channel and target, where every slice keeps at least 0.44 target units of margin.
+    """
     fir, target = TAPS
     programmed = channel.DEFAULT_SYNC
-    for bit in range(wrong_bits):
-        programmed ^= 1 << (2 + 3 * bit)
+    for bit in (0, 15, 12)[:wrong_bits]:
+        programmed ^= 1 << bit
     banks = [chain.make_bank(fir, target, data_words=16, sync_pattern=programmed, sync_max_err=2,
                              sync_window=24)] * 3
     readback, plan = make_sector(channel.ChannelConfig(snr_db=24.0, ppm=300.0, phase=0.1), 51, 128)
@@ -514,4 +551,18 @@ async def test_short_servo_wedge_in_preamble_loop(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_loops_stay_in_range_over_sectors(dut):
     banks, plan, record, context = await run(dut, ranges_build())
+    ranges_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_kernel_correction_bit_exact(dut):
+    """Frozen loops with the kernel correction in the expected sample, estimates at their limits included."""
+    banks, plan, record, context = await run(dut, kernel_build())
+    frozen_check(banks, plan, record, context)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_data_phase_loops_bit_exact(dut):
+    """Gain and baseline with the data steps of the LTS settings, every unit against its model."""
+    banks, plan, record, context = await run(dut, data_loops_build())
     ranges_check(banks, plan, record, context, log=dut._log.info)
