@@ -5,6 +5,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "regmap"))
 
 from pkg_layout import Layout  # noqa: E402
+from swr_model.lts import SHIFT_WORD, shift_word_write  # noqa: E402
 from test_regmap import Doc  # noqa: E402
 
 IDLE, COMPLETE, ACTIVE, DRAINING = range(4)
@@ -353,7 +354,11 @@ class CfgModel:
             if kind == "bank":
                 bank, word = index
                 mask = strobe & BANK_MASKS[word]
-                self.banks[bank][word] = (self.banks[bank][word] & ~mask) | (inputs.pwdata & mask)
+                if word == SHIFT_WORD:
+                    self.banks[bank][word] = shift_word_write(self.banks[bank][word], inputs.pwdata, inputs.pstrb,
+                                                              BANK_MASKS[word])
+                else:
+                    self.banks[bank][word] = (self.banks[bank][word] & ~mask) | (inputs.pwdata & mask)
             elif index == "CTRL" and inputs.pstrb & 1:
                 self.snap_enable = inputs.pwdata & 1
             elif index == "IRQ_ENABLE":

@@ -326,6 +326,38 @@ async def strobes(dut):
     env.finish()
 
 
+@cocotb.test()
+async def lts_shift_clamp(dut):
+    """SHIFT of every value through 15 and beyond the field, with and without byte 0 in the write."""
+    env = await setup(dut)
+    word = 80
+    for bank in range(3):
+        address = bank_base(bank) + 4 * word
+        assert await env.read(address) == 0, "word 80 leaves reset nonzero"
+        for shift in range(16):
+            data = 0x0ABC_DEE0 | shift
+            await env.write(address, data)
+            want = (data & BANK_MASKS[word] & ~0xF) | max(shift, 8)
+            assert await env.read(address) == want, f"bank {bank} SHIFT {shift}: {await env.read(address):#x}"
+            await env.edge()
+            assert (env.bank_view(bank) >> (32 * word)) & 0xFFFF_FFFF == want
+
+        # 16 and 31 do not fit the field, their low four bits and the EN bit arrive
+        for data in (0x10, 0x1F, 0xFFFF_FFF0):
+            await env.write(address, data)
+            value = data & BANK_MASKS[word]
+            want = (value & ~0xF) | max(value & 0xF, 8)
+            assert await env.read(address) == want, f"bank {bank} write {data:#x}"
+
+        # a write without byte 0 keeps SHIFT and takes the upper bytes
+        await env.write(address, 0x0000_000F)
+        await env.write(address, 0x1234_5600, strb=0b1110)
+        assert await env.read(address) == (0x1234_5600 & BANK_MASKS[word]) | 0x0F
+        await env.write(address, 0x0000_0003, strb=0b0001)
+        assert await env.read(address) == (0x1234_5600 & BANK_MASKS[word]) | 0x08
+    env.finish()
+
+
 # BANK COMMIT
 @cocotb.test()
 async def commit_sequence(dut):
