@@ -149,6 +149,10 @@ ripple chain of about 1.4 ns. The other acquisition products (``prod_bf_q``,
 ``prod_wf_q``, ``prod_ws_q``) and the reference step (``bank_r1_q``) are within
 61 ps of it with ideal clocks.
 
+These figures and the paths named below predate the acquisition that the
+timing-recovery chapter now describes, which was restructured since (see
+Timing recovery alone). The full run has not been repeated.
+
 The estimate moves with changes far from its latest path. With the same
 timing-recovery RTL, but an earlier detector and front end, it missed by only
 22 ps, and its
@@ -215,8 +219,8 @@ Paths that still miss
   ideal clocks. The estimate meets it by 0.8 ps inside the lane. We tried
   folding the tap digits' negations into the final add. Synthesis then built
   the lane larger and the path 190 ps slower, so the lane was kept as it was.
-* The block-B and weight products of the acquisition, -260.6 ps with ideal
-  clocks and the latest path of the estimate (above).
+* The acquisition in swr_itr, which still misses with ideal clocks when the
+  unit is synthesized alone (see Timing recovery alone).
 * Register outputs of the engines that cross module borders without logic
   (``engine_busy``, ``back_merge_nbits`` and the branch-metric requests to
   swr_ddnp), which the estimate gives only a share of the period (up to
@@ -247,6 +251,71 @@ response (``pwdata`` and ``pstrb`` to ``pslverr`` through the commit
 controller's error decision). It met the estimate by 35.9 ps in the run above,
 and by 1.5 ps in an earlier run with the same constraints, so layout should
 watch it. It is a path from port to port and uses both port budgets.
+
+Timing recovery alone
+---------------------
+
+We synthesized swr_itr alone with ``make synth SYNTH_TOP=swr_itr``, with the
+top-level port delays on its ports, before and after the acquisition was
+normalized by block B's amplitude, split into modules and restructured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (um2)
+     - Acquisition cells
+     - Acquisition area (um2)
+     - Worst slack, ideal clocks (ps)
+     - Worst slack, layout estimate (ps)
+   * - before
+     - 80,669
+     - 8,506
+     - 11,624.2
+     - 44,526
+     - 6,315.0
+     - -403.6
+     - 56.0
+   * - after
+     - 130,502
+     - 13,199
+     - 18,591.6
+     - 94,371
+     - 13,285.7
+     - -140.8
+     - 17.0
+
+The layout estimate meets the clock in both runs. With ideal clocks, the
+latest path before was the sample word from the input port into the block-B
+products, which now enter their registers in carry-save form. After the
+change, 30 endpoint groups still miss with ideal clocks, 20 of them in the
+acquisition:
+
+* the reciprocal of ``|A|^2`` (``rt_q``), -137.3 ps,
+* the load's products with the normalization (``acc_f_q``, ``word_f_q``,
+  ``acc_s_q``, ``word_s_q``), -127.7 to -36.5 ps,
+* the weight sums (``s_q``, ``r_q``), -94.5 and -67.2 ps,
+* the reference step's product R0 e (``bank_corr_q``), -93.6 ps,
+* block A's phase in NCO units (``tht_high_q``), -82.4 ps,
+* the scaled components and their byte products (``coarse_f_re_q``,
+  ``part_s_im_high_q``, ``coarse_s_re_q``, ``part_s_re_low_q``,
+  ``coarse_f_im_q``, ``coarse_s_im_q``, ``part_s_im_low_q``), -76.0 to
+  -2.4 ps,
+* the word sum of block B (``u_corr_b/word_q``), -36.1 ps,
+* the static gains of tau (``tt_cf_q``, ``tt_q``, ``te_cf_high_q``), -25.6 to
+  -3.9 ps.
+
+The other ten are in the NCO (``jt_q`` at -140.8 ps, ``freq_q``,
+``delta_q``, ``sector_bits_q``, ``nco_overrun``, ``nco_slot``, ``pos_q``) and
+the loop (``term_q``, ``loop_nco_phase_trk``, ``loop_nco_freq_trk``), in logic
+that the acquisition change left as it was. Between runs of the same RTL in
+these units, and after small changes elsewhere in the acquisition, single
+groups moved by up to 150 ps, as the estimate does in the full design.
+Synthesis builds most adders as ripple chains and re-forms carry-save trees
+and carry-select adders written in the RTL, so the products of 14 to 32 bits
+and the sums of 28 bits or more still take 2.0 to 2.2 ns with ideal clocks.
 
 Run time
 --------
