@@ -30,8 +30,9 @@ def signed(value, width):
 # BANKS
 
 
-def make_bank(fir, tgt, est, lms_en=1, tgt_en=1, lms_shift=6, tgt_shift=6):
+def make_bank(fir, tgt, est, lms_en=1, tgt_en=1, lms_shift=6, tgt_shift=6, kernel=(0, 0, 0, 0)):
     bank = BANK.zero()
+    bank["lts"]["kernel"] = [k & 0x3F for k in kernel]
     bank["eq"].update(fir=[t & 0x3FF for t in fir], tgt=[g & 0x3FF for g in tgt], lms_en=lms_en,
                       tgt_en=tgt_en, lms_shift=lms_shift, tgt_shift=tgt_shift)
     bank["lts"]["est"] = [e & 0xFF for e in est]
@@ -287,3 +288,52 @@ async def saturation_and_empty_sos(dut):
         t += 1
     seen, model = await check(dut, banks, words)
     assert len(seen["fb"]) == 61
+
+
+# KERNEL CORRECTION
+
+
+@cocotb.test()
+async def kernel_terms_directed(dut):
+    """The kernel taps of a late class-1 transition reach bits i-1 to i+2, across a word edge too."""
+    est = [0] * 8
+    est[1] = 64
+    bank = make_bank([0, 0, 0, 256, 0, 0, 0, 0, 0, 0], (0, 0), est, lms_en=0, tgt_en=0, kernel=(16, 31, -16, 16))
+    banks = [bank] * 3
+    await reset(dut, banks)
+    pattern = [-16, -16, 16, 16, -16, -16, 16, 16]
+    words = [(2, ctl(sos=1, bank_load=1), pattern), (3, ctl(), pattern), (4, ctl(), pattern),
+             (5, ctl(empty=1, close=1), [0] * LANES)]
+    seen, _ = await check(dut, banks, words)
+    # 4 k[n] E / 4096 is 1, 2 (1.94), -1 and 1 on bits i-1 to i+2 of every class-1 transition, and lane 0
+    # takes its +1 from the transition into lane 6 of the word before
+    assert seen["fb"][1][4] == [1, 4 + 1, 4 + 2, -1, 1, 4 + 1, 4 + 2, -1]
+    assert seen["fb"][0][4] == [0, 0, 0, 0, 0, 4 + 1, 4 + 2, -1]
+
+
+@cocotb.test()
+async def kernel_random_sectors_against_model(dut):
+    """Random sectors and estimate updates on banks with kernel corrections at and inside the field's ends."""
+    rng = random.Random(20261221)
+    kernels = ((31, -32, 31, -32), (-32, 31, -32, 31), (-4, 6, 10, -5))
+    banks = []
+    for kernel in kernels:
+        bank = random_bank(rng)
+        bank["lts"]["kernel"] = [k & 0x3F for k in kernel]
+        banks.append(bank)
+    await reset(dut, banks)
+    words, lts_updates, t, seq, last_bank = [], [], 2, 0, None
+    for _ in range(12):
+        bank = rng.randrange(3)
+        sector, t = sector_words(rng, t, seq, bank, int(bank != last_bank), rng.randrange(4, 40),
+                                 close_empty=rng.random() < 0.3, snap_en=rng.randrange(2))
+        words += sector
+        last_bank = bank
+        seq += 1
+        t += rng.randrange(0, 6)
+        for _ in range(rng.randrange(3)):
+            est = [rng.choice((-128, 127, rng.randrange(-60, 61))) for _ in range(8)]
+            lts_updates.append((t - rng.randrange(1, 20), rng.randrange(3), est))
+    lts_updates = sorted({cycle: (cycle, bank, est) for cycle, bank, est in lts_updates}.values())
+    seen, model = await check(dut, banks, words, lts_updates)
+    assert len(seen["fb"]) > 100 and any(any(row[4]) for row in seen["fb"])
