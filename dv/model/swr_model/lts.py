@@ -8,7 +8,7 @@ ESTIMATE_DELAY = 9       # cycles from a window's last word, or a load, to the f
 ACC_BITS = 24
 TAPS = 4
 KERNEL_W = 6
-SHIFT_MIN = 8            # smallest stable step shift, the register clamps below it
+SHIFT_MIN = 11           # smallest stable step shift, the register clamps below it
 SHIFT_MAX = 15
 SHIFT_WORD = 80          # bank word that holds SHIFT in bits 3:0
 

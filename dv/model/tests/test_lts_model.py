@@ -131,13 +131,14 @@ def test_kernel_matches_samples_with_the_same_kernel():
 
 
 def test_step_shift_clamp():
-    assert [lts.clamp_shift(v) for v in (0, 7, 8, 12, 15)] == [8, 8, 8, 12, 15]
-    old = 0x1234_5678 & ~0xF | 9
-    assert lts.shift_word_write(old, 0x0000_0013, 0x1) == (old & ~0xFF) | 0x18
+    assert [lts.clamp_shift(v) for v in (0, 8, 10, 11, 12, 15)] == [11, 11, 11, 11, 12, 15]
+    old = 0x1234_5678 & ~0xF | 12
+    assert lts.shift_word_write(old, 0x0000_001A, 0x1) == (old & ~0xFF) | 0x1B
+    assert lts.shift_word_write(old, 0x0000_001B, 0x1) == (old & ~0xFF) | 0x1B
     assert lts.shift_word_write(old, 0x0000_001F, 0x1) == (old & ~0xFF) | 0x1F
-    assert lts.shift_word_write(old, 0x0000_0008, 0xF) == 0x0000_0008
+    assert lts.shift_word_write(old, 0x0000_0008, 0xF) == 0x0000_000B
     assert lts.shift_word_write(old, 0xABCD_EF00, 0xE) == 0xABCD_EF00 | (old & 0xFF)
-    assert lts.shift_word_write(0, 0xFFFF_FFF0, 0xF) == 0xFFFF_FFF8
+    assert lts.shift_word_write(0, 0xFFFF_FFF0, 0xF) == 0xFFFF_FFFB
     # the register clamps, the loop itself takes any SHIFT it is given
     bank = make_bank(64, target=TARGET)
     bank["lts"].update(en=1, shift=3)

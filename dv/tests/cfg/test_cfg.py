@@ -8,6 +8,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 from cfg_model import (ADDRESS, BANK_MASKS, BANK_WORDS, COMPLETE, DRAINING, FIELD_MASKS, IDLE,
                        ACTIVE, IRQ, REGIONS, REGISTERS, SAVE_WORDS, UNITS, CfgModel, Inputs,
                        snap_words)
+from swr_model.lts import SHIFT_MIN
 
 PERIOD_NS = 4
 DDNP_DONE_DELAY = 8    # cycles from a close leaving the detector to each unit's done report
@@ -337,7 +338,7 @@ async def lts_shift_clamp(dut):
         for shift in range(16):
             data = 0x0ABC_DEE0 | shift
             await env.write(address, data)
-            want = (data & BANK_MASKS[word] & ~0xF) | max(shift, 8)
+            want = (data & BANK_MASKS[word] & ~0xF) | max(shift, SHIFT_MIN)
             assert await env.read(address) == want, f"bank {bank} SHIFT {shift}: {await env.read(address):#x}"
             await env.edge()
             assert (env.bank_view(bank) >> (32 * word)) & 0xFFFF_FFFF == want
@@ -346,7 +347,7 @@ async def lts_shift_clamp(dut):
         for data in (0x10, 0x1F, 0xFFFF_FFF0):
             await env.write(address, data)
             value = data & BANK_MASKS[word]
-            want = (value & ~0xF) | max(value & 0xF, 8)
+            want = (value & ~0xF) | max(value & 0xF, SHIFT_MIN)
             assert await env.read(address) == want, f"bank {bank} write {data:#x}"
 
         # a write without byte 0 keeps SHIFT and takes the upper bytes
@@ -354,7 +355,7 @@ async def lts_shift_clamp(dut):
         await env.write(address, 0x1234_5600, strb=0b1110)
         assert await env.read(address) == (0x1234_5600 & BANK_MASKS[word]) | 0x0F
         await env.write(address, 0x0000_0003, strb=0b0001)
-        assert await env.read(address) == (0x1234_5600 & BANK_MASKS[word]) | 0x08
+        assert await env.read(address) == (0x1234_5600 & BANK_MASKS[word]) | SHIFT_MIN
     env.finish()
 
 

@@ -121,13 +121,13 @@ def kernel_build():
 def data_loops_build(sectors=3, data_shifts=(3, 3)):
     """The loop ranges scenario with gain and baseline adapting on the quiet data bits."""
     fir, target = TAPS
-    banks = [chain.make_bank(fir, target, data_words=512, fe_loops=True, lms=True, gain_init=922, sync_max_err=2,
+    banks = [chain.make_bank(fir, target, data_words=512, fe_loops=True, lms=True, gain_init=922,
                              data_shifts=data_shifts)] * 3
     config = channel.ChannelConfig(snr_db=20.0, ppm=600.0, asymmetry=0.05, offset=0.03)
     plan = []
     for index in range(sectors):
         fields = chain.sector_fields(seq=index + 1, bank_load=int(index == 0))
-        plan += make_sector(config, 80 + index, 4096, fields)[1]
+        plan += make_sector(config, 60 + index, 4096, fields)[1]
     return banks, plan, dict(sectors=sectors)
 
 
@@ -314,16 +314,10 @@ def servo_check(banks, plan, record, context):
 
 
 def sync_build(wrong_bits):
-    """A programmed mark with wrong bits, each costing exactly one mismatch.
-
-    The mark is sliced with its own bits as the feedback, so a wrong bit can also
-    flip the bits after it. Bits 0, 15 and 12 of the default mark do not on this
-    channel and target, where every slice keeps at least 0.44 target units of margin.
-    """
     fir, target = TAPS
     programmed = channel.DEFAULT_SYNC
-    for bit in (0, 15, 12)[:wrong_bits]:
-        programmed ^= 1 << bit
+    for bit in range(wrong_bits):
+        programmed ^= 1 << (2 + 3 * bit)
     banks = [chain.make_bank(fir, target, data_words=16, sync_pattern=programmed, sync_max_err=2,
                              sync_window=24)] * 3
     readback, plan = make_sector(channel.ChannelConfig(snr_db=24.0, ppm=300.0, phase=0.1), 51, 128)

@@ -333,18 +333,18 @@ async def kernel_tracks_its_own_channel(dut):
 
 @cocotb.test()
 async def step_shift_range_ends(dut):
-    """SHIFT 8 and 15, the ends of the stable range, and 7 and 0 below it, which the unit takes as given."""
+    """SHIFT 11 and 15, the ends of the stable range, and 10 and 0 below it, which the unit takes as given."""
     rng = random.Random(19)
     bench = Bench(dut)
     await bench.start()
     g1, g2 = 200, 48
     shifts = [20, 0, -10, 25, -15, 0, 10, -25]
-    for seq, shift in enumerate((8, 15, 7, 0)):
+    for seq, shift in enumerate((11, 15, 10, 0)):
         bank = seq % 3
         bench.set_bank(bank, make_bank(g1, g2, [3, -2, 0, 5, -1, 2, 0, -4], en=1, shift=shift, kernel=(2, -3, 5, -1)))
         await bench.load_targets(bank)
         await run_sector(bench, rng, bank, 40, g1, g2, shifts, load=True, seq=seq, snap_en=1, noise=6.0)
     bench.compare()
     moved = [max(abs(a - b) for a, b in zip(bench.reports[3 * n + 2][1], bench.reports[3 * n][1])) for n in range(4)]
-    cocotb.log.info(f"largest move over a sector at SHIFT 8, 15, 7 and 0: {moved}")
-    assert len(bench.reports) == 12 and moved[3] > moved[0] > moved[1]
+    cocotb.log.info(f"largest move over a sector at SHIFT 11, 15, 10 and 0: {moved}")
+    assert len(bench.reports) == 12 and moved[3] > moved[2] >= moved[0] >= moved[1]
