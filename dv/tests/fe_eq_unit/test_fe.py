@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from fe_ref import Cycle, FeParams, fe_model
 from swr_model import fe as fe_model_pkg
-from swr_model.fixed import BANK, CTL, FB_WORD, PKG, SECTOR, pack_lanes, unpack_lanes
+from swr_model.fixed import BANK, CTL, FB_WORD, PKG, SECTOR, floor_shift, pack_lanes, unpack_lanes
 
 FE_PAR = PKG["swr_fe_par_t"]
 SNAP_HDR = PKG["swr_snap_hdr_t"]
@@ -478,3 +478,28 @@ async def quiet_lane_edges(dut):
     cycles += [fmt.cycle(1, 0, 1, (1,) * LANES) for _ in range(8)]
     _, _, model = await check(dut, cycles, params)
     assert len(set(model.base)) > 5
+
+
+@cocotb.test()
+async def reset_in_data_traffic(dut):
+    """Reset in mid-sector with the data loops on; the first data word after it has lane 0 quiet only on a zero history."""
+    rng = random.Random(24)
+    params = [FeParams(base_en=1, gain_en=1, base_shift=4, gain_shift=4, base_shift_data=3, gain_shift_data=3,
+                       gain_init=1024)] * 3
+    await reset(dut, params)
+    fmt = Formatter(rng, params)
+    await run(dut, data_traffic(rng, fmt, 400))
+
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    fmt = Formatter(rng, params)
+    fmt.read_gate = 0
+    cycles = [fmt.cycle(1, 0, 1, (5,) * LANES, bank=1)]
+    ctl = CTL.zero()
+    ctl.update(valid=1, seq=fmt.sector["seq"], bank=1)
+    cycles.append(fmt.cycle(1, 0, 1, (5,) * LANES, fb=dict(ctl=ctl, ahat=0x00, err=[7] * LANES)))
+    cycles += [fmt.cycle(1, 0, 1, (5,) * LANES) for _ in range(8)]
+    _, _, model = await check(dut, cycles, params)
+    assert model.base[-1] == floor_shift(6 * 7 << 8, 3) >> 8
