@@ -122,9 +122,9 @@ def channel(rng, bits, history, g1, g2, shifts, noise, kernel=(0, 0, 0, 0)):
 
 
 async def run_sector(bench, rng, bank, words, g1, g2, shifts, load=False, seq=0, snap_en=0, noise=1.0,
-                     zero_llr=0.0, close_on_data=False, kernel=(0, 0, 0, 0)):
+                     zero_llr=0.0, close_on_data=False, kernel=(0, 0, 0, 0), bits=None):
     history = [rng.randint(0, 1) for _ in range(8)]
-    bits = [rng.randint(0, 1) for _ in range(8 * words)]
+    bits = bits or [rng.randint(0, 1) for _ in range(8 * words)]
     y = channel(rng, bits, history, g1, g2, shifts, noise, kernel)
     llr = [0 if rng.random() < zero_llr else rng.randint(1, 31) for _ in bits]
     for w in range(words):
@@ -348,3 +348,30 @@ async def step_shift_range_ends(dut):
     moved = [max(abs(a - b) for a, b in zip(bench.reports[3 * n + 2][1], bench.reports[3 * n][1])) for n in range(4)]
     cocotb.log.info(f"largest move over a sector at SHIFT 11, 15, 10 and 0: {moved}")
     assert len(bench.reports) == 12 and moved[3] > moved[2] >= moved[0] >= moved[1]
+
+
+@cocotb.test()
+async def dense_data_at_the_clamp(dut):
+    """Alternating data, the densest run-1 pattern: SHIFT 11 settles, SHIFT 9 swings between the limits.
+
+    With g1, g2 = 265, 104 the kernel sum H is about 4.9, so the rise-minus-fall mode
+    needs 2^SHIFT above 32 H^2 (about 770) and the register's floor of 11 keeps it.
+    """
+    rng = random.Random(20)
+    bench = Bench(dut)
+    await bench.start()
+    g1, g2 = 265, 104
+    kernel = (0, 4, 0, 0)
+    shifts = [20, 0, 0, 0, -20, 0, 0, 0]
+    alternating = [index & 1 for index in range(8 * 200)]
+    finals = {}
+    for seq, shift in enumerate((11, 9)):
+        bench.set_bank(seq, make_bank(g1, g2, [0] * 8, en=1, shift=shift, kernel=kernel))
+        await bench.load_targets(seq)
+        await run_sector(bench, rng, seq, 200, g1, g2, shifts, load=True, seq=seq, snap_en=1, kernel=kernel,
+                         bits=alternating)
+        finals[shift] = [est for bank, est in bench.reports if bank == seq][-5:-1]
+    bench.compare()
+    cocotb.log.info(f"estimates of the last full windows: {finals}")
+    assert all(abs(est[0] - 20) <= 2 and abs(est[4] + 20) <= 2 for est in finals[11])
+    assert all(est[0] in (-128, 127) for est in finals[9]), "SHIFT 9 did not diverge on alternating data"
