@@ -350,9 +350,12 @@ leaves a single add in the recursion, and back-to-back window ends need no
 bypass. The reported estimates are held in their own register, because a load of
 the next bank changes the accumulators before that bank reports.
 
-We synthesized the loop alone at the slow corner: 34,540 cells, 4,752 um2 and
-4,533 registers. The layout estimate meets the 2,083 ps clock with 24 ps to
-spare, on the kernel products of stage 3.
+We synthesized the loop alone at the slow corner (``make synth`` with
+``SYNTH_TOP=swr_lts``): 44,730 cells, 6,329 um2 and 5,595 registers. The
+layout estimate meets the 2,083 ps clock with 10 ps to spare. With ideal clocks
+the class partial sums of stage 5 miss it by 65 ps and the window sums of
+stage 6 by about 50 ps. Both need a stage of their own, which would move every
+update one cycle later.
 
 The DDNP unit keeps the central difference for the shift part of its means.
 The kernel correction changes a mean by at most 0.04 target units at 0.15 T,
@@ -627,12 +630,7 @@ one slicer error there spreads through the decision feedback (g1 is about 1).
 Of 200 sectors at 18.5 dB, the tentative decisions missed the mark by more
 than two bits in 6 with no shift, 23 with +0.15 T and 22 with -0.15 T on
 class 0, and 28 with the several-class shifts. Sliced with the mark's own bits
-as the feedback, no sector had more than two errors. That search (each sample
-compared once with the four thresholds of the target, each candidate taking
-the comparison that its pattern bits select) is the fix, but it is not built
-yet, and the timing recovery chapter still specifies the search on the
-tentative decisions. Before it is built, its false early matches over a window
-that starts before the mark must be measured, because a candidate sliced with
-its own bits as feedback tends to confirm itself, and the feedback bits ahead
-of the mark must come from the measured preamble phase rather than be taken as
-0.
+as the feedback, no sector had more than two errors. The timing recovery
+chapter now specifies that search. In the top-level LTS runs it found the mark
+in every sector, where the search on tentative decisions had closed sectors
+with ``no_sync``.
