@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .fixed import CTL, STATUS, floor_shift, sat
+from .fixed import CTL, STATUS, floor_shift, sat, wrap
 
 LANES = 8
 PHASES = 64
@@ -167,6 +167,7 @@ class ItrParams:
     sync_len: int = 16
     sync_max_err: int = 0
     sync_window: int = 64
+    sync_target: tuple = (0, 0)
     data_bits: int = 128
 
     @classmethod
@@ -182,8 +183,18 @@ class ItrParams:
             sync_len=itr["sync_len"],
             sync_max_err=itr["sync_max_err"],
             sync_window=itr["sync_window"],
+            sync_target=tuple(wrap(int(g), 10) for g in bank["eq"]["tgt"]),
             data_bits=8 * bank["det"]["data_words"],
         )
+
+
+def sync_thresholds(pattern, g1, g2):
+    """Slicer threshold of each mark bit, in time order, fed back from the mark's own earlier bits.
+
+    Bits before the mark are 0, the end of the preamble.
+    """
+    earlier = [0, 0] + [int(bit) for bit in pattern]
+    return [g1 * (2 * earlier[i + 1] - 1) + g2 * (2 * earlier[i] - 1) for i in range(len(pattern))]
 
 
 @dataclass
@@ -275,7 +286,7 @@ class Itr:
                        "done": False}
         self.decided_bits = 0
         self.suspended = False
-        self.returned_bits = {}
+        self.returned_samples = {}
         self.returned_erased = {}
         self.returned_words = 0
         self.search_done = False
@@ -579,7 +590,7 @@ class Itr:
         first = 8 * self.returned_words
         self.returned_words += 1
         for lane in range(LANES):
-            self.returned_bits[first + lane] = (word["ahat"] >> lane) & 1
+            self.returned_samples[first + lane] = wrap(int(word["y"][lane]), 8)
             self.returned_erased[first + lane] = (ctl["erase"] >> lane) & 1
         self._search(cycle, first)
         if not ctl["erase"]:
@@ -590,14 +601,17 @@ class Itr:
             return
         params = self.params
         pattern = [(params.sync_pattern >> (params.sync_len - 1 - i)) & 1 for i in range(params.sync_len)]
+        thresholds = sync_thresholds(pattern, *params.sync_target)
         end = self.pb + params.sync_window - 1
         for k in range(first, first + LANES):
             if k < self.pb or k > end:
                 continue
             if k >= self.pb + params.sync_len - 1:
                 first_bit = k - params.sync_len + 1
-                window = [self.returned_bits.get(first_bit + i) for i in range(params.sync_len)]
+                window = [self.returned_samples.get(first_bit + i) for i in range(params.sync_len)]
                 erased = [self.returned_erased.get(first_bit + i, 0) for i in range(params.sync_len)]
+                if None not in window:
+                    window = [int(16 * y >= t) for y, t in zip(window, thresholds)]
                 misses = sum(a != b or e for a, b, e in zip(window, pattern, erased))
                 if None not in window and misses <= params.sync_max_err:
                     self.search_done = True

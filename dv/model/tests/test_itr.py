@@ -303,9 +303,10 @@ def test_no_load_without_gain():
 # SYNC, MARKERS AND CLOSE
 
 
-def returned_word(seq, bits, err=None):
+def returned_word(seq, bits, err=None, y=None):
+    """A returned word whose samples slice to its bits against a zero target."""
     value = {"ctl": ctl(seq=seq), "ahat": sum(b << i for i, b in enumerate(bits)),
-             "y": [0] * 8, "err": err or [0] * 8}
+             "y": y or [40 if b else -40 for b in bits], "err": err or [0] * 8}
     return value
 
 
@@ -327,6 +328,35 @@ def sector_bits(data_len=128, sync_at=192):
     sync = list(channel.sync_bits(0xE35A, 16))
     bits = [1, 1, 0, 0] * (sync_at // 4) + sync + [0] * (data_len + 64)
     return bits
+
+
+def test_sync_thresholds_follow_the_mark():
+    pattern = [1, 0, 1, 1]
+    assert itr.sync_thresholds(pattern, 200, 40) == [-240, 160, -160, 160]
+
+
+def test_sync_sliced_on_its_own_bits():
+    """Samples one LSB to the right side of the mark's own thresholds are all read as the mark.
+
+    The preamble's samples are written with a target of (1, 208/256, 48/256), and
+    the mark's samples are placed one LSB from the threshold that the mark's own
+    earlier bits set, so any other feedback would slice some of them wrongly.
+    """
+    g1, g2 = 208, 48
+    written = sector_bits()
+    sync_at, sync_len = 192, 16
+    pattern = written[sync_at:sync_at + sync_len]
+    thresholds = itr.sync_thresholds(pattern, g1, g2)
+    levels = [2 * int(b) - 1 for b in written]
+    samples = [(256 * levels[i] + g1 * levels[i - 1] + g2 * levels[i - 2]) // 16 if i >= 2 else 0
+               for i in range(len(written))]
+    for m, bit in enumerate(pattern):
+        samples[sync_at + m] = -(-thresholds[m] // 16) if bit else (thresholds[m] // 16) - 1
+    model = itr.Itr([dict(bank(tau=1.0), eq=dict(fixed.BANK.zero()["eq"], tgt=[g1, g2]))] * 3)
+    words = sample_words(np.zeros(8 * (len(written) // 8 + 4), dtype=int))
+    returned = [(17 + w, returned_word(0, [0] * 8, y=samples[8 * w:8 * w + 8])) for w in range(len(written) // 8)]
+    model.run(words, returned)
+    assert [(e["word"], e["lane"]) for e in model.sync_events] == [((sync_at + 16) >> 3, (sync_at + 16) & 7)]
 
 
 def test_sync_found_and_markers():

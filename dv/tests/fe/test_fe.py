@@ -314,10 +314,16 @@ def servo_check(banks, plan, record, context):
 
 
 def sync_build(wrong_bits):
+    """A programmed mark with wrong bits, each costing exactly one mismatch.
+
+    The mark is sliced with its own bits as the feedback, so a wrong bit can also
+    flip the bits after it. Bits 0, 15 and 12 of the default mark do not on this
+    channel and target, where every slice keeps at least 0.44 target units of margin.
+    """
     fir, target = TAPS
     programmed = channel.DEFAULT_SYNC
-    for bit in range(wrong_bits):
-        programmed ^= 1 << (2 + 3 * bit)
+    for bit in (0, 15, 12)[:wrong_bits]:
+        programmed ^= 1 << bit
     banks = [chain.make_bank(fir, target, data_words=16, sync_pattern=programmed, sync_max_err=2,
                              sync_window=24)] * 3
     readback, plan = make_sector(channel.ChannelConfig(snr_db=24.0, ppm=300.0, phase=0.1), 51, 128)
