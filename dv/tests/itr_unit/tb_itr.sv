@@ -12,6 +12,7 @@ module tb_itr
     input  logic [ $bits(swr_det_par_t)-1:0] det_par0,
     input  logic [ $bits(swr_det_par_t)-1:0] det_par1,
     input  logic [ $bits(swr_det_par_t)-1:0] det_par2,
+    input  logic [  $bits(swr_eq_par_t)-1:0] eq_par,
     output logic [  $bits(swr_z_word_t)-1:0] out_word,
     output logic [$bits(swr_sync_pos_t)-1:0] sync_pos,
     output logic                             sync_found,
@@ -33,6 +34,9 @@ module tb_itr
     banks[0].det = det_par0;
     banks[1].det = det_par1;
     banks[2].det = det_par2;
+    banks[0].eq = eq_par;
+    banks[1].eq = eq_par;
+    banks[2].eq = eq_par;
   end
 
   swr_itr u_dut (

@@ -11,6 +11,7 @@ from swr_model.fixed import CTL, FB_WORD, PKG, SYNC_POS, X_WORD, Z_WORD
 
 ITR_PAR = PKG["swr_itr_par_t"]
 DET_PAR = PKG["swr_det_par_t"]
+EQ_PAR = PKG["swr_eq_par_t"]
 SNAP_HDR = PKG["swr_snap_hdr_t"]
 ITR_SNAP = PKG["swr_itr_snap_t"]
 LANES = 8
@@ -46,6 +47,12 @@ def fb_word(ahat=0, y=None, err=None, **ctl):
                         err=[v & 0x1FF for v in err])
 
 
+def decided_word(bits, w, seq=SEQ):
+    """Returned word of bits 8w to 8w+7, with samples that a zero target slices to the same bits."""
+    lanes = bits[8 * w:8 * w + 8] if 8 * w + 7 < len(bits) else [0] * LANES
+    return fb_word(ahat=sum(b << lane for lane, b in enumerate(lanes)), y=[40 if b else -40 for b in lanes], seq=seq)
+
+
 def itr_par(tau=TAU_ONE, acq_kp=0, acq_ki=0, trk_kp=0, trk_ki=0, window=60000, max_err=0,
             pattern=SYNC_PATTERN, length=SYNC_LEN):
     return ITR_PAR.pack(tau=tau, acq_kp_shift=acq_kp, acq_ki_shift=acq_ki, trk_kp_shift=trk_kp,
@@ -58,6 +65,7 @@ async def reset(dut, par, data_words=16):
     dut.rst_n.value = 0
     dut.in_word.value = 0
     dut.fb_word.value = 0
+    dut.eq_par.value = 0
     for bank in range(3):
         getattr(dut, f"itr_par{bank}").value = par
         getattr(dut, f"det_par{bank}").value = DET_PAR.pack(data_words=data_words)
@@ -285,8 +293,7 @@ async def sync_case(dut, errors, max_err):
         if w < 0:
             fb = fb_word(sos=1, empty=1)
         else:
-            ahat = sum(bits[8 * w + lane] << lane for lane in range(LANES)) if 8 * w + 7 < len(bits) else 0
-            fb = fb_word(ahat=ahat)
+            fb = decided_word(bits, w)
         await run.step(x_word(smp), fb)
     await run.step(x_word(abort=1))
     await run.idle(16)
@@ -337,6 +344,64 @@ async def sync_one_error_too_many(dut):
     assert len(closes) == 1
     ctl = closes[0][1]
     assert ctl["empty"] == 1 and ctl["status"]["no_sync"] == 1 and ctl["status"]["abort_rg"] == 0
+
+
+async def sliced_mark_case(dut, g1, g2, wrong, max_err):
+    """The mark's samples sit one LSB from the thresholds its own bits set, on the wrong side at ``wrong``."""
+    await reset(dut, itr_par(max_err=max_err, window=120), data_words=16)
+    dut.eq_par.value = EQ_PAR.pack(tgt=[g1 & 0x3FF, g2 & 0x3FF])
+    await FallingEdge(dut.clk)
+    rng = random.Random(6)
+    run = Run(dut)
+    mark_end = 192 + 29
+    mark = [(SYNC_PATTERN >> (SYNC_LEN - 1 - i)) & 1 for i in range(SYNC_LEN)]
+    bits = [rng.randint(0, 1) for _ in range(400)]
+    bits[mark_end - SYNC_LEN - 1:mark_end - SYNC_LEN + 1] = [0, 0]
+    bits[mark_end - SYNC_LEN + 1:mark_end + 1] = mark
+    levels = [2 * b - 1 for b in bits]
+    samples = [max(-128, min(127, (256 * levels[i] + g1 * levels[i - 1] + g2 * levels[i - 2]) // 16))
+               for i in range(len(bits))]
+    earlier = [0, 0] + mark
+    for i, bit in enumerate(mark):
+        threshold = g1 * (2 * earlier[i + 1] - 1) + g2 * (2 * earlier[i] - 1)
+        above = -(-threshold // 16)
+        samples[mark_end - SYNC_LEN + 1 + i] = above if bit != (i in wrong) else above - 1
+    await run.step(x_word(sos=1, bank_load=1))
+    for n, smp in enumerate(random_words(rng, 110)):
+        w = n - 1
+        if w < 0:
+            fb = fb_word(sos=1, empty=1)
+        else:
+            lanes = samples[8 * w:8 * w + 8] if 8 * w + 7 < len(samples) else [0] * LANES
+            fb = fb_word(ahat=0, y=lanes)
+        await run.step(x_word(smp), fb)
+    await run.step(x_word(abort=1))
+    await run.idle(16)
+    return run, mark_end
+
+
+@cocotb.test()
+async def sync_sliced_with_the_target(dut):
+    """Mark samples one LSB inside their own thresholds are found, the decisions carried are ignored."""
+    run, mark_end = await sliced_mark_case(dut, 265, 104, wrong=(), max_err=0)
+    start = mark_end + 1
+    assert [(p["word"], p["lane"]) for _, p in run.syncs] == [(start >> 3, start & 7)], f"sync {run.syncs}"
+
+
+@cocotb.test()
+async def sync_sliced_errors_at_the_limit(dut):
+    """Two mark samples one LSB on the wrong side of their thresholds are found with sync_max_err 2."""
+    run, mark_end = await sliced_mark_case(dut, 208, -40, wrong=(3, 11), max_err=2)
+    start = mark_end + 1
+    assert [(p["word"], p["lane"]) for _, p in run.syncs] == [(start >> 3, start & 7)], f"sync {run.syncs}"
+
+
+@cocotb.test()
+async def sync_sliced_errors_beyond_the_limit(dut):
+    """The same two wrong samples with sync_max_err 1 close the sector with no_sync."""
+    run, _ = await sliced_mark_case(dut, 208, -40, wrong=(3, 11), max_err=1)
+    closes = [w for w in run.words if w[1]["close"]]
+    assert run.syncs == [] and closes and closes[0][1]["status"]["no_sync"] == 1, f"sync {run.syncs}"
 
 
 @cocotb.test()
@@ -712,10 +777,8 @@ async def sync_search_random(dut):
             w = n - 1
             if w < 0:
                 fb = fb_word(sos=1, empty=1, seq=seq)
-            elif 8 * w + 7 < len(bits):
-                fb = fb_word(ahat=sum(bits[8 * w + lane] << lane for lane in range(LANES)), seq=seq)
             else:
-                fb = fb_word(seq=seq)
+                fb = decided_word(bits, w, seq)
             await run.step(x_word(random_words(rng, 1)[0], seq=seq), fb)
         await run.step(x_word(abort=1, seq=seq))
         await run.idle(12)
@@ -767,8 +830,7 @@ async def servo_after_sync_and_saturation(dut):
     servo_sent = False
     for n in range(80):
         w = n - 1
-        fb = fb_word(sos=1, empty=1) if w < 0 else fb_word(
-            ahat=sum(bits[8 * w + lane] << lane for lane in range(LANES)) if 8 * w + 7 < len(bits) else 0)
+        fb = fb_word(sos=1, empty=1) if w < 0 else decided_word(bits, w)
         if run.syncs and not servo_sent:
             servo_sent = True
             model.push([0] * LANES)
