@@ -41,6 +41,40 @@ Testbenches
    * - ``regmap``
      - register header against the register map
      - every register's address, reset value and access type agree
+   * - ``top_accuracy``
+     - ``swr_top``
+     - BER of the plain Viterbi and of the DDNP configuration with the LTS loop
+       on, the first sector after a head switch from the head's snapshot, LLR
+       quality against the floating-point DDNP SOVA, a stall longer than the
+       buffer
+   * - ``top_lts``
+     - ``swr_top``
+     - LTS tracking over three 40,000-bit sectors with every loop on, on one
+       class, on several and with a common offset, under front-end drift, and
+       the sync mark at 0.15 T on every class
+   * - ``top_hazard``
+     - ``swr_top``
+     - a bank write and a commit in the first cycle after a drained bank turns
+       idle, a write one cycle early, save-buffer entries after read-gate gaps
+       of 0 to 24 cycles, all against the model
+   * - ``top_tad``
+     - ``swr_top`` with the defect detector
+     - 200 saturated samples in the data, a baseline jump, asperities in the
+       preamble and over the sync mark, a 2,000-bit 50 % dropout, ADC bubbles,
+       a reset inside an asperity, against the chain and detector models
+   * - ``top_monitor``
+     - ``swr_top`` with the monitor
+     - every monitor register against the model at two SNRs, across bank
+       switches, with the read set held while sectors close, for a no-sync
+       sector and with erased bits
+   * - ``top_reduced``
+     - ``swr_top`` without the optional units
+     - the ``top`` tests on the reduced build, its registers after reset, and
+       no erasure under an asperity and a dropout
+
+The designers' smoke suites ``tad_smoke``, ``top_mon`` and their reduced-build
+twins, and ``top_accuracy_reduced`` (the accuracy tests on the reduced build),
+also run in CI.
 
 Unit bring-up suites (``*_unit``) belong to the designers and are kept in CI.
 
@@ -65,6 +99,25 @@ Top-level cases
 * A stall longer than the buffer, with every sector appearing once and in order.
 * Record FIFO full while the data buffer has room.
 * Reset in mid-traffic, with an APB access in the first cycle after reset.
+* A sync position in the same cycle as the close word, and a close right after
+  a window with history samples but no data bits, followed with no gap by the
+  next sector (``det``).
+* A reload of a bank exactly when it may first be written after its last
+  close, with the sector's adaptation, its snapshot and the new load checked.
+* Every read-gate gap from 0 to 24 cycles, with each unit's save-buffer entry
+  against the model.
+* A gain step between the two acquisition blocks at +1,000 and -1,000 ppm.
+* The LTS step shift at and beyond both ends of its range, and alternating
+  data at the clamp (``cfg``, ``lts_unit``).
+* The deliberate test bug ``l001`` of ``mutants/llr_bugs.tsv`` (one loser per
+  state) fails the LLR quality test.
+
+The DDNP figures are measured at 18.834 dB, where the floating-point DDNP SOVA
+with every adaptation and the LTS loop on reads 9.81e-4 on the default channel.
+``dv/model/gen/ddnp_point.py`` found the point by bisection between 18.3 and
+19.5 dB, with two settling and five measured sectors per point, and its result
+is kept as constants. The settling rule and the LLR quality limit are in the
+DDNP and detector chapters of the specification.
 
 Cover points
 ------------
@@ -153,11 +206,15 @@ so the tests use 18.5 dB. The acquisition figure is measured there with
      - +1,000 ppm
      - -1,000 ppm
    * - floating-point model, 150 sectors
-     - 0.038 T
-     - 0.040 T
+     - 0.046 T
+     - 0.047 T
    * - RTL through the front-end chain, 16 sectors (``make test SUITE=fe``)
-     - 0.033 T
-     - 0.038 T
+     - 0.039 T
+     - 0.034 T
+   * - the same with a gain step of 0.8 (+1,000 ppm) and 1.2 (-1,000 ppm)
+       between the blocks
+     - 0.045 T
+     - 0.039 T
 
 An earlier acquisition with 32-bit blocks 60 bits apart on the interpolated
 samples read 0.10 T at 18.5 dB, because its frequency estimate had an RMS error

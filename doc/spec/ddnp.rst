@@ -590,3 +590,13 @@ The layout estimate meets the 2,083 ps clock with 10 ps to spare. The tightest
 paths are the tap products from the request port and the product with ``ivar``,
 so the request must leave a register in the detector with little logic after
 it.
+
+Settling
+--------
+
+A head's bank may start from a neutral table (predictors and residual means
+zero, ``ivar`` 8, ``lvar`` 55) with every adaptation on and the LTS loop on
+from zero estimates. The accuracy figure then holds from the third 40,960-bit
+sector of that head on, so two sectors may pass before the measured ones. The
+first sector after a head or zone switch meets it with no settling, when its
+bank holds the DDNP entries and LTS estimates of that head's last save buffer.

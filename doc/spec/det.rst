@@ -478,3 +478,17 @@ overflows, and that every launched window issues its last step within 18 cycles.
 The depth covers more than two full turns of the slots. The stalls make a window
 outlive four item gaps, so the scheduler does have to wait for busy slots, and a
 scheduler that ignores the busy flag fails the check at step 20.
+
+Soft-output quality
+-------------------
+
+The LLRs are compared with a floating-point SOVA of the same algorithm on the
+same sectors, quantized to the same grid. At and above each magnitude 1, 4, 8,
+16 and 31, the RTL may have 1.3 times the floating-point detector's errors,
+plus three standard deviations of that count, plus three. An error of large
+magnitude misleads the LDPC decoder more than one near zero, so the accuracy
+allowance applies at every magnitude. The mutual information between the
+written bits and the LLRs may fall short of the floating-point detector's by
+what that detector loses between the SNR of its 1e-3 BER and the SNR where its
+BER is 1.3e-3 (0.00135 bits per bit at the DDNP operating point), so the soft
+output gives away no more SNR than the hard decisions may.

@@ -7,24 +7,30 @@ AXI4-Stream. Per-head, per-zone parameter banks switch between sectors without
 losing a sample.
 
 ```
-        +----------- swr_cfg (APB4, 3 banks, 2 save buffers, commit, irq) -----------+
-        |  bank view                       snapshots, status, open-sector counts      |
-        v                                                                             |
-ADC -> swr_fe -> swr_itr -> swr_eq ------------------> swr_det -----------------> swr_out -> AXI4-Stream
-         ^          ^  |       |  y, a_hat, error     (framer, scheduler,        |   |
-         |          |  +-------|-- data start ------>  6 SOVA engines, merge)    |   +-> sector done, status
-         +----------+----------+                        |  ^         | decisions
-                                                        |  | metrics v
-                                                     swr_ddnp <--- swr_lts
+          +----------- swr_cfg (APB4, 3 banks, 2 save buffers, commit, irq) -----------+
+          |  bank view                       snapshots, status, open-sector counts      |
+          v                                                                             |
+ADC -+-> swr_fe -> swr_itr -> swr_eq ------------------> swr_det -----------------> swr_out -> AXI4-Stream
+     |     ^        ^  |       |  y, a_hat, error     (framer, scheduler,        |   |
+     |     |        |  +-------|-- data start ------>  6 SOVA engines, merge)    |   +-> sector done, status
+     |     +--------+----------+                        |  ^         | decisions
+     |                                                  |  | metrics v
+     +-> [swr_tad] erasures to swr_fe                swr_ddnp <--- swr_lts
+                                                        [swr_mon] equalizer error, reliabilities
 ```
+
+Units in brackets are optional at build time.
 
 ## Features
 
 - Front end with baseline restore, quadratic MR-asymmetry correction and a
-  digital gain loop.
+  digital gain loop. Gain and baseline adapt in the preamble and, with their
+  own per-bank steps, on the quiet bits of the data.
 - Interpolated timing recovery with eight 6-tap, 64-phase interpolators, a
   second-order Mueller-Muller loop, zero-phase start and two-block feed-forward
-  frequency acquisition on the 192-bit preamble, and sync-mark detection that
+  frequency acquisition on the 192-bit preamble, normalized so that a gain
+  change between the blocks is not taken as a frequency error. Sync-mark
+  detection slices each mark bit with the mark's own bits as feedback and
   tolerates a programmed number of bit errors.
 - 10-tap, 8-parallel FIR with 10-bit coefficients, LMS toward a 3-tap monic GPR
   target and a decision-feedback slicer for the loops.
@@ -32,13 +38,21 @@ ADC -> swr_fe -> swr_itr -> swr_eq ------------------> swr_det -----------------
   tail, two interleaved windows per engine and modulo path metrics. Decision rows
   keep two losers per state.
 - DDNP branch metrics from 2-tap noise predictors, means, inverse variance and
-  log-variance per 5-bit pattern, one table copy per bank.
+  log-variance per 5-bit pattern, one table copy per bank, adapted from the
+  detector's decisions.
 - LTS loop estimating transition shift for 8 classes (polarity and preceding run
-  of 1, 2, 3 or 4 and more).
+  of 1, 2, 3 or 4 and more) with a per-bank calibrated shift kernel and a
+  clamped step.
 - APB4 registers with three banks (idle, complete, active, draining), commit at
-  sector starts, two save buffers and interrupts.
+  sector starts, two save buffers and interrupts. A bank stays draining until
+  every unit that acts on its state has passed its last close.
 - Output buffer for two sectors of 40,960 bits, sector records, status-only
   beats and overflow reporting.
+- Optional thermal-asperity and media-defect detector (`swr_tad`), which marks
+  samples as erased and reports events per sector, and optional per-sector SNR
+  and margin monitor (`swr_mon`). The top's `SWR_TAD_EN` and `SWR_MON_EN` select
+  them. The default build has both, and `rtl/swr_reduced.f` builds the block
+  without them.
 
 The specification starts at `doc/specification.rst`, and the ports and registers
 are in `doc/interface.rst`. The register header is `sw/swr_regs.h`.
@@ -64,85 +78,107 @@ Which tool runs each step, and the tool versions, are in `tools/README.rst`.
 ## Measured results
 
 Each figure was measured on main by the make target named beside it. The SNR
-is the one at which the floating-point model's detector BER is 1e-3 on the
-default synthetic channel (18.5 dB, see the test plan).
+of the plain Viterbi figures is the one at which the floating-point model's
+Euclidean detector reads a BER of 1e-3 on the default synthetic channel
+(18.5 dB), and that of the DDNP figures the one at which the floating-point
+DDNP SOVA, adapting by the same rules with the LTS loop running, reads 1e-3
+(18.834 dB). The test plan gives both searches.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER, five sectors on one bank, plain Viterbi configuration, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 1.13 x (BER 1.13e-3, floating-point 0.99e-3 on the same sectors) | `make test SUITE=top_accuracy` |
-| BER, every sector the first after a bank switch, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 0.95 x (BER 0.95e-3) | `make test SUITE=top_accuracy` |
-| ADC-to-LLR latency over every bit of a 40,960-bit sector | at most 320 cycles | 304 cycles | `make test SUITE=top` |
-| acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm | below 0.05 T | 0.033 T / 0.038 T | `make test SUITE=fe` |
-| LTS tracking after three 40,000-bit sectors, worst class | within 0.02 T | 0.031 T to 0.045 T (missed) | `make test SUITE=top_lts` |
-| full-size synthesis at 2,083 ps, slow corner | no negative slack | -131 ps by the layout estimate (missed) | `make synth` |
-| cells and area of the default build | | 963,421 cells, 175,020 um2 | `make synth` |
+| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x the floating-point BER | PLAIN_RATIO | `make test SUITE=top_accuracy` |
+| BER, DDNP adaptation and LTS loop on, two settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.01 x (1.011e-3; on the same sectors the floating-point DDNP SOVA reads 8.50e-4 and the floating-point plain Viterbi detector 5.27e-4) | `make test SUITE=top_accuracy` |
+| BER, DDNP and LTS on, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.13 x (1.133e-3) | `make test SUITE=top_accuracy` |
+| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.00135 | 0.00106, no error at \|LLR\| of 8 or more | `make test SUITE=top_accuracy` |
+| ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 304 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
+| acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.039 T / 0.034 T | `make test SUITE=fe` |
+| the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.045 T / 0.039 T | `make test SUITE=fe` |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.027 T, 0.0195 T, 0.034 T, 0.018 T (two cases missed) | `make test SUITE=top_lts` |
+| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | -199 ps / -397 ps (missed) | `make synth` |
+| cells, area and memory macros of the default build | | 1,109,582 cells, 198,071 um2, 67 macros | `make synth` |
 
-On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
-landed mutants) took about 5 minutes and ended with 355 passed, 0 failed, with
-the four LTS figure tests reported as known failures.
+The synthesis figures are from the run before the LTS redesign merged. Unit
+runs after it gave swr_fe +131 ps and swr_lts -65 ps with ideal clocks
+(`make synth SYNTH_TOP=swr_lts`).
+
+CI_LINE
 
 ## Known issues
 
-- LTS tracking misses its target. After three 40,000-bit sectors the worst
-  class is 0.031 T to 0.045 T from the injected shift, against 0.02 T
-  (`top_lts`, four tests listed in `dv/tests/known_failures.txt`). Two attempts
-  were made. The second moved the gain and baseline loops onto the preamble,
-  which took the figure from 0.066 T to 0.113 T down to these values. What is
-  left is shared with the LMS (classes of run 4 and longer) and with the
-  baseline (rising against falling run-2 and run-3 classes).
-- Some sectors of the LTS runs at 18.5 dB with 0.15 T of shift close with
-  `no_sync`, and the cause is not known.
-- The gain and baseline loops adapt on preamble words only. Amplitude or offset
-  drift inside a sector's data is not followed, and the state carries from
-  sector to sector of a bank.
-- Full-size synthesis misses 480 MHz by 131 ps on the layout estimate (ideal
-  clocks -320 ps). Two attempts were made, and the best whole-design figure was
-  -48 ps. The paths left are the detector's branch-metric request into the DDNP
-  lanes and the acquisition's block-B products. `doc/synthesis.rst` lists them.
-- Four of the 30 deliberate test bugs in `mutants/table.tsv` survive: m008
-  (equalizer), m022 (timing recovery), m031 (DDNP) and m032 (detector). Each
-  looks unobservable at its unit's ports under the stream rules, but no
-  equivalence proof has finished for them, and the table allows two waived
-  rows (m027 holds one). Until they are settled, the mutant rows of those four
-  units run only by hand, and `make mutants` in CI runs the rows of the LTS
-  loop, registers and output (the front end drew no row).
-- `make coverage` is not part of CI. Its run over every suite takes about 20
-  minutes, and on a loaded machine the top-level suite's coverage build did not
-  finish inside the runner's 15-minute build limit. The other suites gave 97.2 %
-  line and 98.1 % branch coverage of the RTL. `swr_top.sv` was not reached, and
-  `swr_itr.sv`, which only connects its parts, has no coverage points and needs
-  an exclusion with its reason.
-- When the next sector starts within about 20 cycles of a close (a short
-  read-gate gap), the front end's and timing recovery's save-buffer entries for
-  the closing sector can hold the next sector's loop state, because both take
-  their snapshot when the close comes back or leaves after that sector's
-  start.
-- Reloading a bank while a sector on it is still in the detector overwrites
-  that sector's DDNP adaptation. The tests keep 330 cycles between a close and
-  a reload of its bank.
-- The LTS loop diverges with a step shift of 6 or less (estimates run to the
-  limit). The LTS chapter does not yet state the stable range.
-- Acquisition assumes a constant preamble amplitude between its two phase
-  blocks. A gain loop still moving in the preamble scales the frequency
-  estimate by the same factor.
-- Two detector corner cases are untested: a sync position in the same cycle as
-  the close word, and the cycle of a close after a window that has history
-  samples but no data bits.
-- `make elab` passes but lists 13 warnings for review: six reads that can pass
-  the end of an array (the detector's framer, merge and scheduler, and timing
-  recovery's sequencer, each indexed by a tag or slot number that stays in range
-  in operation) and seven places where an unknown value could pass into
-  two-state logic (front end and timing recovery). Simulation and a netlist can
-  differ there, so they must be closed before an equivalence check.
-- The accuracy figure is measured with the plain Viterbi configuration (DDNP
-  predictors zero, unit variance, ideal means). Accuracy with the DDNP
-  adaptation running is checked bit-exact in the detector testbench but not
-  measured against the BER target at the top level.
-- Layout, equivalence of a routed netlist and the gate-level test
-  (`make pnr`) are not set up.
-- The thermal-asperity and media-defect detector (`swr_tad`) and the SNR and
-  margin monitor (`swr_mon`) are specified but not built. Both builds drive no
-  erasure flags and read the monitor registers as zero, so the two shipped
-  builds differ only in their version register.
-- The output buffer maps onto 451 of the smallest single-port macros, which
-  will be hard to place.
+- LTS tracking misses its target after two attempts. With every loop on, the
+  RTL ends 0.027 T (one run-1 class) and 0.034 T (several classes) from the
+  injected shift after three 40,000-bit sectors, and the floating-point chain
+  misses the several-class case at 0.023 T. In floating point the loops'
+  tentative decisions and the timing loop's phase wander bias the common shift
+  of the two run-1 classes. In RTL both run-4+ classes also read about
+  0.027 T late with no shift injected, and the cause is not found. The LTS
+  chapter holds the study (`make lts-study`), and `dv/tests/known_failures.txt`
+  lists the two tests.
+- Under the drift the front-end chapter states, the RTL drift test fails (gain
+  3.3 % and 8.3 % off, baseline 0.033 A, class 4 at 0.065 T), and in floating
+  point the worst class reaches 0.020 T to 0.025 T
+  (`top_lts`: `test_lts_with_front_end_drift`, a known failure).
+- Open findings of the review of the LTS redesign (L2, L6 to L14 in the review
+  table): the study uses the written bits, preamble-flagged words adapt at the
+  preamble steps until the sync decision, dense data holds gain and baseline,
+  the data steps are not clamped, the sync slicer uses the bank's target and
+  assumes the preamble ends in two 0 bits, false early sync matches are not
+  measured, the kernel calibration is not specified, and the bit-slip rate is
+  not measured.
+- The DDNP detector gains nothing over plain Viterbi. On the default channel
+  the floating-point DDNP SOVA with every adaptation on reads about twice the
+  plain Viterbi BER (9.8e-4 against 4.5e-4 at 18.834 dB). The pattern means
+  cannot model the equalizer's leftover intersymbol interference, the adapted
+  target already takes the predictors' gain, and one variance update a word is
+  too noisy. The DDNP chapter gives the study (`dv/model/gen/ddnp_study.py`)
+  and the proposed change, which is not built.
+- The default channel's 0.02 T of jitter is too small for the data-dependent
+  variances to matter (variance ratio 1.16), so the DDNP accuracy figure is
+  not measured on a channel where they do. About 0.08 T would be needed.
+- 480 MHz is missed: -199 ps by the layout estimate, -397 ps with ideal clocks
+  in the DDNP lane's first stage, which needs one more branch-metric cycle to
+  close. Other paths left with ideal clocks: the framer's slot-buffer writes
+  (-211 ps), the equalizer's LMS gradient and FIR products (-195 and -134 ps),
+  the LTS loop's stages 5 and 6 (-65 ps), the acquisition (-226 ps) and the DDNP
+  adaptation and builder (about -200 ps). The report lists only the twenty
+  worst endpoint groups.
+- Mutant m008 (equalizer) survives: the reset value of the hold register's
+  flush flag cannot be seen at the unit's ports, and its equivalence job has
+  not finished, so the equalizer's rows run only by hand. Mutants m031 and m032
+  are caught only by white-box checker assertions.
+- `make coverage` is not part of CI, and `make pnr` (layout, equivalence of the
+  routed netlist and the gate-level test) is not set up.
+- The monitor's histogram sees the reliabilities after the LLR shift and the
+  saturation at 31, because the decision memory holds scaled differences, so
+  it is the histogram before scaling only at an LLR shift of 0. Its error sums
+  start at the sync decision, about 100 bits into the data.
+- The defect detector flags at most two cycles (16 samples) ahead of an event,
+  flags a defect 5 to 20 words after it begins, and finds a baseline jump only
+  from about 24 ADC codes. Its margin against false defects on clean sectors
+  is thin (0.605 of the envelope against a threshold of 0.625). A preamble
+  asperity over acquisition block B skips the feed-forward load, and such a
+  sector may close with `no_sync`. The model does not cut a record at a done
+  that comes before read gate falls, and no test reaches the record's `LOST`
+  bit.
+- DDNP adaptation and the LTS loop holding over erased samples are not tested
+  at the top level, and the acquisition figure is measured on the front-end
+  chain only, not at the top of either build.
+- The acquisition's margin is thin at -1,000 ppm (0.049 T over 300 sectors of
+  the reference). A gain change inside block B's last two words is not
+  removed, amplitude ratios outside 0.5 to 2 are clipped, and a bank's tau must
+  be settled five cycles before its first word reaches timing recovery.
+- The chain model's decision stream is exact only for noiseless sectors with
+  the error loops off where the LTS loop runs, so the DDNP and LTS save-buffer
+  entries are checked at the top level only in that case.
+- The LLR quality test does not catch a detector that drops only the newer
+  loser (the bit-exact detector tests do).
+- The detector framer assumes the cycle after a close that came with the sync
+  position brings neither a close nor a sync position, and a register-file
+  read of the address being written is undefined. Checker assertions enforce
+  both. The bank-retirement proof is bounded (depth 20).
+- With the sliced sync search, one wrong mark bit can cost up to three
+  mismatches against the tolerated count. Kernel tap 0 shares byte 0 of its
+  bank word with the LTS step shift, so firmware must read, modify and write
+  that word.
+- `split_tests` starts every test of a suite at once whatever `-j` says, and
+  `top_accuracy_reduced` records its figures under the default build's names.
