@@ -64,6 +64,11 @@ Ports
      - out
      - ``swr_ddnp_snap_t``
      - the table written, valid with the header
+   * - ``ddnp_cfg_done``
+     - out
+     - ``swr_close_t``
+     - a close has passed the adaptation, with its bank, for the register
+       block's open-sector count (see the register chapter)
 
 The request must come straight from a register in the detector, because the lane
 uses it in the cycle it arrives. The metric set is defined only in the cycle 5

@@ -115,6 +115,11 @@ Ports
      - out
      - ``swr_lts_snap_t``
      - the estimates written, valid with the header
+   * - ``lts_cfg_done``
+     - out
+     - ``swr_close_t``
+     - a close has passed the loop, with its bank, for the register block's
+       open-sector count (see the register chapter)
 
 Formats
 -------
