@@ -45,7 +45,7 @@ def adapting_bank(data_words):
     bank = topenv.frozen_bank(test_top.FIR, test_top.TARGET, head=head, zone=zone, data_words=data_words,
                               llr_shift=1, lts_est=[3, 253, 0, 2, 3, 253, 1, 255])
     bank["ddnp"]["ctl"].update(mean_en=1, pred_en=1, var_en=1, mean_shift=0, var_shift=2)
-    bank["lts"].update(en=1, shift=8)
+    bank["lts"].update(en=1, shift=11)
     return bank
 
 
