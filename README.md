@@ -86,14 +86,14 @@ DDNP SOVA, adapting by the same rules with the LTS loop running, reads 1e-3
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x the floating-point BER | PLAIN_RATIO | `make test SUITE=top_accuracy` |
-| BER, DDNP adaptation and LTS loop on, two settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.01 x (1.011e-3; on the same sectors the floating-point DDNP SOVA reads 8.50e-4 and the floating-point plain Viterbi detector 5.27e-4) | `make test SUITE=top_accuracy` |
-| BER, DDNP and LTS on, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.13 x (1.133e-3) | `make test SUITE=top_accuracy` |
-| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.00135 | 0.00106, no error at \|LLR\| of 8 or more | `make test SUITE=top_accuracy` |
+| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 1.07 x (BER 1.07e-3, floating-point 1.04e-3 on the same sectors); every sector the first after a switch 0.94 x | `make test SUITE=top_accuracy` |
+| BER, DDNP adaptation and LTS loop on, two settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.14 x (1.14e-3; on the same sectors the floating-point DDNP SOVA reads 9.13e-4 and the floating-point plain Viterbi detector 4.49e-4) | `make test SUITE=top_accuracy` |
+| BER, DDNP and LTS on, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.13 x (1.13e-3; floating-point DDNP 9.42e-4, plain Viterbi 6.10e-4 on the same sectors) | `make test SUITE=top_accuracy` |
+| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.00135 | 0.00097, one error at \|LLR\| of 8 or more (three allowed) | `make test SUITE=top_accuracy` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 304 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
 | acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.039 T / 0.034 T | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.045 T / 0.039 T | `make test SUITE=fe` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.027 T, 0.0195 T, 0.034 T, 0.018 T (two cases missed) | `make test SUITE=top_lts` |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.027 T, 0.0195 T, 0.034 T, 0.022 T (three cases missed) | `make test SUITE=top_lts` |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | -199 ps / -397 ps (missed) | `make synth` |
 | cells, area and memory macros of the default build | | 1,109,582 cells, 198,071 um2, 67 macros | `make synth` |
 
@@ -106,14 +106,15 @@ CI_LINE
 ## Known issues
 
 - LTS tracking misses its target after two attempts. With every loop on, the
-  RTL ends 0.027 T (one run-1 class) and 0.034 T (several classes) from the
-  injected shift after three 40,000-bit sectors, and the floating-point chain
+  RTL ends 0.027 T (one run-1 class), 0.034 T (several classes) and 0.022 T
+  (common offset) from the injected shift after three 40,000-bit sectors, and
+  the floating-point chain
   misses the several-class case at 0.023 T. In floating point the loops'
   tentative decisions and the timing loop's phase wander bias the common shift
   of the two run-1 classes. In RTL both run-4+ classes also read about
   0.027 T late with no shift injected, and the cause is not found. The LTS
   chapter holds the study (`make lts-study`), and `dv/tests/known_failures.txt`
-  lists the two tests.
+  lists the three tests.
 - Under the drift the front-end chapter states, the RTL drift test fails (gain
   3.3 % and 8.3 % off, baseline 0.033 A, class 4 at 0.065 T), and in floating
   point the worst class reaches 0.020 T to 0.025 T
