@@ -143,10 +143,17 @@ CI_LINE
   the LTS loop's stages 5 and 6 (-65 ps), the acquisition (-226 ps) and the DDNP
   adaptation and builder (about -200 ps). The report lists only the twenty
   worst endpoint groups.
-- Mutant m008 (equalizer) survives: the reset value of the hold register's
-  flush flag cannot be seen at the unit's ports, and its equivalence job has
-  not finished, so the equalizer's rows run only by hand. Mutants m031 and m032
-  are caught only by white-box checker assertions.
+- Three of the deliberate test bugs in `mutants/table.tsv` survive, each a
+  reset value that no port can see: m008 (the equalizer's hold flag), m035 (the
+  defect detector's open flag) and m039 (an acquisition correlator's clear
+  flag). Their equivalence jobs have not finished or not proved them, and the
+  table allows one more waiver (m027 holds the other), so the rows of the
+  equalizer, the defect detector and timing recovery run only by hand. CI runs
+  the rows of the front end, LTS loop, registers, output, DDNP unit, detector
+  and monitor. Mutants m031 and m032 are caught only by white-box checker
+  assertions. Rows m003, m012, m022 and m024 left the table because their
+  lines are gone (the LTS split and an elaboration fix), and four rows were
+  drawn in their place.
 - `make coverage` is not part of CI, and `make pnr` (layout, equivalence of the
   routed netlist and the gate-level test) is not set up.
 - The monitor's histogram sees the reliabilities after the LLR shift and the
