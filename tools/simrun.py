@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -26,6 +27,8 @@ COMPILE_JOBS = 4
 DEFAULT_TIMEOUT_S = 300
 BUILD_TIMEOUT_S = 900
 SIMULATORS = ("poppy", "verilator")
+# Simulator processes at once, over every suite and split test. Set from -j.
+RUN_SLOTS = threading.BoundedSemaphore(1)
 
 
 class SuiteError(Exception):
@@ -316,9 +319,10 @@ def run_once(command, run_dir, env, timeout_s):
     """Run the simulator once in run_dir and read its results file."""
     part = {"status": "error", "passed": 0, "failed": 0, "tests": [], "problems": []}
     log = run_dir / "sim.log"
-    started = time.monotonic()
-    code, timed_out = run_logged(command, run_dir, env, log, timeout_s)
-    part["seconds"] = time.monotonic() - started
+    with RUN_SLOTS:
+        started = time.monotonic()
+        code, timed_out = run_logged(command, run_dir, env, log, timeout_s)
+        part["seconds"] = time.monotonic() - started
     if timed_out:
         part["status"] = "timeout"
         part["problems"].append(f"timeout after {timeout_s} s, see {log}")
@@ -385,8 +389,9 @@ def main():
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
     build_root = (args.build or root / "build").resolve()
-    global COMPILE_JOBS
+    global COMPILE_JOBS, RUN_SLOTS
     COMPILE_JOBS = max(1, min(4, (os.cpu_count() or 1) // max(1, args.jobs)))
+    RUN_SLOTS = threading.BoundedSemaphore(max(1, args.jobs))
     names = args.suites or list_suites(root)
     if not names:
         print("error: no suites found", file=sys.stderr)
