@@ -188,5 +188,5 @@ CI_LINE
   mismatches against the tolerated count. Kernel tap 0 shares byte 0 of its
   bank word with the LTS step shift, so firmware must read, modify and write
   that word.
-- `split_tests` starts every test of a suite at once whatever `-j` says, and
-  `top_accuracy_reduced` records its figures under the default build's names.
+- `top_accuracy_reduced` records its figures under the default build's names,
+  so whichever accuracy suite runs last holds them in `build/results/top.json`.
