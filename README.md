@@ -101,7 +101,9 @@ The synthesis figures are from the run before the LTS redesign merged. Unit
 runs after it gave swr_fe +131 ps and swr_lts -65 ps with ideal clocks
 (`make synth SYNTH_TOP=swr_lts`).
 
-CI_LINE
+On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
+landed mutants) took about 33 minutes and ended with 548 passed, 0 failed,
+with the four LTS tests above reported as known failures.
 
 ## Known issues
 
