@@ -103,12 +103,8 @@ module swr_mon_err
     if (!rst_n) begin
       mark_e2 <= '0;
     end else begin
-      mark_e2.valid <= mark_e1.valid;
-      if (mark_e1.valid) begin
-        mark_e2.sos   <= mark_e1.sos;
-        mark_e2.close <= mark_e1.close;
-        mark_e2.seq   <= mark_e1.seq;
-      end
+      if (mark_e1.valid) mark_e2 <= mark_e1;
+      else mark_e2.valid <= 1'b0;
     end
   end
 
@@ -131,12 +127,8 @@ module swr_mon_err
     if (!rst_n) begin
       mark_e3 <= '0;
     end else begin
-      mark_e3.valid <= mark_e2.valid;
-      if (mark_e2.valid) begin
-        mark_e3.sos   <= mark_e2.sos;
-        mark_e3.close <= mark_e2.close;
-        mark_e3.seq   <= mark_e2.seq;
-      end
+      if (mark_e2.valid) mark_e3 <= mark_e2;
+      else mark_e3.valid <= 1'b0;
     end
   end
 
@@ -159,12 +151,8 @@ module swr_mon_err
     if (!rst_n) begin
       mark_e4 <= '0;
     end else begin
-      mark_e4.valid <= mark_e3.valid;
-      if (mark_e3.valid) begin
-        mark_e4.sos   <= mark_e3.sos;
-        mark_e4.close <= mark_e3.close;
-        mark_e4.seq   <= mark_e3.seq;
-      end
+      if (mark_e3.valid) mark_e4 <= mark_e3;
+      else mark_e4.valid <= 1'b0;
     end
   end
 
