@@ -10,6 +10,9 @@ RUN_MAX = 15
 COUNT_MAX = 255
 WORDS_MAX = 65535
 BEFORE_MAX = 2
+COMPLETE_DELAY = 4       # cycles from the in-sector flag clearing to complete counts
+SHOW_DELAY = 5           # a done in cycle D shows the words w with t(w) + SHOW_DELAY <= D
+STORE_RECORDS = 8
 
 
 # PARAMETERS
@@ -96,6 +99,20 @@ class SectorRecord:
     def report(self):
         return {"valid": 1, "seq": self.seq, "ta": min(self.ta_events, COUNT_MAX),
                 "md": min(self.md_events, COUNT_MAX), "words": self.flagged_words}
+
+    def running(self, done_cycle):
+        """Counts of the words that a done in ``done_cycle`` sees, each event with the word it begins on."""
+        ta = md = words = 0
+        previous = None
+        for test in self.words:
+            if test.cycle + SHOW_DELAY > done_cycle:
+                break
+            ta += test.asperity and not (previous and previous.asperity)
+            md += test.defect and not (previous and previous.defect)
+            words += test.number in self.flagged
+            previous = test
+        return {"valid": 1, "seq": self.seq, "ta": min(ta, COUNT_MAX), "md": min(md, COUNT_MAX),
+                "words": min(words, WORDS_MAX)}
 
 
 # DETECTOR
@@ -205,6 +222,50 @@ class Tad:
 
     def event_cycles(self):
         return sorted(cycle for sector in self.sectors for cycle in sector.event_cycles)
+
+    def records(self, dones):
+        """The record shown after each done, with ``lost``, for dones given as (cycle, seq) in sector order.
+
+        Complete counts wait for their done in a store of STORE_RECORDS. A sector with no flagged word, or whose
+        done came before its counts were complete, takes no place in it, and one that completes while it is full
+        is dropped. From the drop until the dropped sector's done, a done that finds no counts shows zeros with
+        ``lost`` set. A completion in the cycle of a done is taken first.
+        """
+        pending = list(self.sectors)
+        owners = []
+        for cycle, seq in dones:
+            index = next((i for i, sector in enumerate(pending) if sector.seq == seq), None)
+            assert index is not None, f"done of sector {seq} in cycle {cycle} matches no sector"
+            owners.append(pending.pop(index))
+        events = [(sector.end_cycle + COMPLETE_DELAY, 0, id(sector), sector) for sector in self.sectors
+                  if sector.end_cycle is not None]
+        events += [(cycle, 1, index, owner) for index, ((cycle, _), owner) in enumerate(zip(dones, owners))]
+        events.sort(key=lambda event: event[:3])
+
+        stored, shown, dropped = [], [None] * len(dones), None
+        finished = set()
+        for cycle, kind, index, sector in events:
+            if kind == 0:
+                if id(sector) in finished or not sector.flagged:
+                    continue
+                if len(stored) == STORE_RECORDS:
+                    dropped = sector
+                else:
+                    stored.append(sector)
+                continue
+            finished.add(id(sector))
+            complete = sector.end_cycle is not None and sector.end_cycle + COMPLETE_DELAY <= cycle
+            if any(record is sector for record in stored):
+                stored = [record for record in stored if record is not sector]
+                record = dict(sector.report(), lost=0)
+            elif not complete:
+                record = dict(sector.running(cycle), lost=0)
+            else:
+                record = dict(valid=1, seq=sector.seq, ta=0, md=0, words=0, lost=int(dropped is not None))
+                if sector is dropped:
+                    dropped = None
+            shown[index] = record
+        return shown
 
 
 def erase_rows(banks, rows):

@@ -241,3 +241,62 @@ def test_envelope_starts_at_the_first_word_and_rises_at_md_shift():
     model.run(rows)
     tests = model.sectors[0].words
     assert [t.envelope for t in tests[:5]] == [1024, 1024, 1536, 1792, 1920]
+
+
+# RECORD STORE
+
+
+def short_sectors(flags, first_seq=0):
+    """Sectors of four words, the second of them saturated where ``flags`` is set, each after one idle cycle."""
+    rows = []
+    for index, flag in enumerate(flags):
+        words = signal(4, seed=20 + index)
+        if flag:
+            words[1] = 31
+        rows += rows_of(words, seq=first_seq + index, lead=1 if index else 2, gap=0, bank_load=int(index == 0))
+    return rows + [dict(valid=0, adc=[0] * 8, rg=0, sg=0)]
+
+
+def test_store_drops_the_ninth_flagged_sector():
+    flags = [1] * 6 + [0] + [1] * 3
+    model = tad.Tad(banks(sat_count=8))
+    model.run(short_sectors(flags))
+    last_end = model.sectors[-1].end_cycle
+    dones = [(last_end + 100 + index, index) for index in range(10)]
+    records = model.records(dones)
+
+    # six flagged, one clean and two flagged fill the store, so the tenth sector is dropped
+    assert [(r["ta"], r["words"], r["lost"]) for r in records[:6]] == [(1, 2, 0)] * 6
+    assert records[6] == dict(valid=1, seq=6, ta=0, md=0, words=0, lost=1)
+    assert [(r["ta"], r["words"], r["lost"]) for r in records[7:9]] == [(1, 2, 0)] * 2
+    assert records[9] == dict(valid=1, seq=9, ta=0, md=0, words=0, lost=1)
+
+
+def test_store_takes_records_again_after_the_dropped_done():
+    model = tad.Tad(banks(sat_count=8))
+    idle = [dict(valid=0, adc=[0] * 8, rg=0, sg=0) for _ in range(40)]
+    model.run(short_sectors([1] * 9) + idle + short_sectors([0, 1], first_seq=9))
+    ends = [sector.end_cycle for sector in model.sectors]
+
+    # the dones of the first nine come before the last two sectors end
+    dones = [(ends[8] + 10 + index, index) for index in range(9)]
+    assert dones[-1][0] < ends[9] + tad.COMPLETE_DELAY
+    dones += [(ends[10] + 50, 9), (ends[10] + 60, 10)]
+    records = model.records(dones)
+    assert records[8]["lost"] and not records[7]["lost"]
+    assert records[9] == dict(valid=1, seq=9, ta=0, md=0, words=0, lost=0)
+    assert records[10] == dict(valid=1, seq=10, ta=1, md=0, words=2, lost=0)
+
+
+def test_done_before_read_gate_falls_takes_running_counts():
+    words = signal(40, seed=13)
+    words[5] = 31
+    words[30] = 31
+    rows = rows_of(words)
+    model = tad.Tad(banks(sat_count=8))
+    model.run(rows)
+    sector = model.sectors[0]
+    cut = sector.words[20].cycle + tad.SHOW_DELAY
+    assert model.records([(cut, 0)]) == [dict(valid=1, seq=0, ta=1, md=0, words=2, lost=0)]
+    assert model.records([(sector.words[30].cycle + tad.SHOW_DELAY, 0)])[0]["ta"] == 2
+    assert model.records([(sector.end_cycle + 20, 0)]) == [dict(model.reports()[0], lost=0)]
