@@ -1,9 +1,10 @@
+import copy
 import sys
 from pathlib import Path
 
 import numpy as np
 import cocotb
-from cocotb.triggers import Event
+from cocotb.triggers import Event, FallingEdge, ReadOnly, ReadWrite
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
@@ -11,14 +12,19 @@ import results  # noqa: E402
 import test_top  # noqa: E402
 import topenv  # noqa: E402
 from topenv import STATUS, SectorPlan, make_bank, model_rows, port_sectors, sector_bits  # noqa: E402
-from swr_model import chain, channel  # noqa: E402
-from swr_model.fixed import PKG  # noqa: E402
+from swr_model import chain, channel, ddnp, tad  # noqa: E402
+from swr_model.fixed import PKG, wrap  # noqa: E402
 
 IRQ_ENABLE = 0x0024
 TAD_SECTOR = 0x0084
 TAD_WORDS = 0x0088
 IRQ_SECTOR_ERR = 1 << 1
 IRQ_TAD_EVENT = 1 << 9
+
+TAD_LOST = 1 << 25
+SAVE_WORDS = 74
+SAVE_DDNP = 8           # first word of the DDNP block in a save buffer
+SAVE_LTS = 72
 
 SECTOR_BITS = 4096
 SNR_DB = 22.0
@@ -132,6 +138,7 @@ def assert_same_outside_span(beats, reference, want, defect_start, what):
 
 def tad_register_words(report):
     sector = report["ta"] | report["md"] << 8 | report["seq"] << 16 | report["valid"] << 24
+    sector |= report.get("lost", 0) << 25
     return sector, report["words"]
 
 
@@ -440,4 +447,334 @@ async def test_reset_inside_asperity(dut):
     assert record == tad_register_words(expected.tad.reports()[0]) == (1 << 24, 0), f"record {record}"
     assert not await env.read(topenv.IRQ_STATUS) & IRQ_TAD_EVENT
     test_top.assert_decodes(port[0], after.readback.data_bits, "sector after the reset")
+    await test_top.finish(env)
+
+
+# ADAPTATION OVER ERASED BITS
+
+
+def adapting_bank(head, zone, words, var_en=0, lts_en=1):
+    """Error loops frozen, DDNP means and predictors adapting at every word, and the LTS loop on."""
+    bank = topenv.frozen_bank(test_top.FIR, test_top.TARGET, head=head, zone=zone, data_words=words, llr_shift=1,
+                              lts_est=[3, 253, 0, 2, 3, 253, 1, 255])
+    bank["ddnp"]["ctl"].update(mean_en=1, pred_en=1, var_en=var_en, mean_shift=0, var_shift=0)
+    bank["lts"].update(en=lts_en, shift=11)
+    bank["tad"].update(TAD_FIELDS)
+    return bank
+
+
+def noiseless_written(seed, bits=SECTOR_BITS, data=None):
+    return channel.readback(data, test_top.noiseless(0.05), np.random.default_rng(seed), data_len=bits)
+
+
+def runs_at_most(rng, count, longest):
+    """Random bits with no run longer than ``longest``."""
+    bits = rng.integers(0, 2, count).astype(np.int8)
+    run = 1
+    for index in range(1, count):
+        run = run + 1 if bits[index] == bits[index - 1] else 1
+        if run > longest:
+            bits[index] ^= 1
+            run = 1
+    return bits
+
+
+async def read_snapshot(env, buffer, seq, limit=200):
+    """A whole save buffer once it holds ``seq`` complete, read again if SEQCNT moved."""
+    base = topenv.SAVE_BASE[buffer]
+    for _ in range(limit):
+        count = await env.read(base)
+        sector = await env.read(base + 4)
+        if count and count % 2 == 0 and sector & 0xFF == seq:
+            words = [count, sector] + [await env.read(base + 4 * offset) for offset in range(2, SAVE_WORDS)]
+            if await env.read(base) == count:
+                return words
+        await env.cycles(4)
+    raise AssertionError(f"watchdog: save buffer {buffer} never held sector {seq} complete")
+
+
+def saved_entries(words):
+    table = words_value(words[SAVE_DDNP:SAVE_LTS])
+    return [ddnp.ENTRY.unpack(word) for word in PKG["swr_ddnp_snap_t"].unpack(table)["table_bits"]]
+
+
+def saved_estimates(words):
+    return [wrap(v, 8) for v in PKG["swr_lts_snap_t"].unpack(words_value(words[SAVE_LTS:SAVE_WORDS]))["est"]]
+
+
+def adapted_on_erasures(expected, banks):
+    """DDNP table and LTS estimates of a design that took erased bits as decided, from the same decision stream.
+
+    Each erased bit gets an LLR of 1 with the sign of its hard bit, so neither loop skips it.
+    """
+    decisions = copy.deepcopy(expected.decisions)
+    for word in decisions:
+        erase = int(word.get("erase", 0))
+        for lane in range(8):
+            if erase >> lane & 1:
+                word["llr"][lane] = 1 if word["hard"][lane] else -1
+    copies, loop = chain.decision_stream(banks, expected.eq, decisions)
+    return ({seq: entries for seq, _, entries in copies.snaps},
+            {seq: [wrap(v, 8) for v in est] for seq, _, est in loop.snaps})
+
+
+def same_decisions(beats, want, what):
+    """The model's adaptation is exact only where its detector, which keeps the loaded table, decides as the design.
+
+    Both loops read the hard bits and whether each LLR is zero, so those must agree.
+    """
+    hard, llr = sector_bits(beats)
+    model_hard, model_llr = np.array(want.hard), np.array(want.llr)
+    assert len(hard) == len(model_hard), f"{what}: {len(hard)} bits on the port, model {len(model_hard)}"
+    differ = np.flatnonzero((hard != model_hard) | ((llr == 0) != (model_llr == 0)))
+    assert not len(differ), f"{what}: {len(differ)} bits whose hard bit or zero LLR differs from the model's " \
+                            f"detector, first at data bit {differ[0]}, so the model's adapted state does not apply"
+
+
+def patterns_at(hard):
+    """Pattern b[k-4..k] of every bit k, newest bit in bit 0; bits below 4 get -1."""
+    hard = np.asarray(hard, np.int64)
+    patterns = np.full(len(hard), -1)
+    patterns[4:] = 0
+    for age in range(5):
+        patterns[4:] |= hard[4 - age:len(hard) - age] << age
+    return patterns
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_adaptation_holds_over_saturation(dut):
+    """200 saturated samples at data bit 1,500 and 60 at bits 600, 2,400 and 3,200 of a noiseless sector, with the DDNP
+    means and predictors and the LTS loop adapting: the saved table and estimates equal the model's, which skips
+    every erased bit, and differ from adapting on them.
+
+    The decided bits of an erased stretch carry no transitions, so the LTS loop sees only the stretches' edges, and
+    the three shorter stretches are there to make its hold visible."""
+    env = await started(dut, 308)
+    bank = adapting_bank(*BANK_IDS[0], SECTOR_BITS // 8)
+    banks = [bank, copy.deepcopy(bank), copy.deepcopy(bank)]
+    await env.commit(0, bank)
+
+    clean = noiseless_written(380)
+    hit = saturated(copy_of(clean), clean.data.start + 1500, 200)
+    for first_bit in (600, 2400, 3200):
+        saturated(hit, clean.data.start + first_bit, 60)
+    records = await run_sectors(env, [plan_on(0, hit, gap=8)])
+    saved = await read_snapshot(env, 0, 0)
+
+    # the model's decision stream carries no DDNP or LTS feedback into the beats, so only the bits are compared
+    decisions = starts((0,))
+    expected = chain.run_with_tad(banks, model_rows(env.driven, decisions))
+    port, partial = port_sectors(env.beats)
+    assert len(port) == 1 and not partial, f"{len(port)} sectors on the port"
+    assert port[0][-1].status == STATUS["erasures"], f"status {port[0][-1].status:#x}"
+    assert_records(records, expected, env.dones)
+    want = expected.sectors[0]
+    erased = np.array(want.erase, bool)
+    _, llr = sector_bits(port[0])
+    assert erased.any() and not np.any(llr[erased]), "no bit erased, or an erased bit with a nonzero LLR"
+    hard, _ = sector_bits(port[0])
+    outside = ~recovery_mask(want.erase)[:SECTOR_BITS]
+    wrong = np.flatnonzero((hard[:SECTOR_BITS] != clean.data_bits) & outside)
+    assert not len(wrong), f"{len(wrong)} bits outside the spans decided wrong, first at data bit {wrong[0]}"
+    same_decisions(port[0], want, "asperity sector")
+
+    held_table = expected.snapshots["ddnp"][0]["entries"]
+    held_est = [wrap(v, 8) for v in expected.snapshots["lts"][0]["est"]]
+    adapted_table, adapted_est = adapted_on_erasures(expected, banks)
+    seen_table, seen_est = saved_entries(saved), saved_estimates(saved)
+    assert saved[1] == 0, f"save buffer 0 holds SECTOR {saved[1]:#x}"
+    assert held_table != ddnp.bank_entries(bank), "the model's table did not adapt"
+
+    # patterns that adapting on the erased bits would have moved
+    visible = [p for p in range(ddnp.PATTERNS) if adapted_table[0][p] != held_table[p]]
+    assert visible, "adapting on the erased bits moves no DDNP entry in the model, so the hold is not visible"
+    problems = []
+    wrong = [p for p in range(ddnp.PATTERNS) if seen_table[p] != held_table[p]]
+    for p in wrong:
+        kind = "as if adapted on erased bits" if seen_table[p] == adapted_table[0][p] else "neither"
+        problems.append(f"DDNP pattern {p}: saved {seen_table[p]}, model {held_table[p]} ({kind})")
+    if seen_est != held_est:
+        kind = "as if adapted on erased bits" if seen_est == adapted_est[0] else "neither"
+        problems.append(f"LTS estimates: saved {seen_est}, model {held_est} ({kind})")
+    dut._log.info(f"{int(erased.sum())} bits erased; adapting on them would move DDNP patterns {visible} and "
+                  f"give LTS estimates {adapted_est[0]} instead of {held_est}")
+    assert adapted_est[0] != held_est, "adapting on the erased bits leaves the model's LTS estimates as they are"
+    assert not problems, "\n".join(problems)
+    await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_ddnp_entries_hold_over_dropout(dut):
+    """Amplitude halved for 2,000 bits of a noiseless sector whose data has no run over four bits, with means,
+    predictors and variances adapting: every entry of a pattern that the decisions show only next to a zero LLR
+    keeps its loaded value, and at least one such pattern is decided inside the erased span."""
+    env = await started(dut, 309)
+    bank = adapting_bank(*BANK_IDS[0], SECTOR_BITS // 8, var_en=1, lts_en=0)
+    banks = [bank, copy.deepcopy(bank), copy.deepcopy(bank)]
+    await env.commit(0, bank)
+
+    data = runs_at_most(np.random.default_rng(390), SECTOR_BITS, 4)
+    clean = noiseless_written(391, data=data)
+    hit = faded(copy_of(clean), clean.data.start + 1000, 2000)
+    await run_sectors(env, [plan_on(0, hit, gap=8)])
+    saved = await read_snapshot(env, 0, 0)
+
+    expected = chain.run_with_tad(banks, model_rows(env.driven, starts((0,))))
+    port, partial = port_sectors(env.beats)
+    assert len(port) == 1 and not partial, f"{len(port)} sectors on the port"
+    assert port[0][-1].status == STATUS["erasures"], f"status {port[0][-1].status:#x}"
+    assert expected.tad.reports()[0]["md"] >= 1, f"the model found no defect in {expected.tad.reports()[0]}"
+    hard, llr = sector_bits(port[0])
+    erased = np.array(expected.sectors[0].erase, bool)
+    assert erased.any() and not np.any(llr[erased]), "no bit erased, or an erased bit with a nonzero LLR"
+
+    # a bit adapts its pattern only when the LLRs of bits k, k-1 and k-2 are all nonzero
+    patterns = patterns_at(hard)
+    nonzero = llr != 0
+    usable = np.zeros(len(hard), bool)
+    usable[4:] = nonzero[4:] & nonzero[3:-1] & nonzero[2:-2]
+    adapted = set(int(p) for p in patterns[usable])
+    held = sorted(set(range(ddnp.PATTERNS)) - adapted)
+
+    # the bit of each word that every rule adapts, lane w mod 8 of word w
+    bit = np.arange(len(hard))
+    skipped = ~usable & (patterns >= 0) & (bit % 8 == (bit // 8) % 8)
+    exposed = sorted(set(int(p) for p in patterns[skipped]) & set(held))
+    assert exposed, f"no pattern is decided only next to a zero LLR (held {held}), so the check would be empty"
+
+    loaded = ddnp.bank_entries(bank)
+    seen = saved_entries(saved)
+    moved = [p for p in held if seen[p] != loaded[p]]
+    changed = [p for p in sorted(adapted) if seen[p] != loaded[p]]
+    dut._log.info(f"{int(erased.sum())} bits erased; patterns decided only next to a zero LLR {held}, "
+                  f"of them at adapted positions {exposed}; {len(changed)} other patterns adapted")
+    assert changed, "no entry adapted in the sector"
+    assert not moved, "entries of patterns decided only next to a zero LLR moved: " + \
+                      "; ".join(f"pattern {p} saved {seen[p]}, loaded {loaded[p]}" for p in moved)
+    await test_top.finish(env)
+
+
+# RECORD STORE OVERFLOW
+
+
+async def edge(env):
+    """The falling edge after the environment has sampled and driven it."""
+    await FallingEdge(env.dut.clk)
+    await ReadWrite()
+    return env.cycle
+
+
+async def read_now(env, address):
+    """APB read whose setup phase is the current cycle, so its first access cycle is the next.
+
+    Returns in the cycle after the read completes, in which the next setup may be driven.
+    """
+    dut = env.dut
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = address
+    await edge(env)
+    dut.penable.value = 1
+    await edge(env)
+    await ReadOnly()
+    ready, data = int(dut.pready.value), int(dut.prdata.value)
+    await edge(env)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    assert ready, f"read of {address:#06x} not ready in its second access cycle"
+    return data
+
+
+async def records_at_dones(env, wanted, limit=3000):
+    """TAD_SECTOR of each wanted sector, read with its first access cycle in the cycle after that sector's done.
+
+    Each read takes three cycles, so wanted sectors are three or more sequence numbers apart.
+    """
+    seen, counted = {}, len(env.dones)
+    now = await edge(env)
+    for _ in range(limit):
+        fresh, counted = env.dones[counted:], len(env.dones)
+        done = [seq for cycle, _, seq in fresh if cycle == now and seq in wanted]
+        if done:
+            seen[done[0]] = await read_now(env, TAD_SECTOR)
+            if len(seen) == len(wanted):
+                return seen
+            now = env.cycle
+        else:
+            now = await edge(env)
+    raise AssertionError(f"watchdog: TAD_SECTOR read after the dones of {sorted(seen)} only, of {sorted(wanted)} "
+                         f"(dones {[(seq, cycle) for cycle, _, seq in env.dones]})")
+
+
+def cycle_of_row(env):
+    """Offset from an index of env.driven to the cycle in which that row was driven."""
+    cycle, tag, word = env.adc_cycles[0]
+    index = next(i for i, row in enumerate(env.driven) if row.get("tag") == tag and row.get("word") == word)
+    return cycle - index
+
+
+def short_start(seed, flagged, words=3, lead=0):
+    """A sector whose read gate falls after its first ADC words, which are saturated when ``flagged`` is set."""
+    readback = written(seed, bits=128)
+    if flagged:
+        readback.adc[:8 * words] = 31
+    return plan_on(0, readback, lead=lead, gap=2, drop_at=words)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_record_lost_when_store_full(dut):
+    """A sector with data and an asperity, then nine sectors of three words each, all but one saturated, that end
+    before its done: the ninth sector with flagged words finds the store full, its done and that of the clean
+    sector before it show LOST with zero counts, and a later sector is recorded again."""
+    env = await started(dut, 310)
+    banks = tad_banks(words=64)
+    await env.commit(0, banks[0])
+
+    first = written(400, bits=512)
+    saturated(first, first.data.start + 200, 40)
+    plans = [plan_on(0, first, gap=2)]
+    plans += [short_start(401 + index, flagged=index != 6) for index in range(1, 10)]
+    wanted = {0, 3, 6, 9}
+    env.drained.clear()
+    env.rows.extend(test_top.rows_of(plans))
+    burst = await records_at_dones(env, wanted)
+    await env.wait_dones(len(plans))
+    last = await read_tad_record(env)
+
+    later = [short_start(411, flagged=True), short_start(412, flagged=False, lead=2)]
+    after = []
+    for plan in later:
+        count = len(env.dones)
+        await env.send(test_top.rows_of([plan]))
+        await env.wait_dones(count + 1, limit=3000)
+        after.append(await read_tad_record(env))
+    await env.wait_beats_for(len(plans) + len(later), limit=3000)
+    await env.cycles(20)
+
+    expected, port = assert_tad_chain(env, banks, starts([0] * (len(plans) + len(later))))
+    statuses = [status for _, status, _ in env.dones]
+    assert statuses == [STATUS["erasures"]] + [STATUS["abort_rg"]] * 11, f"statuses {[hex(s) for s in statuses]}"
+    assert [seq for _, _, seq in env.dones] == list(range(12))
+    # the detector sees a row in the cycle after it is driven
+    offset = cycle_of_row(env) + 1
+    dones = [(cycle - offset, seq) for cycle, _, seq in env.dones]
+    closes = [word["cycle"] for word in expected.decisions if word["ctl"]["close"]]
+    assert [cycle for cycle, _ in dones] == [cycle + 1 for cycle in closes], \
+        f"dones {dones} do not follow the model's closes {closes} by one cycle, so the cycles do not line up"
+    complete = [sector.end_cycle + tad.COMPLETE_DELAY for sector in expected.tad.sectors]
+    near = [(done, seq) for done, seq in dones if any(abs(done - cycle) <= 2 for cycle in complete)]
+    assert not near, f"dones {near} within two cycles of a sector's complete counts, too close to call"
+    want = [tad_register_words(record) for record in expected.tad.records(dones)]
+    assert want[9][0] & TAD_LOST and want[6][0] & TAD_LOST, "the stimulus did not overflow the store"
+
+    problems = [f"sector {seq}: TAD_SECTOR {burst[seq]:#010x}, expected {want[seq][0]:#010x}"
+                for seq in sorted(wanted) if burst[seq] != want[seq][0]]
+    for seq, record in ((9, last), (10, after[0]), (11, after[1])):
+        if record != want[seq]:
+            problems.append(f"sector {seq}: TAD_SECTOR {record[0]:#010x} TAD_WORDS {record[1]}, expected "
+                            f"{want[seq][0]:#010x} {want[seq][1]}")
+    dut._log.info(f"dones {[cycle for cycle, _ in dones]}, counts complete {complete}, TAD_SECTOR read after the "
+                  f"dones of {', '.join(f'{seq}: {value:#010x}' for seq, value in sorted(burst.items()))}")
+    assert not problems, "\n".join(problems)
     await test_top.finish(env)
