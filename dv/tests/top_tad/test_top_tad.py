@@ -179,10 +179,32 @@ async def run_sectors(env, plans, limit=6000):
     return at_done, polled
 
 
-def assert_records(records, expected, dones):
+def cycle_of_row(env):
+    """Offset from an index of env.driven to the cycle in which that row was driven."""
+    cycle, tag, word = env.adc_cycles[0]
+    index = next(i for i, row in enumerate(env.driven) if row.get("tag") == tag and row.get("word") == word)
+    return cycle - index
+
+
+def model_dones(env, expected):
+    """The sector dones as (cycle, seq) in the model's cycles, which count the rows as the detector sees them.
+
+    A row is seen in the cycle after it is driven. The dones must follow the model's closes by one cycle, which
+    checks the alignment that the record of a done depends on.
+    """
+    offset = cycle_of_row(env) + 1
+    dones = [(cycle - offset, seq) for cycle, _, seq in env.dones]
+    closes = [word["cycle"] for word in expected.decisions if word["ctl"]["close"]]
+    assert [cycle for cycle, _ in dones] == [cycle + 1 for cycle in closes], \
+        f"dones {dones} do not follow the model's closes {closes} by one cycle, so the cycles do not line up"
+    return dones
+
+
+def assert_records(env, records, expected):
     """Every sector's record against the model, then the record that TAD_SECTOR holds when each done is seen."""
     at_done, polled = records
-    want = {report["seq"]: tad_register_words(report) for report in expected.tad.reports()}
+    shown = expected.tad.records(model_dones(env, expected))
+    want = {record["seq"]: tad_register_words(record) for record in shown}
     final = polled.pop("final")
     assert final == want[max(want)], f"last record {final}, model {want[max(want)]}"
     missed = {seq: want[seq] for seq in want if seq not in polled}
@@ -192,7 +214,7 @@ def assert_records(records, expected, dones):
 
     # the chapter has the record in place when the sector's done is seen
     late = [(seq, hex(seen[0]), seen[1], hex(want[seq][0]), want[seq][1])
-            for (_, _, seq), seen in zip(dones, at_done) if seen != want[seq]]
+            for (_, _, seq), seen in zip(env.dones, at_done) if seen != want[seq]]
     assert not late, f"sector done seen before its record (seq, TAD_SECTOR, TAD_WORDS, model's two): {late}"
 
 
@@ -257,7 +279,7 @@ async def test_saturation_200_samples_in_data(dut):
     statuses = [beats[-1].status for beats in port]
     assert statuses == [0, STATUS["erasures"], 0], f"statuses {[hex(s) for s in statuses]}"
     assert [status for _, status, _ in env.dones] == statuses
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     assert expected.tad.reports()[1]["ta"] == 1, "the model found no single asperity event"
 
     inside = assert_same_outside_span(port[1], port[0], expected.sectors[1], None, "asperity sector")
@@ -298,7 +320,7 @@ async def test_baseline_jump_in_data(dut):
     records = await run_sectors(env, plans)
 
     expected, port = assert_tad_chain(env, banks, starts((0, 1, 2)))
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     report = expected.tad.reports()[1]
     assert report["ta"] >= 1 and any(w.jump for w in expected.tad.sectors[1].words), f"no jump hit in {report}"
     assert [beats[-1].status for beats in port] == [0, STATUS["erasures"], 0]
@@ -323,7 +345,7 @@ async def test_asperity_in_preamble(dut):
     records = await run_sectors(env, plans)
 
     expected, port = assert_tad_chain(env, banks, starts((0, 1)))
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     assert expected.tad.reports()[0]["ta"] == 1, "the model found no asperity in the preamble"
     assert [beats[-1].status for beats in port] == [0, 0], \
         f"statuses {[hex(beats[-1].status) for beats in port]}, a preamble erasure erases no data bit"
@@ -346,12 +368,39 @@ async def test_asperity_over_sync_mark(dut):
     records = await run_sectors(env, plans)
 
     expected, port = assert_tad_chain(env, banks, starts((0, 1)))
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     assert len(port[0]) == 1 and port[0][0].data == 0, f"sector over the sync mark carried {len(port[0])} beats"
     assert port[0][-1].status == STATUS["no_sync"], f"status {port[0][-1].status:#x}"
     assert port[1][-1].status == 0
     test_top.assert_decodes(port[1], plans[1].readback.data_bits, "sector after it")
     assert await env.read(topenv.CNT_NO_SYNC) == 1
+    await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_record_cut_at_early_done(dut):
+    """Nine sectors with an asperity over the sync mark close with no_sync while read gate stays high, and a second
+    asperity after each done is flagged but counted in no record. A sector with an asperity in its data follows,
+    and its record still finds a place in the store."""
+    env = await started(dut, 311)
+    banks = tad_banks(words=128)
+    await env.commit(0, banks[0])
+
+    plans = []
+    for index in range(9):
+        hit = saturated(written(440 + index, bits=1024), 192 - 20, 60)
+        saturated(hit, 192 + 16 + 700, 60)
+        plans.append(plan_on(0, hit, lead=2, gap=8))
+    plans.append(plan_on(0, saturated(written(449, bits=1024), 192 + 16 + 500, 60), lead=2))
+    records = await run_sectors(env, plans)
+
+    expected, port = assert_tad_chain(env, banks, starts([0] * len(plans)))
+    statuses = [status for _, status, _ in env.dones]
+    assert statuses == [STATUS["no_sync"]] * 9 + [STATUS["erasures"]], f"statuses {[hex(s) for s in statuses]}"
+    shown = expected.tad.records(model_dones(env, expected))
+    cut = [(record["ta"], report["ta"]) for record, report in zip(shown, expected.tad.reports())]
+    assert cut == [(1, 2)] * 9 + [(1, 1)], f"events in the record and in the sector {cut}"
+    assert_records(env, records, expected)
     await test_top.finish(env)
 
 
@@ -372,7 +421,7 @@ async def test_dropout_2000_bits_half_amplitude(dut):
     records = await run_sectors(env, plans)
 
     expected, port = assert_tad_chain(env, banks, starts((0, 1, 2)))
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     report = expected.tad.reports()[1]
     assert report["md"] >= 1 and report["ta"] == 0, f"model report {report}"
     assert [beats[-1].status for beats in port] == [0, STATUS["erasures"], 0]
@@ -403,7 +452,7 @@ async def test_saturation_with_adc_bubbles(dut):
     assert [beats[-1].status for beats in port] == [STATUS["erasures"], 0]
     test_top.assert_decodes(port[1], plans[1].readback.data_bits, "sector after the asperity")
     results.cover_detector("adc_bubble")
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     await test_top.finish(env)
 
 
@@ -567,7 +616,7 @@ async def test_adaptation_holds_over_saturation(dut):
     port, partial = port_sectors(env.beats)
     assert len(port) == 1 and not partial, f"{len(port)} sectors on the port"
     assert port[0][-1].status == STATUS["erasures"], f"status {port[0][-1].status:#x}"
-    assert_records(records, expected, env.dones)
+    assert_records(env, records, expected)
     want = expected.sectors[0]
     erased = np.array(want.erase, bool)
     _, llr = sector_bits(port[0])
@@ -707,13 +756,6 @@ async def records_at_dones(env, wanted, limit=3000):
                          f"(dones {[(seq, cycle) for cycle, _, seq in env.dones]})")
 
 
-def cycle_of_row(env):
-    """Offset from an index of env.driven to the cycle in which that row was driven."""
-    cycle, tag, word = env.adc_cycles[0]
-    index = next(i for i, row in enumerate(env.driven) if row.get("tag") == tag and row.get("word") == word)
-    return cycle - index
-
-
 def short_start(seed, flagged, words=3, lead=0):
     """A sector whose read gate falls after its first ADC words, which are saturated when ``flagged`` is set."""
     readback = written(seed, bits=128)
@@ -756,12 +798,7 @@ async def test_record_lost_when_store_full(dut):
     statuses = [status for _, status, _ in env.dones]
     assert statuses == [STATUS["erasures"]] + [STATUS["abort_rg"]] * 11, f"statuses {[hex(s) for s in statuses]}"
     assert [seq for _, _, seq in env.dones] == list(range(12))
-    # the detector sees a row in the cycle after it is driven
-    offset = cycle_of_row(env) + 1
-    dones = [(cycle - offset, seq) for cycle, _, seq in env.dones]
-    closes = [word["cycle"] for word in expected.decisions if word["ctl"]["close"]]
-    assert [cycle for cycle, _ in dones] == [cycle + 1 for cycle in closes], \
-        f"dones {dones} do not follow the model's closes {closes} by one cycle, so the cycles do not line up"
+    dones = model_dones(env, expected)
     complete = [sector.end_cycle + tad.COMPLETE_DELAY for sector in expected.tad.sectors]
     near = [(done, seq) for done, seq in dones if any(abs(done - cycle) <= 2 for cycle in complete)]
     assert not near, f"dones {near} within two cycles of a sector's complete counts, too close to call"
