@@ -551,20 +551,35 @@ def saved_estimates(words):
     return [wrap(v, 8) for v in PKG["swr_lts_snap_t"].unpack(words_value(words[SAVE_LTS:SAVE_WORDS]))["est"]]
 
 
-def adapted_on_erasures(expected, banks):
-    """DDNP table and LTS estimates of a design that took erased bits as decided, from the same decision stream.
+def adapted_state(expected, banks, decisions, seq=0):
+    """DDNP table and LTS estimates that the model's loops give for a sector from a stream of decision words."""
+    copies, loop = chain.decision_stream(banks, expected.eq, decisions)
+    table = {number: entries for number, _, entries in copies.snaps}[seq]
+    estimates = {number: [wrap(v, 8) for v in est] for number, _, est in loop.snaps}[seq]
+    return table, estimates
 
-    Each erased bit gets an LLR of 1 with the sign of its hard bit, so neither loop skips it.
-    """
-    decisions = copy.deepcopy(expected.decisions)
+
+def erasures_taken(decisions):
+    """The decision words of a design that took erased bits as decided: each gets an LLR of 1 with its bit's sign."""
+    decisions = copy.deepcopy(decisions)
     for word in decisions:
         erase = int(word.get("erase", 0))
         for lane in range(8):
             if erase >> lane & 1:
                 word["llr"][lane] = 1 if word["hard"][lane] else -1
-    copies, loop = chain.decision_stream(banks, expected.eq, decisions)
-    return ({seq: entries for seq, _, entries in copies.snaps},
-            {seq: [wrap(v, 8) for v in est] for seq, _, est in loop.snaps})
+    return decisions
+
+
+def port_decisions(expected, beats, seq=0):
+    """The model's decision words with the hard bits and LLRs of a sector replaced by those on the port."""
+    hard, llr = sector_bits(beats)
+    decisions = copy.deepcopy(expected.decisions)
+    words = [word for word in decisions if word["ctl"]["seq"] == seq and not word["ctl"]["empty"]]
+    assert len(words) * 8 == len(hard), f"{len(hard)} bits on the port, {len(words)} decision words in the model"
+    for index, word in enumerate(words):
+        word["hard"] = [int(bit) for bit in hard[8 * index:8 * index + 8]]
+        word["llr"] = [int(value) for value in llr[8 * index:8 * index + 8]]
+    return decisions
 
 
 def same_decisions(beats, want, what):
@@ -588,6 +603,28 @@ def patterns_at(hard):
     for age in range(5):
         patterns[4:] |= hard[4 - age:len(hard) - age] << age
     return patterns
+
+
+def compare_held(saved, expected, banks, decisions):
+    """Saved DDNP table and LTS estimates against the model's loops run on ``decisions``; also the patterns and
+    estimates that adapting on the erased bits would have changed."""
+    held_table, held_est = adapted_state(expected, banks, decisions)
+    adapted_table, adapted_est = adapted_state(expected, banks, erasures_taken(decisions))
+    seen_table, seen_est = saved_entries(saved), saved_estimates(saved)
+    assert saved[1] & 0xFF == 0, f"save buffer holds SECTOR {saved[1]:#x}"
+    assert held_table != ddnp.bank_entries(banks[0]), "the model's table did not adapt"
+
+    visible = [p for p in range(ddnp.PATTERNS) if adapted_table[p] != held_table[p]]
+    assert visible, "adapting on the erased bits moves no DDNP entry in the model, so the hold is not visible"
+    problems = []
+    for p in range(ddnp.PATTERNS):
+        if seen_table[p] != held_table[p]:
+            kind = "as if adapted on erased bits" if seen_table[p] == adapted_table[p] else "neither"
+            problems.append(f"DDNP pattern {p}: saved {seen_table[p]}, model {held_table[p]} ({kind})")
+    if seen_est != held_est:
+        kind = "as if adapted on erased bits" if seen_est == adapted_est else "neither"
+        problems.append(f"LTS estimates: saved {seen_est}, model {held_est} ({kind})")
+    return problems, visible, held_est, adapted_est
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -627,27 +664,48 @@ async def test_adaptation_holds_over_saturation(dut):
     assert not len(wrong), f"{len(wrong)} bits outside the spans decided wrong, first at data bit {wrong[0]}"
     same_decisions(port[0], want, "asperity sector")
 
-    held_table = expected.snapshots["ddnp"][0]["entries"]
-    held_est = [wrap(v, 8) for v in expected.snapshots["lts"][0]["est"]]
-    adapted_table, adapted_est = adapted_on_erasures(expected, banks)
-    seen_table, seen_est = saved_entries(saved), saved_estimates(saved)
-    assert saved[1] == 0, f"save buffer 0 holds SECTOR {saved[1]:#x}"
-    assert held_table != ddnp.bank_entries(bank), "the model's table did not adapt"
-
-    # patterns that adapting on the erased bits would have moved
-    visible = [p for p in range(ddnp.PATTERNS) if adapted_table[0][p] != held_table[p]]
-    assert visible, "adapting on the erased bits moves no DDNP entry in the model, so the hold is not visible"
-    problems = []
-    wrong = [p for p in range(ddnp.PATTERNS) if seen_table[p] != held_table[p]]
-    for p in wrong:
-        kind = "as if adapted on erased bits" if seen_table[p] == adapted_table[0][p] else "neither"
-        problems.append(f"DDNP pattern {p}: saved {seen_table[p]}, model {held_table[p]} ({kind})")
-    if seen_est != held_est:
-        kind = "as if adapted on erased bits" if seen_est == adapted_est[0] else "neither"
-        problems.append(f"LTS estimates: saved {seen_est}, model {held_est} ({kind})")
+    problems, visible, held_est, adapted_est = compare_held(saved, expected, banks, expected.decisions)
     dut._log.info(f"{int(erased.sum())} bits erased; adapting on them would move DDNP patterns {visible} and "
-                  f"give LTS estimates {adapted_est[0]} instead of {held_est}")
-    assert adapted_est[0] != held_est, "adapting on the erased bits leaves the model's LTS estimates as they are"
+                  f"give LTS estimates {adapted_est} instead of {held_est}")
+    assert adapted_est != held_est, "adapting on the erased bits leaves the model's LTS estimates as they are"
+    assert not problems, "\n".join(problems)
+    await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_adaptation_holds_over_dropout(dut):
+    """Amplitude halved for 2,000 bits of a noiseless sector with the DDNP means and predictors and the LTS loop
+    adapting: the saved table and estimates equal the model's, which skips every erased bit, and the table differs
+    from adapting on them. The span is decided as one run, so the LTS loop would see no transition in it, and its
+    hold is not visible here."""
+    env = await started(dut, 312)
+    bank = adapting_bank(*BANK_IDS[0], SECTOR_BITS // 8)
+    banks = [bank, copy.deepcopy(bank), copy.deepcopy(bank)]
+    await env.commit(0, bank)
+
+    clean = noiseless_written(392)
+    hit = faded(copy_of(clean), clean.data.start + 1000, 2000)
+    records = await run_sectors(env, [plan_on(0, hit, gap=8)])
+    saved = await read_snapshot(env, 0, 0)
+
+    expected = chain.run_with_tad(banks, model_rows(env.driven, starts((0,))))
+    port, partial = port_sectors(env.beats)
+    assert len(port) == 1 and not partial, f"{len(port)} sectors on the port"
+    assert port[0][-1].status == STATUS["erasures"], f"status {port[0][-1].status:#x}"
+    assert_records(env, records, expected)
+
+    # Next to the span the design decides with its adapted table and the model's detector with the loaded one, so
+    # there the loops are fed the port's decisions. Elsewhere the two must agree.
+    hard, llr = sector_bits(port[0])
+    want = expected.sectors[0]
+    differ = (hard != np.array(want.hard)) | ((llr == 0) != (np.array(want.llr) == 0))
+    inside = recovery_mask(want.erase, 1000)
+    assert not np.any(differ & ~inside), \
+        f"decisions differ from the model's outside the spans, at data bits {np.flatnonzero(differ & ~inside)[:8]}"
+    problems, visible, held_est, adapted_est = compare_held(saved, expected, banks, port_decisions(expected, port[0]))
+    dut._log.info(f"{int(np.count_nonzero(differ))} bits decided unlike the model's detector, all next to the span; "
+                  f"adapting on the erased bits would move DDNP patterns {visible} and give LTS estimates "
+                  f"{adapted_est} instead of {held_est}")
     assert not problems, "\n".join(problems)
     await test_top.finish(env)
 
