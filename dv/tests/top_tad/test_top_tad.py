@@ -796,7 +796,7 @@ async def read_now(env, address):
 async def records_at_dones(env, wanted, limit=3000):
     """TAD_SECTOR of each wanted sector, read with its first access cycle in the cycle after that sector's done.
 
-    Each read takes three cycles, so wanted sectors are three or more sequence numbers apart.
+    Each read takes three cycles, so the dones of wanted sectors must be three or more cycles apart.
     """
     seen, counted = {}, len(env.dones)
     now = await edge(env)
@@ -871,5 +871,46 @@ async def test_record_lost_when_store_full(dut):
                             f"{want[seq][0]:#010x} {want[seq][1]}")
     dut._log.info(f"dones {[cycle for cycle, _ in dones]}, counts complete {complete}, TAD_SECTOR read after the "
                   f"dones of {', '.join(f'{seq}: {value:#010x}' for seq, value in sorted(burst.items()))}")
+    assert not problems, "\n".join(problems)
+    await test_top.finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_record_fifo_full_keeps_defect_records(dut):
+    """Sink stalled over eighteen saturated three-word sectors: the last two find the output's record FIFO full and
+    close with overflow and record_lost, while every defect-detector record, read after its done, keeps its counts
+    with LOST clear, because their dones do not wait for the sink."""
+    env = await started(dut, 313)
+    banks = tad_banks(words=16)
+    await env.commit(0, banks[0])
+    env.set_ready_rate(1.0, stall=10**9)
+
+    count = 18
+    plans = [short_start(420 + index, flagged=True, lead=2 if index == 0 else 0) for index in range(count)]
+    env.drained.clear()
+    env.rows.extend(test_top.rows_of(plans))
+    seen = await records_at_dones(env, set(range(count)))
+    await env.wait_dones(count, limit=3000)
+    assert not env.beats, "beats passed a stalled sink"
+
+    env.set_ready_rate(0.9)
+    await env.wait_beats_for(16, limit=3000)
+    await env.cycles(50)
+    lost = STATUS["overflow"] | STATUS["record_lost"]
+    statuses = [status for _, status, _ in env.dones]
+    assert statuses == [STATUS["abort_rg"]] * 16 + [STATUS["abort_rg"] | lost] * 2, \
+        f"statuses {[hex(s) for s in statuses]}"
+    assert await env.read(topenv.CNT_REC_LOST) == 2
+
+    expected = chain.run_with_tad(banks, model_rows(env.driven, starts([0] * count)))
+    port, partial = port_sectors(env.beats)
+    assert len(port) == 16 and not partial, f"{len(port)} sectors on the port"
+    problems = []
+    for index, beats in enumerate(port):
+        problems += test_top.check_port_sector(beats, expected.sectors[index], f"sector {index}")
+    want = [tad_register_words(record)[0] for record in expected.tad.records(model_dones(env, expected))]
+    assert all(value & 0xFF == 1 and not value & TAD_LOST for value in want), "the model dropped a record"
+    problems += [f"sector {seq}: TAD_SECTOR {seen[seq]:#010x}, expected {want[seq]:#010x}"
+                 for seq in range(count) if seen[seq] != want[seq]]
     assert not problems, "\n".join(problems)
     await test_top.finish(env)
