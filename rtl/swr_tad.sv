@@ -112,9 +112,12 @@ module swr_tad
   mark_t              mark_s1;
   logic  [CountW-1:0] near_c;
   half_t [       1:0] half_c;
+  sum_t               sum_c;
+  pair_t              pair_c;
   logic  [  MagW-1:0] peak_c;
   logic  [CountW-1:0] near_s1;
-  half_t [       1:0] half_s1;
+  sum_t               sum_s1;
+  pair_t              pair_s1;
   logic  [  MagW-1:0] peak_s1;
 
   always_comb begin
@@ -129,8 +132,36 @@ module swr_tad
     mark_c.ext_before = par_c.ext_before;
   end
 
+  // Near-full-scale count
+  // The word is counted for each of the eight margins, and the margin then
+  // selects a count, so the bank select at a sector start is not in front of
+  // the compares.
+  function automatic logic [CountW-1:0] near_count(input swr_adc_t [SWR_LANES-1:0] data,
+                                                   input logic [2:0] sat_margin);
+    logic [SWR_LANES-1:0] near_bits;
+    for (int i = 0; i < SWR_LANES; i++) begin
+      logic signed [SWR_ADC_W:0] sample;
+      logic signed [SWR_ADC_W:0] margin;
+      sample       = (SWR_ADC_W + 1)'(data[i]);
+      margin       = $signed({4'd0, sat_margin});
+      near_bits[i] = (sample >= 7'sd31 - margin) || (sample <= margin - 7'sd32);
+    end
+    return CountW'($countones(near_bits));
+  endfunction
+
+  logic [7:0][CountW-1:0] near_by_margin;
+
+  always_comb begin
+    for (int margin = 0; margin < 8; margin++) begin
+      near_by_margin[margin] = near_count(top_tad_adc_data, 3'(margin));
+    end
+  end
+
+  assign near_c = near_by_margin[par_c.sat_margin];
+
   // The peak is a balanced tree of pairwise maxima, three compares deep.
-  logic [  SWR_LANES-1:0]           near_bits;
+  // The pair sum of the level stage is formed here, from the word before,
+  // so that stage starts from a register.
   logic [  SWR_LANES-1:0][MagW-1:0] magnitude;
   logic [SWR_LANES/2-1:0][MagW-1:0] peak_pair;
   logic [SWR_LANES/4-1:0][MagW-1:0] peak_quad;
@@ -139,13 +170,12 @@ module swr_tad
     half_c = '0;
     for (int i = 0; i < SWR_LANES; i++) begin
       logic signed [SWR_ADC_W:0] sample;
-      logic signed [SWR_ADC_W:0] margin;
       sample       = (SWR_ADC_W + 1)'(top_tad_adc_data[i]);
-      margin       = $signed({4'd0, par_c.sat_margin});
       magnitude[i] = sample < 0 ? MagW'(-sample) : MagW'(sample);
-      near_bits[i] = (sample >= 7'sd31 - margin) || (sample <= margin - 7'sd32);
       half_c[i/4]  = half_c[i/4] + HalfW'(top_tad_adc_data[i]);
     end
+    sum_c  = SumW'(half_c[0]) + SumW'(half_c[1]);
+    pair_c = mark_c.first ? PairW'(sum_c) + PairW'(sum_c) : PairW'(sum_s1) + PairW'(sum_c);
     for (int i = 0; i < SWR_LANES / 2; i++) begin
       peak_pair[i] = (magnitude[2*i] > magnitude[2*i+1]) ? magnitude[2*i] : magnitude[2*i+1];
     end
@@ -153,20 +183,21 @@ module swr_tad
       peak_quad[i] = (peak_pair[2*i] > peak_pair[2*i+1]) ? peak_pair[2*i] : peak_pair[2*i+1];
     end
     peak_c = (peak_quad[0] > peak_quad[1]) ? peak_quad[0] : peak_quad[1];
-    near_c = CountW'($countones(near_bits));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_s1 <= '0;
       near_s1 <= '0;
-      half_s1 <= '0;
+      sum_s1  <= '0;
+      pair_s1 <= '0;
       peak_s1 <= '0;
     end else begin
       mark_s1 <= mark_c;
       if (word_c) begin
         near_s1 <= near_c;
-        half_s1 <= half_c;
+        sum_s1  <= sum_c;
+        pair_s1 <= pair_c;
         peak_s1 <= peak_c;
       end
     end
@@ -174,7 +205,6 @@ module swr_tad
 
   // STAGE 2: HIT TESTS AND RUNNING LEVELS
   logic        [  CountW-1:0] near_prev_q;
-  sum_t                       sum_prev_q;
   base_t                      base_q;
   level_t                     level_q;
   level_t                     short_q;
@@ -182,13 +212,12 @@ module swr_tad
   logic                       ta_prev_q;
   logic                       md_prev_q;
 
-  sum_t                       sum_c;
-  pair_t                      pair_c;
   logic        [    CountW:0] pair_near_c;
   logic signed [     PairW:0] deviation_c;
-  logic        [     PairW:0] distance_c;
-  logic        [CompareW-1:0] envelope_c;
+  logic        [     PairW:0] jump_size_c;
   logic        [CompareW-1:0] defect_level_c;
+  logic signed [  CompareW:0] defect_room_c;
+  logic        [         3:0] below_c;
   logic                       sat_hit_c;
   logic                       jump_hit_c;
   logic                       low_c;
@@ -200,24 +229,36 @@ module swr_tad
   level_t                     level_upd_c;
   level_t                     short_upd_c;
 
-  assign sum_c = SumW'(half_s1[0]) + SumW'(half_s1[1]);
-  assign pair_c      = mark_s1.first ? PairW'(sum_c) + PairW'(sum_c) :
-                                       PairW'(sum_prev_q) + PairW'(sum_c);
   assign pair_near_c = (mark_s1.first ? '0 : (CountW + 1)'(near_prev_q)) + (CountW + 1)'(near_s1);
-  assign deviation_c = (PairW + 1)'(pair_c) - (PairW + 1)'(base_q >>> FracW);
-  assign distance_c = deviation_c < 0 ? (PairW + 1)'(-deviation_c) : (PairW + 1)'(deviation_c);
+  assign deviation_c = (PairW + 1)'(pair_s1) - (PairW + 1)'(base_q >>> FracW);
+  assign jump_size_c = (PairW + 1)'(par_q.jump_thresh) << 4;
 
   // The fraction of the envelope is a three-term shift and add, so no multiplier is needed.
-  assign envelope_c = CompareW'(short_upd_c) << 3;
   assign defect_level_c = (par_q.md_frac[2] ? CompareW'(level_q) << 2 : '0) +
                           (par_q.md_frac[1] ? CompareW'(level_q) << 1 : '0) +
                           (par_q.md_frac[0] ? CompareW'(level_q) : '0);
 
+  // Envelope below the defect level
+  // The test 8 (short + move) < level is made as 8 move < level - 8 short, for
+  // each of the four short shifts, and the shift then picks a result, so no
+  // add follows the shift. It is exact because the updated short envelope
+  // lies between the held one and the peak, inside its 13 bits.
+  always_comb begin
+    logic signed [LevelW+1:0] step;
+    step = $signed({2'b00, level_t'(peak_s1) << FracW}) - $signed({2'b00, short_q});
+    defect_room_c = $signed({1'b0, defect_level_c}) - $signed({1'b0, CompareW'(short_q) << 3});
+    for (int shift = 0; shift < 4; shift++) begin
+      below_c[shift] = ((CompareW + 1)'(step >>> shift) <<< 3) < defect_room_c;
+    end
+  end
+
+  // The magnitude of the deviation is compared as two signed compares.
   always_comb begin
     sat_hit_c = (par_q.sat_count != '0) && (pair_near_c >= (CountW + 1)'(par_q.sat_count));
     jump_hit_c = !mark_s1.first && (par_q.jump_thresh != '0) &&
-                 (distance_c >= ((PairW + 1)'(par_q.jump_thresh) << 4));
-    low_c = !mark_s1.first && (par_q.md_frac != '0) && (envelope_c < defect_level_c);
+                 (((PairW + 2)'(deviation_c) >= $signed({1'b0, jump_size_c})) ||
+                  ((PairW + 2)'(deviation_c) <= -$signed({1'b0, jump_size_c})));
+    low_c = !mark_s1.first && (par_q.md_frac != '0) && below_c[par_q.md_shift];
     if (!low_c) run_c = '0;
     else if (run_q == '1) run_c = run_q;
     else run_c = run_q + 1'b1;
@@ -235,7 +276,7 @@ module swr_tad
     logic signed [LevelW+1:0] level_move;
     logic signed [LevelW+1:0] short_step;
     logic signed [LevelW+1:0] short_move;
-    base_step   = ((BaseW + 1)'(pair_c) <<< FracW) - (BaseW + 1)'(base_q);
+    base_step   = ((BaseW + 1)'(pair_s1) <<< FracW) - (BaseW + 1)'(base_q);
     base_move   = base_step >>> par_q.level_shift;
     peak        = $signed({2'b00, level_t'(peak_s1) << FracW});
     level_step  = peak - $signed({2'b00, level_q});
@@ -260,7 +301,6 @@ module swr_tad
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       near_prev_q <= '0;
-      sum_prev_q  <= '0;
       base_q      <= '0;
       level_q     <= '0;
       short_q     <= '0;
@@ -269,13 +309,12 @@ module swr_tad
       md_prev_q   <= 1'b0;
     end else if (mark_s1.word) begin
       near_prev_q <= near_s1;
-      sum_prev_q  <= sum_c;
       run_q       <= mark_s1.first ? '0 : run_c;
       ta_prev_q   <= ta_c;
       md_prev_q   <= defect_c;
       short_q     <= mark_s1.first ? level_t'(peak_s1) << FracW : short_upd_c;
       if (mark_s1.first) begin
-        base_q  <= base_t'(pair_c) <<< FracW;
+        base_q  <= base_t'(pair_s1) <<< FracW;
         level_q <= level_t'(peak_s1) << FracW;
       end else if (clean_c) begin
         base_q  <= base_upd_c;
