@@ -72,12 +72,17 @@ module swr_det_framer
   // register.
   swr_ctl_t word_ctl_q;
   logic word_live_q;  // valid, not empty and not sos, a light load for the slot masks
+  logic sample_word_q;  // has_samples, formed a cycle ahead
+  logic history_shift_q;  // a copy for the history shift and the delay write
   logic [SWR_LANES-1:0][DET_SMP_W-1:0] word_smp_q;
   logic sync_valid_q;
   logic [SWR_SEQ_W-1:0] sync_seq_q;
   logic [SWR_LANE_W-1:0] sync_lane_q;
   logic signed [6:0] sync_since_q;
+  logic signed [6:0] sync_since_d;
   logic [SWR_WCNT_W-1:0] raw_after;
+
+  assign sync_since_d = clamp_since(raw_after - itr_det_sync.word);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,7 +96,7 @@ module swr_det_framer
       sync_valid_q <= itr_det_sync.valid;
       sync_seq_q   <= itr_det_sync.seq;
       sync_lane_q  <= itr_det_sync.lane;
-      sync_since_q <= clamp_since(raw_after - itr_det_sync.word);
+      sync_since_q <= sync_since_d;
     end
   end
 
@@ -115,6 +120,9 @@ module swr_det_framer
   logic        [      SWR_LANE_W-1:0]                              split_q;
   logic        [DET_DELAY_ADDR_W-1:0]                              delay_start_q;
   rel_t                                                            rel_q;
+  rel_t                                                            rel_word_q;  // rel_q + 8
+  rel_t                                                            cur_row_q;  // current window's row
+  rel_t                                                            rel_d;
   left_t                                                           data_left_q;
   logic        [           WIN_W-1:0]                              windows_left_q;
   logic                                                            cur_open_q;
@@ -133,7 +141,6 @@ module swr_det_framer
   logic                                                            replay_q;
   logic                                                            replay_closed_q;
   swr_ctl_t                                                        replay_close_q;
-  logic signed [                 6:0]                              replay_since_q;
 
   // WORD EVENTS
   logic                                                            sos;
@@ -147,7 +154,7 @@ module swr_det_framer
 
   assign sos = word_ctl_q.valid && word_ctl_q.sos;
   assign sector_live = sos || in_sector_q;
-  assign has_samples = word_ctl_q.valid && !word_ctl_q.empty && sector_live;
+  assign has_samples = sample_word_q;
   assign synced_before = synced_q && !sos;
   assign sector_now = sos ? word_ctl_q : sector_q;
   assign sync_now = sync_valid_q && sector_live && !synced_before && (sync_seq_q == sector_now.seq);
@@ -217,7 +224,7 @@ module swr_det_framer
     end
   end
 
-  assign framer_delay_wr_en   = has_samples;
+  assign framer_delay_wr_en   = history_shift_q;
   assign framer_delay_wr_addr = delay_ptr_q;
   for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_delay_lane
     assign framer_delay_wr_data[lane*DET_SMP_W+:DET_SMP_W] = word_smp_q[lane];
@@ -227,20 +234,15 @@ module swr_det_framer
   // Words since the data-start word, as a small signed count, first without and then with this
   // cycle's word. The sync must come within 24 words of the data start, so the wrap of the word
   // counter never shows. Everything long is taken from the count without this cycle's word.
-  logic signed [6:0] since_before_small;
   logic signed [6:0] since_start_small;
   logic [SWR_LANE_W-1:0] sync_split;
-  logic sync_late_lane;
   rel_t sync_rel;
   logic [DET_DELAY_ADDR_W-1:0] sync_delay_start;
   logic signed [DET_DELAY_ADDR_W+1:0] delay_back;
-  logic view_replay;
 
   always_comb begin
-    since_before_small = view_replay ? replay_since_q : sync_since_q;
     since_start_small = sync_since_q + 7'(has_samples);
     sync_split = SWR_LANE_W'(3'd2 - sync_lane_q);
-    sync_late_lane = (view_replay ? lane_q : sync_lane_q) > 3'd2;
     sync_rel = (rel_t'(since_start_small) <<< 3) - rel_t'(sync_lane_q);
 
     // The word holding data bit 0 sits sync_since words behind the write pointer
@@ -254,20 +256,86 @@ module swr_det_framer
   // The history holds the sector's last 32 words, oldest first, and this cycle's word follows as
   // entry 32. Funnel row r pairs the words that hold window 0 positions 8r - 2 to 8r + 5, entries
   // r + s and r + s + 1 with s = 27 - (words since the data start before this word) + (lane > 2).
-  // Rows from 16 on are window 1's rows 0 on. The shift leaves this cycle's word out of its amount
-  // to keep the word's valid bit off the long path. It follows the replay flag, not sync_now, as
-  // the view serves only the sync cycle and the replay cycle after it, which never coincide.
+  // Rows from 16 on are window 1's rows 0 on. The view serves only the sync cycle and the replay
+  // cycle after it, which never coincide.
   logic [SWR_WCNT_W-1:0] known_words;
   logic [HISTORY:0][WORD_W-1:0] view_oldest_first;
   logic [HISTORY:0] known_oldest_first;
-  logic signed [SHIFT_W+1:0] view_shift_wide;
-  logic [SHIFT_W-1:0] view_shift;
   logic [VIEW_ROWS:0][WORD_W-1:0] view_shifted;
   logic [VIEW_ROWS:0] known_shifted;
   logic [VIEW_ROWS-1:0][SWR_LANES-1:0][DET_SMP_W-1:0] view_row;
   logic [VIEW_ROWS-1:0][SWR_LANES-1:0] view_mask;
-  logic [SWR_LANES-1:0] sync_low_lanes;
-  logic [SWR_LANE_W-1:0] view_split;
+
+  function automatic logic [SHIFT_W-1:0] view_shift_of(input logic signed [6:0] since,
+                                                      input logic late_lane);
+    logic signed [SHIFT_W+1:0] wide;
+    wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since) + (SHIFT_W + 2)'(late_lane);
+    if (wide < 0) begin
+      return '0;
+    end else if (wide > (SHIFT_W + 2)'(2 * HISTORY - 1)) begin
+      return SHIFT_W'(2 * HISTORY - 1);
+    end
+    return SHIFT_W'(wide);
+  endfunction
+
+  // The same shift from the word count and the arriving position. The clamp of
+  // the words since the data start to -32 and 31 and the clamp of the shift
+  // at 0 are made as one clamp of the shift, which saves an add after the
+  // subtract on the path from the port.
+  function automatic logic [SHIFT_W-1:0] arriving_view_shift(
+      input logic [SWR_WCNT_W-1:0] words, input logic [SWR_WCNT_W-1:0] sync_word,
+      input logic late_lane);
+    logic signed [SWR_WCNT_W:0] wide;
+    logic [SHIFT_W-1:0] most;
+    wide = (SWR_WCNT_W + 1)'(27) + (SWR_WCNT_W + 1)'(late_lane) -
+        (SWR_WCNT_W + 1)'($signed(SWR_WCNT_W'(words - sync_word)));
+    most = SHIFT_W'(59) + SHIFT_W'(late_lane);
+    if (wide < 0) begin
+      return '0;
+    end else if (wide > (SWR_WCNT_W + 1)'(most)) begin
+      return most;
+    end
+    return SHIFT_W'(wide);
+  endfunction
+
+  // View shift and lane split
+  // Both are registered from the values that the sync and replay cycles will
+  // hold: the replay cycle follows sync_now, and a sync cycle takes the
+  // position that arrives now. The funnel then starts from registers.
+  logic [SHIFT_W-1:0] view_shift_q;
+  logic [SWR_LANE_W-1:0] view_split_q;
+  logic [SWR_LANES-1:0] view_low_lanes_q;
+  logic [SHIFT_W-1:0] view_shift_d;
+  logic [SWR_LANE_W-1:0] view_split_d;
+
+  always_comb begin
+    if (sync_now) begin
+      view_shift_d = view_shift_of(since_start_small, sync_lane_q > 3'd2);
+      view_split_d = sync_split;
+    end else begin
+      view_shift_d = arriving_view_shift(raw_after, itr_det_sync.word, itr_det_sync.lane > 3'd2);
+      view_split_d = SWR_LANE_W'(3'd2 - itr_det_sync.lane);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_shift_q     <= SHIFT_W'(27);
+      view_split_q     <= SWR_LANE_W'(2);
+      view_low_lanes_q <= SWR_LANES'(3);
+    end else begin
+      view_shift_q     <= view_shift_d;
+      view_split_q     <= view_split_d;
+      view_low_lanes_q <= SWR_LANES'((9'd1 << view_split_d) - 1'b1);
+    end
+  end
+
+  // The funnel selects whole entries. Entries past the newest read as zero,
+  // and the padding keeps every index inside the array.
+  localparam int unsigned PADDED = VIEW_ROWS + (1 << SHIFT_W);
+
+  logic [PADDED-1:0][WORD_W-1:0] view_padded;
+  logic [PADDED-1:0] known_padded;
 
   always_comb begin
     for (int index = 0; index < HISTORY; index++) begin
@@ -276,23 +344,15 @@ module swr_det_framer
     end
     view_oldest_first[HISTORY] = word_smp_q;
     known_oldest_first[HISTORY] = replay_word;
-    view_shift_wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since_before_small) +
-        (SHIFT_W + 2)'(sync_late_lane);
-    if (view_shift_wide < 0) begin
-      view_shift = '0;
-    end else if (view_shift_wide > (SHIFT_W + 2)'(2 * HISTORY - 1)) begin
-      view_shift = SHIFT_W'(2 * HISTORY - 1);
-    end else begin
-      view_shift = SHIFT_W'(view_shift_wide);
+    view_padded  = (PADDED * WORD_W)'(view_oldest_first);
+    known_padded = PADDED'(known_oldest_first);
+    for (int row = 0; row <= VIEW_ROWS; row++) begin
+      view_shifted[row]  = view_padded[row+32'(view_shift_q)];
+      known_shifted[row] = known_padded[row+32'(view_shift_q)];
     end
-    view_shifted  = view_oldest_first >> (32'(view_shift) * WORD_W);
-    known_shifted = known_oldest_first >> view_shift;
   end
 
-  assign view_replay = replay_q;
   assign known_words = replay_closed_q ? raw_count_q : raw_number;
-  assign view_split = view_replay ? split_q : sync_split;
-  assign sync_low_lanes = SWR_LANES'((9'd1 << view_split) - 1'b1);
 
   for (genvar row = 0; row < VIEW_ROWS; row++) begin : gen_view_row
     logic [SWR_LANES-1:0][DET_SMP_W-1:0] older_word;
@@ -303,9 +363,9 @@ module swr_det_framer
 
     for (genvar lane = 0; lane < SWR_LANES; lane++) begin : gen_view_lane
       logic [SWR_LANE_W-1:0] source;
-      assign source = SWR_LANE_W'(lane) - view_split;
-      assign view_row[row][lane] = sync_low_lanes[lane] ? older_word[source] : newer_word[source];
-      assign view_mask[row][lane] = sync_low_lanes[lane] ? known_shifted[row] :
+      assign source = SWR_LANE_W'(lane) - view_split_q;
+      assign view_row[row][lane] = view_low_lanes_q[lane] ? older_word[source] : newer_word[source];
+      assign view_mask[row][lane] = view_low_lanes_q[lane] ? known_shifted[row] :
           known_shifted[row+1];
     end
   end
@@ -324,10 +384,14 @@ module swr_det_framer
 
   // A window's rows move by the word's eight samples. live_rel counts the data
   // bits that have arrived, relative to the current window's first data bit.
+  // Its value with the word's bits added and the window's row are kept in
+  // registers beside rel_q, and the limits are compared before the word picks
+  // a value, so the word's valid bit only selects.
   rel_t live_rel;
-  rel_t cur_first;
   rel_t cur_row;
   rel_t next_row;
+  logic past_next;
+  logic past_end;
   logic synced_open;
   logic live;
   logic next_live;
@@ -336,15 +400,18 @@ module swr_det_framer
 
   assign synced_open = synced_before && cur_open_q;
   assign live = synced_q && cur_open_q && in_sector_q && word_live_q;
-  assign live_rel = replay_word ? rel_q + rel_t'(8) : rel_q;
-  assign cur_first = rel_q + rel_t'(WARM_OFFSET);
-  assign cur_row = cur_first >>> 3;
+  assign live_rel = replay_word ? rel_word_q : rel_q;
+  assign cur_row = cur_row_q;
   assign next_row = cur_row - rel_t'(16);
+  assign past_next = replay_word ? (rel_q > rel_t'(NEXT_OFFSET - 8)) :
+      (rel_q > rel_t'(NEXT_OFFSET));
+  assign past_end = replay_word ? (rel_q >= rel_t'(WINDOW_END - 8)) :
+      (rel_q >= rel_t'(WINDOW_END));
   assign next_opens = ((synced_open && (has_samples || replay_q)) || replay_closed_q) &&
-      !next_open_q && (windows_left_q != '0) && (live_rel > rel_t'(NEXT_OFFSET));
+      !next_open_q && (windows_left_q != '0) && past_next;
   assign replay_open = next_opens && replay_q;
   assign next_live = next_open_q || ((windows_left_q != '0) && !replay_q &&
-                                     (rel_q + rel_t'(8) > rel_t'(NEXT_OFFSET)));
+                                     (rel_q > rel_t'(NEXT_OFFSET - 8)));
 
   // Slot and phase of the next window, whether it opened before or opens now
   logic [DET_SLOT_W-1:0] next_slot_now;
@@ -406,7 +473,28 @@ module swr_det_framer
   end
 
   // WINDOW PROGRESS
-  left_t live_data;
+  // Formed for both values of live_rel, which the word then picks
+  typedef struct packed {
+    logic [DET_POS_W-1:0]   cur_fill;
+    logic [DET_POS_W-1:0]   next_fill;
+    logic [DET_NBITS_W-1:0] cur_bits;
+    logic [DET_NBITS_W-1:0] next_bits;
+  } progress_t;
+
+  function automatic progress_t window_progress(input rel_t rel, input left_t data_left);
+    left_t data;
+    progress_t progress;
+    data = (left_t'(rel) < data_left) ? left_t'(rel) : data_left;
+    progress.cur_fill = clamp_fill(left_t'(rel) + left_t'(WARM_OFFSET));
+    progress.next_fill = clamp_fill(left_t'(rel) - left_t'(NEXT_OFFSET));
+    progress.cur_bits = clamp_bits(data);
+    progress.next_bits = clamp_bits(data - left_t'(SWR_WIN_BITS));
+    return progress;
+  endfunction
+
+  progress_t idle_progress;
+  progress_t word_progress;
+  progress_t live_progress;
   logic [DET_POS_W-1:0] cur_fill;
   logic [DET_POS_W-1:0] next_fill;
   logic [DET_NBITS_W-1:0] cur_bits;
@@ -415,16 +503,19 @@ module swr_det_framer
   logic [DET_NBITS_W-1:0] sync_bits;
   logic advance;
 
+  assign idle_progress = window_progress(rel_q, data_left_q);
+  assign word_progress = window_progress(rel_word_q, data_left_q);
+  assign live_progress = replay_word ? word_progress : idle_progress;
+
   always_comb begin
-    live_data = (left_t'(live_rel) < data_left_q) ? left_t'(live_rel) : data_left_q;
-    cur_fill = clamp_fill(left_t'(live_rel) + left_t'(WARM_OFFSET));
-    next_fill = clamp_fill(left_t'(live_rel) - left_t'(NEXT_OFFSET));
-    cur_bits = clamp_bits(live_data);
-    next_bits = clamp_bits(live_data - left_t'(SWR_WIN_BITS));
+    cur_fill = live_progress.cur_fill;
+    next_fill = live_progress.next_fill;
+    cur_bits = live_progress.cur_bits;
+    next_bits = live_progress.next_bits;
     sync_fill = clamp_fill(left_t'(sync_rel) + left_t'(WARM_OFFSET));
     sync_bits = clamp_bits((left_t'(sync_rel) < left_t'({data_words_q, 3'b000})) ?
                            left_t'(sync_rel) : left_t'({data_words_q, 3'b000}));
-    advance = synced_open && (live_rel >= rel_t'(WINDOW_END));
+    advance = synced_open && past_end;
   end
 
   // ITEMS
@@ -499,7 +590,6 @@ module swr_det_framer
       lane_q         <= '0;
       split_q        <= '0;
       delay_start_q  <= '0;
-      rel_q          <= '0;
       data_left_q    <= '0;
       windows_left_q <= '0;
       cur_open_q     <= 1'b0;
@@ -511,7 +601,6 @@ module swr_det_framer
       alloc_slot_q   <= '0;
       alloc_phase_q  <= 1'b0;
       delay_ptr_q    <= '0;
-      replay_since_q <= '0;
       replay_q       <= 1'b0;
     end else begin
       replay_q      <= sync_now;
@@ -538,15 +627,12 @@ module swr_det_framer
       end
 
       if (sync_now) begin
-        replay_since_q <= since_start_small;
         lane_q         <= sync_lane_q;
         split_q        <= sync_split;
         delay_start_q  <= sync_delay_start;
-        rel_q          <= sync_rel;
         data_left_q    <= left_t'({data_words_q, 3'b000});
         windows_left_q <= (sync_windows != '0) ? sync_windows - 1'b1 : '0;
       end else if (synced_open) begin
-        rel_q <= advance ? live_rel - rel_t'(SWR_WIN_BITS) : live_rel;
         if (advance) begin
           data_left_q    <= data_left_q - left_t'(SWR_WIN_BITS);
           windows_left_q <= (windows_left_q != '0) ? windows_left_q - 1'b1 : '0;
@@ -566,6 +652,28 @@ module swr_det_framer
     end
   end
 
+  // WINDOW POSITION
+  always_comb begin
+    rel_d = rel_q;
+    if (sync_now) begin
+      rel_d = sync_rel;
+    end else if (synced_open) begin
+      rel_d = advance ? live_rel - rel_t'(SWR_WIN_BITS) : live_rel;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_q      <= '0;
+      rel_word_q <= rel_t'(8);
+      cur_row_q  <= rel_t'(WARM_OFFSET) >>> 3;
+    end else begin
+      rel_q      <= rel_d;
+      rel_word_q <= rel_d + rel_t'(8);
+      cur_row_q  <= (rel_d + rel_t'(WARM_OFFSET)) >>> 3;
+    end
+  end
+
   // DEFERRED CLOSE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -579,16 +687,32 @@ module swr_det_framer
     end
   end
 
+  // A word holds samples of a sector when it is valid, not empty, and either
+  // starts a sector or comes while one is open. This is formed a cycle ahead
+  // from the incoming word, so has_samples comes from a register. The history
+  // shift and the delay write take a second copy, to keep their load of some
+  // 2,300 enables off the window logic.
+  logic in_sector_d;
+  logic sample_word_d;
+
+  assign in_sector_d = closing ? 1'b0 : sos ? 1'b1 : in_sector_q;
+  assign sample_word_d = eq_det_word.ctl.valid && !eq_det_word.ctl.empty &&
+      (eq_det_word.ctl.sos || in_sector_d);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_live_q <= 1'b0;
+      word_live_q     <= 1'b0;
+      sample_word_q   <= 1'b0;
+      history_shift_q <= 1'b0;
     end else begin
-      word_live_q <= eq_det_word.ctl.valid && !eq_det_word.ctl.empty && !eq_det_word.ctl.sos;
+      word_live_q     <= eq_det_word.ctl.valid && !eq_det_word.ctl.empty && !eq_det_word.ctl.sos;
+      sample_word_q   <= sample_word_d;
+      history_shift_q <= sample_word_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (has_samples) begin
+    if (history_shift_q) begin
       history_q <= {history_q[HISTORY-2:0], word_smp_q};
     end
   end
