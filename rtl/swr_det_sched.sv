@@ -27,6 +27,7 @@ module swr_det_sched
   logic [DEPTH_W:0] count_q;
   logic push;
   logic pop;
+  logic [DEPTH_W-1:0] read_ptr_next;
 
   assign sched_full = count_q == (DEPTH_W + 1)'(DEPTH);
   assign push = framer_item_valid && !sched_full;
@@ -46,10 +47,34 @@ module swr_det_sched
       if (push) begin
         write_ptr_q <= (32'(write_ptr_q) == DEPTH - 1) ? '0 : write_ptr_q + 1'b1;
       end
-      if (pop) begin
-        read_ptr_q <= (32'(read_ptr_q) == DEPTH - 1) ? '0 : read_ptr_q + 1'b1;
-      end
+      read_ptr_q <= read_ptr_next;
       count_q <= count_q + (DEPTH_W + 1)'(push) - (DEPTH_W + 1)'(pop);
+    end
+  end
+
+  // HEAD REGISTER
+  // The head entry is kept in a register of its own, written with the entry
+  // that the read pointer will point at, so the launch starts from a register
+  // and not from the queue's read select. When the queue runs empty, the
+  // register takes the framer's item whether it is pushed or not, which keeps
+  // the late push off the select. An empty queue's head is never read.
+  det_item_t head_q;
+  logic empty_next;
+
+  always_comb begin
+    read_ptr_next = read_ptr_q;
+    if (pop) begin
+      read_ptr_next = (32'(read_ptr_q) == DEPTH - 1) ? '0 : read_ptr_q + 1'b1;
+    end
+  end
+
+  assign empty_next = (count_q == '0) || ((count_q == (DEPTH_W + 1)'(1)) && pop);
+
+  always_ff @(posedge clk) begin
+    if (empty_next) begin
+      head_q <= framer_item;
+    end else begin
+      head_q <= queue_q[read_ptr_next];
     end
   end
 
@@ -57,28 +82,26 @@ module swr_det_sched
   // The busy flags are padded to every slot number, so a read never passes their end.
   localparam int unsigned SLOT_NUMBERS = 1 << DET_SLOT_W;
 
-  det_item_t head;
   logic head_valid;
   logic head_parity;
   logic slot_free;
   logic [SLOT_NUMBERS-1:0] busy_padded;
 
   assign head_valid  = count_q != '0;
-  assign head        = queue_q[read_ptr_q];
-  assign head_parity = 32'(head.slot) >= SLOTS / 2;
+  assign head_parity = 32'(head_q.slot) >= SLOTS / 2;
   assign busy_padded = SLOT_NUMBERS'(engine_busy);
-  assign slot_free   = !busy_padded[head.slot];
-  assign pop         = head_valid && (!head.has_window || ((head_parity == parity) && slot_free));
+  assign slot_free   = !busy_padded[head_q.slot];
+  assign pop         = head_valid && (!head_q.has_window || ((head_parity == parity) && slot_free));
 
   always_comb begin
     sched_launch = '0;
-    if (pop && head.has_window) begin
-      sched_launch[head.slot] = 1'b1;
+    if (pop && head_q.has_window) begin
+      sched_launch[head_q.slot] = 1'b1;
     end
   end
 
-  assign sched_win         = head.win;
+  assign sched_win         = head_q.win;
   assign sched_merge_valid = pop;
-  assign sched_merge_item  = head;
+  assign sched_merge_item  = head_q;
 
 endmodule
