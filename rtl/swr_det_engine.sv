@@ -74,8 +74,20 @@ module swr_det_engine
   // the slot's running window and for a window launched now, and the launch
   // only selects. A launched window starts at one of two fixed steps, which
   // the slot buffer reads at fixed places.
+  // A step's samples are at positions 2 step to 2 step + 3, and need holds
+  // those positions plus one, the fill at which each has arrived.
+  typedef logic [3:0][DET_POS_W:0] need_t;
+
+  function automatic need_t step_need(input logic [DET_STEP_W-1:0] step);
+    need_t need;
+    for (int index = 0; index < 4; index++) begin
+      need[index] = 9'({step, 1'b0}) + 9'(index) + 9'd1;
+    end
+    return need;
+  endfunction
+
   function automatic swr_bm_req_t bm_request(
-      input logic valid, input logic [SWR_BANK_W-1:0] bank, input logic [DET_STEP_W-1:0] step,
+      input logic valid, input logic [SWR_BANK_W-1:0] bank, input need_t need,
       input logic [DET_POS_W-1:0] fill, input logic closed, input logic [3:0][DET_SMP_W-1:0] y);
     // Request with the samples that have arrived, zero-information for the
     // rest and for erased samples
@@ -86,7 +98,7 @@ module swr_det_engine
     request.valid = valid;
     request.bank  = bank;
     for (int index = 0; index < 4; index++) begin
-      arrived[index] = 9'({step, 1'b0}) + 9'(index) < {1'b0, fill};
+      arrived[index] = need[index] <= {1'b0, fill};
       erased[index]  = arrived[index] && y[index][SWR_Y_W];
       if (arrived[index] && !erased[index]) begin
         request.y[index] = y[index][SWR_Y_W-1:0];
@@ -98,15 +110,40 @@ module swr_det_engine
     return request;
   endfunction
 
-  function automatic logic step_ready(input logic [DET_STEP_W-1:0] step,
+  function automatic logic step_ready(input logic [DET_POS_W:0] last_need,
                                       input logic [DET_POS_W-1:0] fill, input logic closed);
-    return closed || ({1'b0, fill} >= ({1'b0, step, 1'b0} + 9'd4));
+    return closed || ({1'b0, fill} >= last_need);
   endfunction
+
+  // NEXT ISSUE
+  // Only the issuing slot's registers change in a cycle, so the step of the
+  // slot whose turn comes next is copied a cycle ahead with the fills its
+  // samples need, and its fill is picked by a registered one-hot select.
+  logic [DET_STEP_W-1:0] run_step_q;
+  logic run_issuing_q;
+  need_t run_need_q;
+  logic [1:0][1:0] run_pick_q;  // slot and phase of the fill
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_step_q    <= '0;
+      run_issuing_q <= 1'b0;
+      run_need_q    <= step_need('0);
+      run_pick_q    <= 4'b0001;
+    end else begin
+      run_step_q    <= step_q[!parity];
+      run_issuing_q <= issuing_q[!parity];
+      run_need_q    <= step_need(step_q[!parity]);
+      run_pick_q    <= '0;
+      run_pick_q[!parity][win_q[!parity].phase] <= 1'b1;
+    end
+  end
 
   logic issue_slot;
   logic launch_now;
   logic [DET_STEP_W-1:0] run_step;
   logic run_phase;
+  need_t launch_need;
   logic [DET_POS_W-1:0] run_fill;
   logic run_closed;
   logic run_issue;
@@ -125,16 +162,28 @@ module swr_det_engine
   assign issue_slot = parity;
   assign launch_now = sched_launch[issue_slot];
 
-  assign run_step = step_q[issue_slot];
+  assign run_step = run_step_q;
   assign run_phase = win_q[issue_slot].phase;
-  assign run_fill = framer_fill[issue_slot][run_phase];
-  assign run_closed = framer_closed[issue_slot][run_phase];
-  assign run_issue = issuing_q[issue_slot] && step_ready(run_step, run_fill, run_closed);
+  assign run_issue = run_issuing_q && step_ready(run_need_q[3], run_fill, run_closed);
+
+  always_comb begin
+    run_fill   = '0;
+    run_closed = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int phase = 0; phase < 2; phase++) begin
+        if (run_pick_q[slot][phase]) begin
+          run_fill   = run_fill | framer_fill[slot][phase];
+          run_closed = run_closed | framer_closed[slot][phase];
+        end
+      end
+    end
+  end
 
   assign launch_step = sched_win.first ? DET_STEP_W'(DET_FIRST_STEP) : '0;
+  assign launch_need = step_need(launch_step);
   assign launch_fill = framer_fill[issue_slot][sched_win.phase];
   assign launch_closed = framer_closed[issue_slot][sched_win.phase];
-  assign launch_issue = step_ready(launch_step, launch_fill, launch_closed);
+  assign launch_issue = step_ready(launch_need[3], launch_fill, launch_closed);
 
   assign issue = launch_now ? launch_issue : run_issue;
   assign issue_shift = launch_now ? sched_win.llr_shift : win_q[issue_slot].llr_shift;
@@ -148,13 +197,13 @@ module swr_det_engine
       request_d = bm_request(
         launch_issue,
         sched_win.bank,
-        launch_step,
+        launch_need,
         launch_fill,
         launch_closed,
         slot_start_y[issue_slot][sched_win.first]
       );
     end else begin
-      request_d = bm_request(run_issue, win_q[issue_slot].bank, run_step, run_fill, run_closed,
+      request_d = bm_request(run_issue, win_q[issue_slot].bank, run_need_q, run_fill, run_closed,
                              slot_y[issue_slot]);
     end
   end
