@@ -164,7 +164,6 @@ module swr_det_back
   logic proc_first_q;
   logic [DET_STEP_W-1:0] proc_step_q;
   logic proc_slot_q;
-  logic [3:0] proc_end_q;
   logic [DET_NBITS_W-1:0] proc_nbits_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,7 +172,6 @@ module swr_det_back
       proc_first_q <= 1'b0;
       proc_step_q  <= '0;
       proc_slot_q  <= 1'b0;
-      proc_end_q   <= '0;
       proc_nbits_q <= '0;
     end else begin
       proc_valid_q <= back_mem_rd_en;
@@ -181,7 +179,6 @@ module swr_det_back
         proc_first_q <= start;
         proc_step_q  <= issue_step;
         proc_slot_q  <= issue_job.slot;
-        proc_end_q   <= issue_job.end_state;
         proc_nbits_q <= issue_job.nbits;
       end
     end
@@ -189,6 +186,7 @@ module swr_det_back
 
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_q;
   logic [3:0] ml_q;
+  logic [3:0] trace_ml_q;  // ML state that the next row starts from
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_in;
   logic [3:0] ml_in;
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_d;
@@ -206,7 +204,7 @@ module swr_det_back
     logic [3:0] newer_state;
 
     rel_in = proc_first_q ? {SWR_STATES{det_rel_t'(DET_REL_MAX)}} : rel_q;
-    ml_in = proc_first_q ? proc_end_q : ml_q;
+    ml_in = trace_ml_q;
     ml_field = mem_back_rd_data[ml_in];
     older_state = {~ml_field.winner[1], ml_field.older_bit, ml_in[3:2]};
     newer_state = {ml_field.newer_bit, ~ml_field.winner[0], ml_in[3:2]};
@@ -241,6 +239,17 @@ module swr_det_back
     if (proc_valid_q) begin
       rel_q <= rel_d;
       ml_q  <= ml_d;
+    end
+  end
+
+  // The trace takes the job's end state when its first row is read, so the
+  // row's field select starts from a register. The state that the previous
+  // row leaves behind then is not read again, and the output keeps it in ml_q.
+  always_ff @(posedge clk) begin
+    if (back_mem_rd_en && start) begin
+      trace_ml_q <= issue_job.end_state;
+    end else if (proc_valid_q) begin
+      trace_ml_q <= ml_d;
     end
   end
 
