@@ -78,15 +78,31 @@ module swr_det_merge
   assign nbits_padded   = (SLOT_NUMBERS * DET_NBITS_W)'(back_merge_nbits);
   assign rd_data_padded = (ENGINE_NUMBERS * SWR_LANES * DET_REORDER_W)'(back_merge_rd_data);
 
-  det_item_t head;
+  // HEAD REGISTER
+  // The head entry is held in a register, so the word selection starts from
+  // it and not from the queue's read select. A pop loads the entry behind the
+  // head, which is never the one written in the same cycle, and a queue that
+  // runs empty loads the item at its input whether it is pushed or not. An
+  // empty queue's head is never read.
+  det_item_t head_q;
   logic head_valid;
+  logic empty_next;
+
+  assign head_valid = count_q != '0;
+  assign empty_next = !head_valid || ((count_q == (DEPTH_W + 1)'(1)) && pop);
+
+  always_ff @(posedge clk) begin
+    if (empty_next) begin
+      head_q <= sched_merge_item;
+    end else if (pop) begin
+      head_q <= queue_q[read_ptr_q+1'b1];
+    end
+  end
+
   logic window_done_q;
   logic [DET_WORDS_W-1:0] word_q;
   logic [DET_DELAY_ADDR_W-1:0] ptr_q;
   logic sector_open_q;
-
-  assign head_valid = count_q != '0;
-  assign head = queue_q[read_ptr_q];
 
   logic window_phase;
   logic window_ready;
@@ -111,25 +127,25 @@ module swr_det_merge
   // keeps the rounding add off the path from the queue head. The next delay
   // address is formed for both sources of the word's address before the choice.
   always_comb begin
-    window_phase   = head_valid && head.has_window && !window_done_q;
-    window_ready   = ready_padded[head.slot];
-    window_bits    = nbits_padded[head.slot];
+    window_phase   = head_valid && head_q.has_window && !window_done_q;
+    window_ready   = ready_padded[head_q.slot];
+    window_bits    = nbits_padded[head_q.slot];
     bits_left      = window_bits - {word_q[DET_WORDS_W-2:0], 3'b000};
     lanes          = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
     emit_data      = window_phase && window_ready && (32'(word_q) * 8 < 32'(window_bits));
     window_end     = window_phase && window_ready && (32'(window_bits) <= 32'(word_q) * 8 + 8);
-    emit_close     = head_valid && head.has_close && !window_phase;
-    pop            = (window_end && !head.has_close) || emit_close;
-    word_ptr       = (head.win.first && (word_q == '0)) ? head.delay_addr : ptr_q;
+    emit_close     = head_valid && head_q.has_close && !window_phase;
+    pop            = (window_end && !head_q.has_close) || emit_close;
+    word_ptr       = (head_q.win.first && (word_q == '0)) ? head_q.delay_addr : ptr_q;
     ptr_after      = delay_next(ptr_q);
-    start_after    = delay_next(head.delay_addr);
-    word_ptr_after = (head.win.first && (word_q == '0)) ? start_after : ptr_after;
+    start_after    = delay_next(head_q.delay_addr);
+    word_ptr_after = (head_q.win.first && (word_q == '0)) ? start_after : ptr_after;
   end
 
   always_comb begin
     merge_back_release = '0;
     if (window_end) begin
-      merge_back_release[head.slot] = 1'b1;
+      merge_back_release[head_q.slot] = 1'b1;
     end
   end
 
@@ -147,7 +163,7 @@ module swr_det_merge
       end
       if (window_end) begin
         word_q        <= '0;
-        window_done_q <= head.has_close;
+        window_done_q <= head_q.has_close;
       end
       if (emit_close) begin
         window_done_q <= 1'b0;
@@ -159,9 +175,9 @@ module swr_det_merge
   // Delay read for the data word, the second word only where its lanes hold bits
   logic [3:0] second_from;
 
-  assign second_from           = 4'(SWR_LANES) - 4'(head.lane);
+  assign second_from           = 4'(SWR_LANES) - 4'(head_q.lane);
   assign merge_delay_rd_en     = emit_data;
-  assign merge_delay_rd_second = emit_data && (head.lane != '0) && (lanes > second_from);
+  assign merge_delay_rd_second = emit_data && (head_q.lane != '0) && (lanes > second_from);
   assign merge_delay_rd_addr   = word_ptr;
 
   // Control of the word
@@ -170,21 +186,21 @@ module swr_det_merge
   always_comb begin
     word_ctl = '0;
     if (emit_close) begin
-      word_ctl.status  = head.close.status;
-      word_ctl.seq     = head.close.seq;
-      word_ctl.snap_en = head.close.snap_en;
-      word_ctl.bank    = head.close.bank;
+      word_ctl.status  = head_q.close.status;
+      word_ctl.seq     = head_q.close.seq;
+      word_ctl.snap_en = head_q.close.snap_en;
+      word_ctl.bank    = head_q.close.bank;
       word_ctl.close   = 1'b1;
       word_ctl.empty   = 1'b1;
     end else begin
-      word_ctl.status  = head.sector.status;
-      word_ctl.seq     = head.sector.seq;
-      word_ctl.snap_en = head.sector.snap_en;
-      word_ctl.bank    = head.sector.bank;
+      word_ctl.status  = head_q.sector.status;
+      word_ctl.seq     = head_q.sector.seq;
+      word_ctl.snap_en = head_q.sector.snap_en;
+      word_ctl.bank    = head_q.sector.bank;
     end
     word_ctl.valid     = emit_data || emit_close;
     word_ctl.sos       = !sector_open_q;
-    word_ctl.bank_load = !sector_open_q && head.sector.bank_load;
+    word_ctl.bank_load = !sector_open_q && head_q.sector.bank_load;
   end
 
   // OUTPUT STAGE
@@ -207,10 +223,10 @@ module swr_det_merge
       out_valid_q <= emit_data || emit_close;
       if (emit_data || emit_close) begin
         out_ctl_q   <= word_ctl;
-        out_slot_q  <= head.slot;
+        out_slot_q  <= head_q.slot;
         out_word_q  <= word_q[3:0];
         out_lanes_q <= emit_data ? lanes : '0;
-        out_lane_q  <= head.lane;
+        out_lane_q  <= head_q.lane;
       end
     end
   end
