@@ -253,11 +253,15 @@ module swr_tad
   end
 
   // The magnitude of the deviation is compared as two signed compares.
+  logic jump_up_c;
+  logic jump_down_c;
+
+  assign jump_up_c   = (PairW + 2)'(deviation_c) >= $signed({1'b0, jump_size_c});
+  assign jump_down_c = (PairW + 2)'(deviation_c) <= -$signed({1'b0, jump_size_c});
+
   always_comb begin
     sat_hit_c = (par_q.sat_count != '0) && (pair_near_c >= (CountW + 1)'(par_q.sat_count));
-    jump_hit_c = !mark_s1.first && (par_q.jump_thresh != '0) &&
-                 (((PairW + 2)'(deviation_c) >= $signed({1'b0, jump_size_c})) ||
-                  ((PairW + 2)'(deviation_c) <= -$signed({1'b0, jump_size_c})));
+    jump_hit_c = !mark_s1.first && (par_q.jump_thresh != '0) && (jump_up_c || jump_down_c);
     low_c = !mark_s1.first && (par_q.md_frac != '0) && below_c[par_q.md_shift];
     if (!low_c) run_c = '0;
     else if (run_q == '1) run_c = run_q;
