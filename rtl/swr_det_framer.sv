@@ -109,48 +109,48 @@ module swr_det_framer
   end
 
   // STATE
-  logic                                                            in_sector_q;
-  logic                                                            synced_q;
-  logic        [      SWR_WCNT_W-1:0]                              raw_count_q;
-  swr_ctl_t                                                        sector_q;
-  logic        [SWR_DATA_WORDS_W-1:0]                              data_words_q;
-  logic        [                 3:0]                              llr_shift_q;
-  logic        [                 3:0]                              start_state_q;
-  logic        [      SWR_LANE_W-1:0]                              lane_q;
-  logic        [      SWR_LANE_W-1:0]                              split_q;
-  logic        [DET_DELAY_ADDR_W-1:0]                              delay_start_q;
-  rel_t                                                            rel_q;
-  rel_t                                                            rel_word_q;  // rel_q + 8
-  rel_t                                                            cur_row_q;  // current window's row
-  rel_t                                                            rel_d;
-  left_t                                                           data_left_q;
-  logic        [           WIN_W-1:0]                              windows_left_q;
-  logic                                                            cur_open_q;
-  logic        [      DET_SLOT_W-1:0]                              cur_slot_q;
-  logic                                                            cur_phase_q;
-  logic                                                            next_open_q;
-  logic        [      DET_SLOT_W-1:0]                              next_slot_q;
-  logic                                                            next_phase_q;
-  logic        [      DET_SLOT_W-1:0]                              alloc_slot_q;
-  logic                                                            alloc_phase_q;
-  logic        [DET_DELAY_ADDR_W-1:0]                              delay_ptr_q;
-  logic        [       DET_SLOTS-1:0][       1:0][  DET_POS_W-1:0] fill_q;
-  logic        [       DET_SLOTS-1:0][       1:0]                  closed_q;
-  logic        [       DET_SLOTS-1:0][       1:0][DET_NBITS_W-1:0] nbits_q;
-  logic        [         HISTORY-1:0][WORD_W-1:0]                  history_q;
-  logic                                                            replay_q;
-  logic                                                            replay_closed_q;
-  swr_ctl_t                                                        replay_close_q;
+  logic                                                         in_sector_q;
+  logic                                                         synced_q;
+  logic     [      SWR_WCNT_W-1:0]                              raw_count_q;
+  swr_ctl_t                                                     sector_q;
+  logic     [SWR_DATA_WORDS_W-1:0]                              data_words_q;
+  logic     [                 3:0]                              llr_shift_q;
+  logic     [                 3:0]                              start_state_q;
+  logic     [      SWR_LANE_W-1:0]                              lane_q;
+  logic     [      SWR_LANE_W-1:0]                              split_q;
+  logic     [DET_DELAY_ADDR_W-1:0]                              delay_start_q;
+  rel_t                                                         rel_q;
+  rel_t                                                         rel_word_q;  // rel_q + 8
+  rel_t                                                         cur_row_q;  // current window's row
+  rel_t                                                         rel_d;
+  left_t                                                        data_left_q;
+  logic     [           WIN_W-1:0]                              windows_left_q;
+  logic                                                         cur_open_q;
+  logic     [      DET_SLOT_W-1:0]                              cur_slot_q;
+  logic                                                         cur_phase_q;
+  logic                                                         next_open_q;
+  logic     [      DET_SLOT_W-1:0]                              next_slot_q;
+  logic                                                         next_phase_q;
+  logic     [      DET_SLOT_W-1:0]                              alloc_slot_q;
+  logic                                                         alloc_phase_q;
+  logic     [DET_DELAY_ADDR_W-1:0]                              delay_ptr_q;
+  logic     [       DET_SLOTS-1:0][       1:0][  DET_POS_W-1:0] fill_q;
+  logic     [       DET_SLOTS-1:0][       1:0]                  closed_q;
+  logic     [       DET_SLOTS-1:0][       1:0][DET_NBITS_W-1:0] nbits_q;
+  logic     [         HISTORY-1:0][WORD_W-1:0]                  history_q;
+  logic                                                         replay_q;
+  logic                                                         replay_closed_q;
+  swr_ctl_t                                                     replay_close_q;
 
   // WORD EVENTS
-  logic                                                            sos;
-  logic                                                            sector_live;
-  logic                                                            has_samples;
-  logic                                                            synced_before;
-  logic                                                            sync_now;
-  logic                                                            closing;
-  logic        [      SWR_WCNT_W-1:0]                              raw_number;
-  swr_ctl_t                                                        sector_now;
+  logic                                                         sos;
+  logic                                                         sector_live;
+  logic                                                         has_samples;
+  logic                                                         synced_before;
+  logic                                                         sync_now;
+  logic                                                         closing;
+  logic     [      SWR_WCNT_W-1:0]                              raw_number;
+  swr_ctl_t                                                     sector_now;
 
   assign sos = word_ctl_q.valid && word_ctl_q.sos;
   assign sector_live = sos || in_sector_q;
@@ -267,7 +267,7 @@ module swr_det_framer
   logic [VIEW_ROWS-1:0][SWR_LANES-1:0] view_mask;
 
   function automatic logic [SHIFT_W-1:0] view_shift_of(input logic signed [6:0] since,
-                                                      input logic late_lane);
+                                                       input logic late_lane);
     logic signed [SHIFT_W+1:0] wide;
     wide = (SHIFT_W + 2)'(27) - (SHIFT_W + 2)'(since) + (SHIFT_W + 2)'(late_lane);
     if (wide < 0) begin
@@ -282,9 +282,9 @@ module swr_det_framer
   // the words since the data start to -32 and 31 and the clamp of the shift
   // at 0 are made as one clamp of the shift, which saves an add after the
   // subtract on the path from the port.
-  function automatic logic [SHIFT_W-1:0] arriving_view_shift(
-      input logic [SWR_WCNT_W-1:0] words, input logic [SWR_WCNT_W-1:0] sync_word,
-      input logic late_lane);
+  function automatic logic [SHIFT_W-1:0] arriving_view_shift(input logic [SWR_WCNT_W-1:0] words,
+                                                             input logic [SWR_WCNT_W-1:0] sync_word,
+                                                             input logic late_lane);
     logic signed [SWR_WCNT_W:0] wide;
     logic [SHIFT_W-1:0] most;
     wide = (SWR_WCNT_W + 1)'(27) + (SWR_WCNT_W + 1)'(late_lane) -
@@ -344,7 +344,7 @@ module swr_det_framer
     end
     view_oldest_first[HISTORY] = word_smp_q;
     known_oldest_first[HISTORY] = replay_word;
-    view_padded  = (PADDED * WORD_W)'(view_oldest_first);
+    view_padded = (PADDED * WORD_W)'(view_oldest_first);
     known_padded = PADDED'(known_oldest_first);
     for (int row = 0; row <= VIEW_ROWS; row++) begin
       view_shifted[row]  = view_padded[row+32'(view_shift_q)];
@@ -405,8 +405,7 @@ module swr_det_framer
   assign next_row = cur_row - rel_t'(16);
   assign past_next = replay_word ? (rel_q > rel_t'(NEXT_OFFSET - 8)) :
       (rel_q > rel_t'(NEXT_OFFSET));
-  assign past_end = replay_word ? (rel_q >= rel_t'(WINDOW_END - 8)) :
-      (rel_q >= rel_t'(WINDOW_END));
+  assign past_end = replay_word ? (rel_q >= rel_t'(WINDOW_END - 8)) : (rel_q >= rel_t'(WINDOW_END));
   assign next_opens = ((synced_open && (has_samples || replay_q)) || replay_closed_q) &&
       !next_open_q && (windows_left_q != '0) && past_next;
   assign replay_open = next_opens && replay_q;
