@@ -58,7 +58,11 @@ module swr_det
 
   // SCHEDULER
   logic [DET_SLOTS-1:0] engine_busy;
+  // The engines launch from the queue head, and the launches are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [DET_SLOTS-1:0] sched_launch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DET_SLOTS-1:0] sched_head_window;
   det_win_t sched_win;
   logic sched_merge_valid;
   det_item_t sched_merge_item;
@@ -75,6 +79,7 @@ module swr_det
       .framer_item      (framer_item),
       .engine_busy      (engine_busy),
       .sched_launch     (sched_launch),
+      .sched_head_window(sched_head_window),
       .sched_win        (sched_win),
       .sched_merge_valid(sched_merge_valid),
       .sched_merge_item (sched_merge_item),
@@ -104,7 +109,7 @@ module swr_det
         .clk               (clk),
         .rst_n             (rst_n),
         .parity            (parity_q),
-        .sched_launch      ({sched_launch[SLOT_B], sched_launch[SLOT_A]}),
+        .sched_head_window ({sched_head_window[SLOT_B], sched_head_window[SLOT_A]}),
         .sched_win         (sched_win),
         .engine_busy       (busy),
         .framer_slot_mask  ({framer_slot_mask[SLOT_B], framer_slot_mask[SLOT_A]}),

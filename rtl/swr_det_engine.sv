@@ -6,8 +6,8 @@ module swr_det_engine
     input  logic                                                            clk,
     input  logic                                                            rst_n,
     input  logic                                                            parity,
-    // launch from the scheduler, index 0 for slot A
-    input  logic        [          1:0]                                     sched_launch,
+    // queue head of the scheduler, index 0 for slot A
+    input  logic        [          1:0]                                     sched_head_window,
     input  det_win_t                                                        sched_win,
     output logic        [          1:0]                                     engine_busy,
     // slot buffers and progress from the framer
@@ -160,11 +160,13 @@ module swr_det_engine
   swr_bm_req_t request_d;
 
   assign issue_slot = parity;
-  assign launch_now = sched_launch[issue_slot];
+  // The scheduler launches the head's window when the slot is free on its
+  // parity, and the issuing slot is always the one on the parity.
+  assign launch_now = sched_head_window[issue_slot] && !issuing_q[issue_slot];
 
-  assign run_step = run_step_q;
-  assign run_phase = win_q[issue_slot].phase;
-  assign run_issue = run_issuing_q && step_ready(run_need_q[3], run_fill, run_closed);
+  assign run_step   = run_step_q;
+  assign run_phase  = win_q[issue_slot].phase;
+  assign run_issue  = run_issuing_q && step_ready(run_need_q[3], run_fill, run_closed);
 
   always_comb begin
     run_fill   = '0;
@@ -339,8 +341,25 @@ module swr_det_engine
     end
   end
 
-  // A slot takes its next window once its last step has read the slot buffer
-  assign engine_busy = issuing_q;
+  // A slot takes its next window once its last step has read the slot buffer.
+  // The scheduler reads a copy of the issuing flags, which keeps the engine's
+  // own loads off the path to its launch decision.
+  logic [1:0] busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      if (launch_now) begin
+        busy_q[issue_slot] <= 1'b1;
+      end
+      if (issue && tag_d.last) begin
+        busy_q[issue_slot] <= 1'b0;
+      end
+    end
+  end
+
+  assign engine_busy = busy_q;
 
   // BEST END STATE
   // Two stages of four-way modulo minimum, the lowest state winning ties.

@@ -14,6 +14,7 @@ module swr_det_sched
     input  det_item_t             framer_item,
     input  logic      [SLOTS-1:0] engine_busy,
     output logic      [SLOTS-1:0] sched_launch,
+    output logic      [SLOTS-1:0] sched_head_window,
     output det_win_t              sched_win,
     output logic                  sched_merge_valid,
     output det_item_t             sched_merge_item,
@@ -97,6 +98,16 @@ module swr_det_sched
     sched_launch = '0;
     if (pop && head_q.has_window) begin
       sched_launch[head_q.slot] = 1'b1;
+    end
+  end
+
+  // The head holds a window for the slot. An engine launches it on the slot's
+  // parity when the slot is free, exactly as sched_launch says, without the
+  // path through the other slots' busy flags.
+  always_comb begin
+    sched_head_window = '0;
+    if (head_valid && head_q.has_window) begin
+      sched_head_window[head_q.slot] = 1'b1;
     end
   end
 
