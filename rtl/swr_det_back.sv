@@ -129,9 +129,6 @@ module swr_det_back
   logic from_queue_next;
   logic head_slot_next;
   logic head_descending_next;
-  logic [DET_STEP_W-1:0] issue_step_next;
-  logic issue_slot_next;
-  logic issue_descending_next;
   logic rd_en_q;
   logic [DET_MEM_ADDR_W-1:0] rd_addr_q;
 
@@ -141,9 +138,21 @@ module swr_det_back
     head_descending_next = from_queue_next ? queue_d[head_d].descending :
         engine_back_next_descending;
     start_next = (from_queue_next || engine_back_next_valid) && !reading_d;
-    issue_step_next = start_next ? DET_STEP_W'(LAST_STEP) : read_step_d;
-    issue_slot_next = start_next ? head_slot_next : read_job_d.slot;
-    issue_descending_next = start_next ? head_descending_next : read_job_d.descending;
+  end
+
+  // The row address is formed for each way the next issue can go, and the
+  // start decisions only select, so the row arithmetic runs from registers.
+  logic [DET_MEM_ADDR_W-1:0] rd_addr_d;
+
+  always_comb begin
+    rd_addr_d = det_row_addr(read_job_q.slot, read_job_q.descending, read_step_q);
+    if (start_next) begin
+      rd_addr_d = det_row_addr(head_slot_next, head_descending_next, DET_STEP_W'(LAST_STEP));
+    end else if (start) begin
+      rd_addr_d = det_row_addr(head_job.slot, head_job.descending, DET_STEP_W'(LAST_STEP - 1));
+    end else if (reading_q && (read_step_q != DET_STEP_W'(DET_ROW_STEP))) begin
+      rd_addr_d = det_row_addr(read_job_q.slot, read_job_q.descending, read_step_q - 1'b1);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,7 +161,7 @@ module swr_det_back
       rd_addr_q <= det_row_addr(1'b0, 1'b0, '0);
     end else begin
       rd_en_q   <= start_next || reading_d;
-      rd_addr_q <= det_row_addr(issue_slot_next, issue_descending_next, issue_step_next);
+      rd_addr_q <= rd_addr_d;
     end
   end
 
