@@ -105,9 +105,9 @@ module swr_det_merge
   logic sector_open_q;
 
   logic window_phase;
-  logic window_ready;
-  logic [DET_NBITS_W-1:0] window_bits;
-  logic [DET_NBITS_W-1:0] bits_left;
+  logic [SLOT_NUMBERS-1:0] more_padded;
+  logic [SLOT_NUMBERS-1:0] last_padded;
+  logic [SLOT_NUMBERS-1:0][3:0] lanes_padded;
   logic [3:0] lanes;
   logic emit_data;
   logic emit_close;
@@ -124,16 +124,26 @@ module swr_det_merge
 
   // A window has ceil(bits / 8) words, so word w is sent while 8w < bits and is
   // the last when bits <= 8w + 8. Comparing the bits against the shifted count
-  // keeps the rounding add off the path from the queue head. The next delay
-  // address is formed for both sources of the word's address before the choice.
+  // keeps the rounding add off the path from the queue head. Every slot's bits
+  // are compared and its ready flag taken in before the head's slot picks the
+  // results, so the flags and counts from the reorder buffers meet only that
+  // select. The next delay address is formed
+  // for both sources of the word's address before the choice.
+  always_comb begin
+    for (int slot = 0; slot < SLOT_NUMBERS; slot++) begin
+      logic [DET_NBITS_W-1:0] bits_left;
+      bits_left = nbits_padded[slot] - {word_q[DET_WORDS_W-2:0], 3'b000};
+      lanes_padded[slot] = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
+      more_padded[slot] = ready_padded[slot] && (32'(word_q) * 8 < 32'(nbits_padded[slot]));
+      last_padded[slot] = ready_padded[slot] && (32'(nbits_padded[slot]) <= 32'(word_q) * 8 + 8);
+    end
+  end
+
   always_comb begin
     window_phase   = head_valid && head_q.has_window && !window_done_q;
-    window_ready   = ready_padded[head_q.slot];
-    window_bits    = nbits_padded[head_q.slot];
-    bits_left      = window_bits - {word_q[DET_WORDS_W-2:0], 3'b000};
-    lanes          = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
-    emit_data      = window_phase && window_ready && (32'(word_q) * 8 < 32'(window_bits));
-    window_end     = window_phase && window_ready && (32'(window_bits) <= 32'(word_q) * 8 + 8);
+    lanes          = lanes_padded[head_q.slot];
+    emit_data      = window_phase && more_padded[head_q.slot];
+    window_end     = window_phase && last_padded[head_q.slot];
     emit_close     = head_valid && head_q.has_close && !window_phase;
     pop            = (window_end && !head_q.has_close) || emit_close;
     word_ptr       = (head_q.win.first && (word_q == '0)) ? head_q.delay_addr : ptr_q;
