@@ -472,7 +472,9 @@ module swr_det_framer
   end
 
   // WINDOW PROGRESS
-  // Formed for both values of live_rel, which the word then picks
+  // Formed a cycle ahead for both values of live_rel and held in registers,
+  // which the word then picks. Formed in the cycle, the two were merged by
+  // synthesis into one behind the word's select.
   typedef struct packed {
     logic [DET_POS_W-1:0]   cur_fill;
     logic [DET_POS_W-1:0]   next_fill;
@@ -491,8 +493,8 @@ module swr_det_framer
     return progress;
   endfunction
 
-  progress_t idle_progress;
-  progress_t word_progress;
+  progress_t idle_progress_q;
+  progress_t word_progress_q;
   progress_t live_progress;
   logic [DET_POS_W-1:0] cur_fill;
   logic [DET_POS_W-1:0] next_fill;
@@ -502,9 +504,7 @@ module swr_det_framer
   logic [DET_NBITS_W-1:0] sync_bits;
   logic advance;
 
-  assign idle_progress = window_progress(rel_q, data_left_q);
-  assign word_progress = window_progress(rel_word_q, data_left_q);
-  assign live_progress = replay_word ? word_progress : idle_progress;
+  assign live_progress = replay_word ? word_progress_q : idle_progress_q;
 
   always_comb begin
     cur_fill = live_progress.cur_fill;
@@ -589,7 +589,6 @@ module swr_det_framer
       lane_q         <= '0;
       split_q        <= '0;
       delay_start_q  <= '0;
-      data_left_q    <= '0;
       windows_left_q <= '0;
       cur_open_q     <= 1'b0;
       cur_slot_q     <= '0;
@@ -629,11 +628,9 @@ module swr_det_framer
         lane_q         <= sync_lane_q;
         split_q        <= sync_split;
         delay_start_q  <= sync_delay_start;
-        data_left_q    <= left_t'({data_words_q, 3'b000});
         windows_left_q <= (sync_windows != '0) ? sync_windows - 1'b1 : '0;
       end else if (synced_open) begin
         if (advance) begin
-          data_left_q    <= data_left_q - left_t'(SWR_WIN_BITS);
           windows_left_q <= (windows_left_q != '0) ? windows_left_q - 1'b1 : '0;
         end
       end
@@ -652,24 +649,37 @@ module swr_det_framer
   end
 
   // WINDOW POSITION
+  left_t data_left_d;
+
   always_comb begin
     rel_d = rel_q;
+    data_left_d = data_left_q;
     if (sync_now) begin
       rel_d = sync_rel;
+      data_left_d = left_t'({data_words_q, 3'b000});
     end else if (synced_open) begin
       rel_d = advance ? live_rel - rel_t'(SWR_WIN_BITS) : live_rel;
+      if (advance) begin
+        data_left_d = data_left_q - left_t'(SWR_WIN_BITS);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_q      <= '0;
-      rel_word_q <= rel_t'(8);
-      cur_row_q  <= rel_t'(WARM_OFFSET) >>> 3;
+      rel_q           <= '0;
+      rel_word_q      <= rel_t'(8);
+      cur_row_q       <= rel_t'(WARM_OFFSET) >>> 3;
+      data_left_q     <= '0;
+      idle_progress_q <= window_progress('0, '0);
+      word_progress_q <= window_progress(rel_t'(8), '0);
     end else begin
-      rel_q      <= rel_d;
-      rel_word_q <= rel_d + rel_t'(8);
-      cur_row_q  <= (rel_d + rel_t'(WARM_OFFSET)) >>> 3;
+      rel_q           <= rel_d;
+      rel_word_q      <= rel_d + rel_t'(8);
+      cur_row_q       <= (rel_d + rel_t'(WARM_OFFSET)) >>> 3;
+      data_left_q     <= data_left_d;
+      idle_progress_q <= window_progress(rel_d, data_left_d);
+      word_progress_q <= window_progress(rel_d + rel_t'(8), data_left_d);
     end
   end
 
