@@ -42,10 +42,24 @@ module swr_det_merge
   assign merge_full = count_q == (DEPTH_W + 1)'(DEPTH);
   assign push = sched_merge_valid && !merge_full;
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      queue_q[write_ptr_q] <= sched_merge_item;
+  // The count's steps are formed from the register, and push and pop only select.
+  logic [DEPTH_W:0] count_next;
+
+  always_comb begin
+    count_next = count_q;
+    if (push && !pop) begin
+      count_next = count_q + 1'b1;
+    end else if (pop && !push) begin
+      count_next = count_q - 1'b1;
     end
+  end
+
+  // The entry at the write pointer is free, or is the head that the head
+  // register holds, so it is written in every cycle and a push only moves the
+  // pointer. This keeps the scheduler's launch decision off some 3,500 queue
+  // enables.
+  always_ff @(posedge clk) begin
+    queue_q[write_ptr_q] <= sched_merge_item;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,7 +74,7 @@ module swr_det_merge
       if (pop) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q <= count_q + (DEPTH_W + 1)'(push) - (DEPTH_W + 1)'(pop);
+      count_q <= count_next;
     end
   end
 
@@ -101,13 +115,14 @@ module swr_det_merge
 
   logic window_done_q;
   logic [DET_WORDS_W-1:0] word_q;
+  logic [DET_WORDS_W-1:0] word_compare_q;  // copy of word_q for the slot compares
   logic [DET_DELAY_ADDR_W-1:0] ptr_q;
   logic sector_open_q;
 
   logic window_phase;
   logic [SLOT_NUMBERS-1:0] more_padded;
   logic [SLOT_NUMBERS-1:0] last_padded;
-  logic [SLOT_NUMBERS-1:0][3:0] lanes_padded;
+  logic [DET_NBITS_W-1:0] bits_left;
   logic [3:0] lanes;
   logic emit_data;
   logic emit_close;
@@ -130,18 +145,19 @@ module swr_det_merge
   // select. The next delay address is formed
   // for both sources of the word's address before the choice.
   always_comb begin
-    for (int slot = 0; slot < SLOT_NUMBERS; slot++) begin
-      logic [DET_NBITS_W-1:0] bits_left;
-      bits_left = nbits_padded[slot] - {word_q[DET_WORDS_W-2:0], 3'b000};
-      lanes_padded[slot] = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
-      more_padded[slot] = ready_padded[slot] && (32'(word_q) * 8 < 32'(nbits_padded[slot]));
-      last_padded[slot] = ready_padded[slot] && (32'(nbits_padded[slot]) <= 32'(word_q) * 8 + 8);
+    more_padded = '0;
+    last_padded = '0;
+    for (int slot = 0; slot < DET_SLOTS; slot++) begin
+      more_padded[slot] = ready_padded[slot] && (32'(word_compare_q) * 8 < 32'(nbits_padded[slot]));
+      last_padded[slot] = ready_padded[slot] &&
+          (32'(nbits_padded[slot]) <= 32'(word_compare_q) * 8 + 8);
     end
   end
 
   always_comb begin
     window_phase   = head_valid && head_q.has_window && !window_done_q;
-    lanes          = lanes_padded[head_q.slot];
+    bits_left      = nbits_padded[head_q.slot] - {word_q[DET_WORDS_W-2:0], 3'b000};
+    lanes          = (bits_left >= DET_NBITS_W'(SWR_LANES)) ? 4'(SWR_LANES) : 4'(bits_left);
     emit_data      = window_phase && more_padded[head_q.slot];
     window_end     = window_phase && last_padded[head_q.slot];
     emit_close     = head_valid && head_q.has_close && !window_phase;
@@ -161,19 +177,22 @@ module swr_det_merge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_done_q <= 1'b0;
-      word_q        <= '0;
-      ptr_q         <= '0;
-      sector_open_q <= 1'b0;
+      window_done_q  <= 1'b0;
+      word_q         <= '0;
+      word_compare_q <= '0;
+      ptr_q          <= '0;
+      sector_open_q  <= 1'b0;
     end else begin
       if (emit_data) begin
-        word_q        <= word_q + 1'b1;
-        ptr_q         <= word_ptr_after;
-        sector_open_q <= 1'b1;
+        word_q         <= word_q + 1'b1;
+        word_compare_q <= word_q + 1'b1;
+        ptr_q          <= word_ptr_after;
+        sector_open_q  <= 1'b1;
       end
       if (window_end) begin
-        word_q        <= '0;
-        window_done_q <= head_q.has_close;
+        word_q         <= '0;
+        word_compare_q <= '0;
+        window_done_q  <= head_q.has_close;
       end
       if (emit_close) begin
         window_done_q <= 1'b0;
