@@ -341,25 +341,8 @@ module swr_det_engine
     end
   end
 
-  // A slot takes its next window once its last step has read the slot buffer.
-  // The scheduler reads a copy of the issuing flags, which keeps the engine's
-  // own loads off the path to its launch decision.
-  logic [1:0] busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-    end else begin
-      if (launch_now) begin
-        busy_q[issue_slot] <= 1'b1;
-      end
-      if (issue && tag_d.last) begin
-        busy_q[issue_slot] <= 1'b0;
-      end
-    end
-  end
-
-  assign engine_busy = busy_q;
+  // A slot takes its next window once its last step has read the slot buffer
+  assign engine_busy = issuing_q;
 
   // BEST END STATE
   // Two stages of four-way modulo minimum, the lowest state winning ties.
