@@ -1,5 +1,6 @@
-# Window scheduler: one launch per window, in order, never onto a busy slot, and
-# every launched window completes. Bounded proof of depth 40 cycles with 4 slots,
+# Window scheduler: one launch per window, in order, never onto a busy slot,
+# every launched window completes, and the engines' launch from the queue head
+# matches it. Bounded proof of depth 40 cycles with 4 slots,
 # 6-step windows, up to 3 stalls a window and one item every 4 cycles.
 [tasks]
 bmc

@@ -85,6 +85,7 @@ module swr_det_sched_fv
   // SCHEDULER
   logic [SLOTS-1:0] busy;
   logic [SLOTS-1:0] launch;
+  logic [SLOTS-1:0] head_window;
   det_win_t win;
   logic merge_valid;
   det_item_t merge_item;
@@ -102,6 +103,7 @@ module swr_det_sched_fv
       .framer_item      (item),
       .engine_busy      (busy),
       .sched_launch     (launch),
+      .sched_head_window(head_window),
       .sched_win        (win),
       .sched_merge_valid(merge_valid),
       .sched_merge_item (merge_item),
@@ -188,10 +190,16 @@ module swr_det_sched_fv
     end
   end
 
+  // An engine launches the head's window on its own when the slot is free on
+  // its parity, which must be exactly the scheduler's launch.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_complete
+    localparam logic SLOT_PARITY = slot >= SLOTS / 2;
+
     always_ff @(posedge clk) begin
       if (rst_n && !init) begin
         window_completes_a : assert (32'(age_q[slot]) <= LIFE);
+        engine_launch_matches_a :
+        assert (launch[slot] == (head_window[slot] && (parity_q == SLOT_PARITY) && !busy[slot]));
       end
     end
   end
