@@ -73,9 +73,10 @@ module swr_det_framer
   swr_ctl_t word_ctl_q;
   logic word_live_q;  // valid, not empty and not sos, a light load for the slot masks
   logic sample_word_q;  // has_samples, formed a cycle ahead
-  logic sync_now_q;  // sync_now, formed a cycle ahead
   logic history_shift_q;  // a copy for the history shift and the delay write
   logic [SWR_LANES-1:0][DET_SMP_W-1:0] word_smp_q;
+  logic sync_valid_q;
+  logic [SWR_SEQ_W-1:0] sync_seq_q;
   logic [SWR_LANE_W-1:0] sync_lane_q;
   logic signed [6:0] sync_since_q;
   logic signed [6:0] sync_since_d;
@@ -86,10 +87,14 @@ module swr_det_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_ctl_q   <= '0;
+      sync_valid_q <= 1'b0;
+      sync_seq_q   <= '0;
       sync_lane_q  <= '0;
       sync_since_q <= '0;
     end else begin
       word_ctl_q   <= eq_det_word.ctl.valid ? eq_det_word.ctl : '0;
+      sync_valid_q <= itr_det_sync.valid;
+      sync_seq_q   <= itr_det_sync.seq;
       sync_lane_q  <= itr_det_sync.lane;
       sync_since_q <= sync_since_d;
     end
@@ -152,7 +157,7 @@ module swr_det_framer
   assign has_samples = sample_word_q;
   assign synced_before = synced_q && !sos;
   assign sector_now = sos ? word_ctl_q : sector_q;
-  assign sync_now = sync_now_q;
+  assign sync_now = sync_valid_q && sector_live && !synced_before && (sync_seq_q == sector_now.seq);
   assign closing = word_ctl_q.valid && word_ctl_q.close && sector_live;
   assign raw_number = sos ? '0 : raw_count_q;
   assign raw_after = raw_number + SWR_WCNT_W'(has_samples);
@@ -703,31 +708,15 @@ module swr_det_framer
   assign sample_word_d = eq_det_word.ctl.valid && !eq_det_word.ctl.empty &&
       (eq_det_word.ctl.sos || in_sector_d);
 
-  // The sync position is taken when it comes inside its sector, before the
-  // sector has synced, with the sector's sequence number. This too is formed a
-  // cycle ahead from the arriving position and word and the sector state that
-  // this cycle leaves behind, so sync_now comes from a register.
-  logic arriving_sos;
-  logic synced_d;
-  logic sync_now_d;
-
-  assign arriving_sos = eq_det_word.ctl.valid && eq_det_word.ctl.sos;
-  assign synced_d = sector_live ? (synced_before || sync_now) : synced_q;
-  assign sync_now_d = itr_det_sync.valid && (arriving_sos || in_sector_d) &&
-      !(synced_d && !arriving_sos) &&
-      (itr_det_sync.seq == (arriving_sos ? eq_det_word.ctl.seq : sector_now.seq));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_live_q     <= 1'b0;
       sample_word_q   <= 1'b0;
       history_shift_q <= 1'b0;
-      sync_now_q      <= 1'b0;
     end else begin
       word_live_q     <= eq_det_word.ctl.valid && !eq_det_word.ctl.empty && !eq_det_word.ctl.sos;
       sample_word_q   <= sample_word_d;
       history_shift_q <= sample_word_d;
-      sync_now_q      <= sync_now_d;
     end
   end
 
