@@ -129,9 +129,6 @@ module swr_det_back
   logic from_queue_next;
   logic head_slot_next;
   logic head_descending_next;
-  logic [DET_STEP_W-1:0] issue_step_next;
-  logic issue_slot_next;
-  logic issue_descending_next;
   logic rd_en_q;
   logic [DET_MEM_ADDR_W-1:0] rd_addr_q;
 
@@ -141,9 +138,21 @@ module swr_det_back
     head_descending_next = from_queue_next ? queue_d[head_d].descending :
         engine_back_next_descending;
     start_next = (from_queue_next || engine_back_next_valid) && !reading_d;
-    issue_step_next = start_next ? DET_STEP_W'(LAST_STEP) : read_step_d;
-    issue_slot_next = start_next ? head_slot_next : read_job_d.slot;
-    issue_descending_next = start_next ? head_descending_next : read_job_d.descending;
+  end
+
+  // The row address is formed for each way the next issue can go, and the
+  // start decisions only select, so the row arithmetic runs from registers.
+  logic [DET_MEM_ADDR_W-1:0] rd_addr_d;
+
+  always_comb begin
+    rd_addr_d = det_row_addr(read_job_q.slot, read_job_q.descending, read_step_q);
+    if (start_next) begin
+      rd_addr_d = det_row_addr(head_slot_next, head_descending_next, DET_STEP_W'(LAST_STEP));
+    end else if (start) begin
+      rd_addr_d = det_row_addr(head_job.slot, head_job.descending, DET_STEP_W'(LAST_STEP - 1));
+    end else if (reading_q && (read_step_q != DET_STEP_W'(DET_ROW_STEP))) begin
+      rd_addr_d = det_row_addr(read_job_q.slot, read_job_q.descending, read_step_q - 1'b1);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,7 +161,7 @@ module swr_det_back
       rd_addr_q <= det_row_addr(1'b0, 1'b0, '0);
     end else begin
       rd_en_q   <= start_next || reading_d;
-      rd_addr_q <= det_row_addr(issue_slot_next, issue_descending_next, issue_step_next);
+      rd_addr_q <= rd_addr_d;
     end
   end
 
@@ -164,7 +173,6 @@ module swr_det_back
   logic proc_first_q;
   logic [DET_STEP_W-1:0] proc_step_q;
   logic proc_slot_q;
-  logic [3:0] proc_end_q;
   logic [DET_NBITS_W-1:0] proc_nbits_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,7 +181,6 @@ module swr_det_back
       proc_first_q <= 1'b0;
       proc_step_q  <= '0;
       proc_slot_q  <= 1'b0;
-      proc_end_q   <= '0;
       proc_nbits_q <= '0;
     end else begin
       proc_valid_q <= back_mem_rd_en;
@@ -181,7 +188,6 @@ module swr_det_back
         proc_first_q <= start;
         proc_step_q  <= issue_step;
         proc_slot_q  <= issue_job.slot;
-        proc_end_q   <= issue_job.end_state;
         proc_nbits_q <= issue_job.nbits;
       end
     end
@@ -189,6 +195,7 @@ module swr_det_back
 
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_q;
   logic [3:0] ml_q;
+  logic [3:0] trace_ml_q;  // ML state that the next row starts from
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_in;
   logic [3:0] ml_in;
   logic [SWR_STATES-1:0][DET_REL_W-1:0] rel_d;
@@ -206,7 +213,7 @@ module swr_det_back
     logic [3:0] newer_state;
 
     rel_in = proc_first_q ? {SWR_STATES{det_rel_t'(DET_REL_MAX)}} : rel_q;
-    ml_in = proc_first_q ? proc_end_q : ml_q;
+    ml_in = trace_ml_q;
     ml_field = mem_back_rd_data[ml_in];
     older_state = {~ml_field.winner[1], ml_field.older_bit, ml_in[3:2]};
     newer_state = {ml_field.newer_bit, ~ml_field.winner[0], ml_in[3:2]};
@@ -241,6 +248,17 @@ module swr_det_back
     if (proc_valid_q) begin
       rel_q <= rel_d;
       ml_q  <= ml_d;
+    end
+  end
+
+  // The trace takes the job's end state when its first row is read, so the
+  // row's field select starts from a register. The state that the previous
+  // row leaves behind then is not read again, and the output keeps it in ml_q.
+  always_ff @(posedge clk) begin
+    if (back_mem_rd_en && start) begin
+      trace_ml_q <= issue_job.end_state;
+    end else if (proc_valid_q) begin
+      trace_ml_q <= ml_d;
     end
   end
 
