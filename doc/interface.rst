@@ -1013,6 +1013,32 @@ A DDNP table entry (``swr_ddnp_entry_t``) holds ``w1`` in bits 7:0, ``w2`` in
 of each field are given in the unit's chapter of the specification. The tad and
 mon blocks are stored in both builds.
 
+The DDNP block of a bank reads zero after reset. We recommend these start values
+for a head that has no save buffer yet. Every one of the 32 entries is the same,
+and the control word enables only the variance adaptation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+     - word value
+   * - ``w1``, ``w2``, ``m0``, ``m1``, ``m2``
+     - 0
+     - entry first word ``0x00000000``
+   * - ``ivar``, ``lvar``
+     - 8 (1.0), 55
+     - entry second word ``0x00370800``
+   * - ``VAR_EN``, ``MEAN_EN``, ``PRED_EN``
+     - 1, 0, 0
+     - word 13 ``0x00000400``
+   * - ``VAR_SHIFT``, ``MEAN_SHIFT``
+     - 0, 0
+     -
+
+The DDNP chapter of the specification gives the reason for leaving mean and
+predictor adaptation off, and the settling from these values.
+
 The LTS step ``SHIFT`` is stable from 11 to 15. A write to word 80 of a bank with
 byte 0 enabled and a ``SHIFT`` value below 11 stores 11 in the field, and the
 rest of the write is taken as it is. The clamped value is what reads back.

@@ -257,8 +257,10 @@ Working copies and updates
 --------------------------
 
 Each copy keeps its own inputs: the 32 entries, the target ``g1``, ``g2``, the
-eight class estimates and the bank's DDNP control word. A table builder turns
-the inputs of one copy into its working table. It takes four patterns a cycle
+eight class estimates and the bank's DDNP control word. Each entry of a copy
+also holds a 3-bit fraction below ``ivar`` for the adaptation, which the
+builder does not read. A table builder turns the inputs of one copy into its
+working table. It takes four patterns a cycle
 through a five-stage pipeline into a shadow table. The target and the estimates
 are taken once, as they stand at the start of the build's first cycle, and the
 entries of four patterns are read in that cycle and in each of the next seven,
@@ -280,27 +282,37 @@ A copy is loaded when a word with ``valid`` and ``bank_load`` set appears on
 ``eq_det_ctl``, which is the word that enters the detector's framer. In that cycle
 the copy of the word's tag takes the entries and control word from
 ``cfg_banks[tag].ddnp``, the target from ``cfg_banks[tag].eq.tgt`` and the
-estimates from ``cfg_banks[tag].lts.est``. Updates still pending for that bank are
-dropped. The build of the copy starts in the next cycle and aborts any build that
-has not reached its swap, which is queued again. A swap under way is finished
+estimates from ``cfg_banks[tag].lts.est``, and the fraction of every entry is set
+to 4. Updates still pending for that bank are dropped, and so are the adaptation
+steps of that bank still in flight. For a load word in cycle ``L`` these are the
+steps of the bank's decision words in cycles ``L-6`` to ``L``, which would land
+at the end of cycles ``L`` to ``L+6``. The build of the copy starts in the next
+cycle and aborts any build that has not reached its swap, which is queued again. A swap under way is finished
 first, which delays the start by up to 3 cycles. Requests on that bank therefore
 see the loaded table when they are issued 14 or more cycles after the load word,
 and always from 17 cycles. The first data window of the sector cannot start
 earlier, because the preamble alone puts 24 words between the load word and data
 bit 0.
 
-The loaded copy is never in use at that point. A bank only becomes active again
-after its previous sectors have closed at the merge, and the unit's adaptation
-finishes a word 7 cycles after it leaves the merge.
+The loaded copy is normally idle at that point. A bank only becomes active
+again after its previous sectors have closed at the merge, and the unit's
+adaptation finishes a word 7 cycles after it leaves the merge. Bank 0 after
+reset is the exception. A sector that starts with no active bank runs on bank 0
+with ``bank_miss``, and the load word of a later sector on bank 0 can arrive
+while such sectors are still in the detector. Their steps in flight at the load
+are dropped, but their later decision words step the loaded copy, and their
+requests read its table once the build has swapped.
 
 Tagged updates
 ~~~~~~~~~~~~~~
 
 ``eq_ddnp_tgt`` and ``lts_ddnp_est`` are held as the latest pending update of each
 bank. An update is pending from the cycle after it arrives, so one that arrives
-in the cycle of a boundary waits for the next boundary. Adaptation writes its bank's entries directly and marks the copy as
-changed. None of these reach the working table before a window boundary of the
-decision stream.
+in the cycle of a boundary waits for the next boundary. Adaptation writes its
+bank's entries directly. It marks the copy as changed when a step changes the
+integer ``ivar``, a mean or a tap of an entry, and not when it changes only
+fractions or is held at a limit. None of these reach the working table before a
+window boundary of the decision stream.
 
 A window ends with a decision word that is either the sector's close or the 16th
 data word (``valid`` set, ``empty`` clear) since the last window ended. Its
@@ -314,17 +326,18 @@ copy that changes again during its build is queued again at the next boundary.
 Adaptation
 ----------
 
-The unit adapts one bit of every data word of the decision stream. In word
-``w`` of a sector (counted from 0 at the sector's first data word), it takes lane
-``l = w mod 8``, which is bit ``k = 8w + l`` of the sector. The bits ``b[k-4]`` to
-``b[k]`` form the pattern, and the samples are the ``y`` returned with bits ``k``,
-``k-1`` and ``k-2``. The bit is skipped when ``k`` is below 4, or when the LLR of
-bit ``k``, ``k-1`` or ``k-2`` is zero, because such a bit may have been decided
-without its sample. Bits of an earlier word come from the previous word, which is
-cleared at every close.
+The unit adapts the entries of a word's bank from every data word of the
+decision stream. In word ``w`` of a sector (counted from 0 at the sector's first
+data word), lane ``l`` = 0 to 7 carries bit ``k = 8w + l`` of the sector. The bits
+``b[k-4]`` to ``b[k]`` form the bit's pattern, and its samples are the ``y``
+returned with bits ``k``, ``k-1`` and ``k-2``. A bit is skipped when ``k`` is below
+4, or when the LLR of bit ``k``, ``k-1`` or ``k-2`` is zero, because such a bit
+may have been decided without its sample. Bits of an earlier word come from the
+previous data word, which is cleared at every close.
 
-With ``M[j]`` from the working table of the word's bank and ``w1``, ``w2`` and
-``ivar`` from the copy's entry:
+Each bit computes its error from ``M[j]`` of its own pattern in the working table
+of the word's bank, and from ``w1``, ``w2`` and ``ivar`` of that pattern's entry
+in the copy:
 
 .. code-block:: text
 
@@ -333,39 +346,111 @@ With ``M[j]`` from the working table of the word's bank and ``w1``, ``w2`` and
    e6   = sat12(floor((e13 + 64) / 128))          LSB 1/64
    q    = e6^2 ivar                               LSB 2^-15
 
-The updates are sign-sign steps of one LSB, gated by a pseudo-random draw:
+``sign`` below is -1, 0 or +1, and 14,906 is 0.4549 in units of ``2^-15``, the
+median of a squared unit Gaussian. ``ivar`` therefore settles at the inverse of
+the error variance for Gaussian noise while no step needs a divide.
 
-* Means, when ``MEAN_EN`` is set and the mean gate opens: ``m_j += sign(n[j])``
-  for ``j`` = 0, 1 and 2.
-* Predictors, when ``PRED_EN`` is set and the mean gate opens:
-  ``w_i += sign(e13) sign(n[i])`` for ``i`` = 1 and 2.
-* Inverse variance, when ``VAR_EN`` is set and the variance gate opens:
-  ``ivar += 1`` if ``q`` is below 14,906 and ``ivar -= 1`` if it is above.
-  ``lvar`` is then recomputed from the new ``ivar``.
+Inverse variance
+~~~~~~~~~~~~~~~~
 
-``sign`` is -1, 0 or +1. The means and taps saturate to their signed 8-bit range
-and ``ivar`` to 1 to 255. 14,906 is 0.4549 in units of ``2^-15``, the median of a
-squared unit Gaussian, so ``ivar`` settles at the inverse of the error variance
-for Gaussian noise while the step needs no divide.
+Every entry has a 3-bit fraction ``frac`` below ``ivar``, and the variance step
+works on
+
+.. code-block:: text
+
+   ivar_fine = 8 ivar + frac                      11 bits, LSB 1/64 per target unit squared
+
+The fraction is internal to the copy. It is not in the bank, the save buffer or
+any register, a load sets it to 4 (half an ``ivar`` LSB) and a snapshot writes
+``ivar`` alone. The table's metric and ``lvar`` use the integer ``ivar`` only.
+
+Every bit of the word votes. The vote ``v`` of a bit is +1 when ``q`` is below
+14,906, -1 when it is above and 0 when the bit is skipped. ``q`` never equals
+14,906, because 14,906 = 2 x 29 x 257 has no square factor and ``ivar`` is at
+most 255. For each pattern ``p`` the votes of the word's bits with that pattern
+are summed into ``S[p]``, from -8 to +8. When ``VAR_EN`` is set, the word's
+variance gate is open and ``S[p]`` is not zero, the entry of ``p`` is written:
+
+.. code-block:: text
+
+   ivar_fine = min(2047, max(8, ivar_fine + S[p]))
+   ivar      = floor(ivar_fine / 8)
+   frac      = ivar_fine mod 8
+
+If the integer ``ivar`` has changed, ``lvar`` is recomputed from it (see
+Log-variance below). Otherwise only the fraction changes, and ``lvar`` keeps its
+value. A word with the gate closed, or a pattern whose sum is zero, leaves the
+entry as it is. A loaded ``ivar`` of 0 therefore gives ``ivar_fine`` = 4, which
+stays until the first step writes the entry and moves it to at least 8.
+
+Means and predictors
+~~~~~~~~~~~~~~~~~~~~
+
+Means and predictors take one bit of every data word, the bit of lane
+``l = w mod 8``, under the same skip rule. When the mean gate opens, the bit's
+entry takes sign-sign steps of one LSB:
+
+* Means, when ``MEAN_EN`` is set: ``m_j += sign(n[j])`` for ``j`` = 0, 1 and 2.
+* Predictors, when ``PRED_EN`` is set: ``w_i += sign(e13) sign(n[i])`` for ``i`` =
+  1 and 2.
+
+The means and taps saturate to their signed 8-bit range.
+
+Gates
+~~~~~
 
 The gates come from a 32-bit Fibonacci LFSR with the taps 32, 22, 2 and 1, set to
 1 at reset and shifted towards bit 31 once for every data word, skipped bits
-included. A bit's gates read the LFSR before its own shift. The mean gate opens
+included. A word's gates read the LFSR before its own shift. The mean gate opens
 when the ``MEAN_SHIFT`` lowest bits of the LFSR are all zero, and the variance gate
 when the ``VAR_SHIFT`` bits from bit 16 up are all zero. A shift of 0 always opens
-the gate, so the rate is one update every ``8 * 2^shift`` bits.
+the gate. The variance gate opens or closes all eight votes of a word together,
+and the mean gate applies to the word's one mean and predictor bit.
 
-Each field moves by at most one LSB per step. With both shifts at 0 a pattern is
-stepped about once every 256 bits, so the taps and ``ivar`` need some 100,000 to
-200,000 bits to settle from neutral values (on first-order coloured noise with
-a tap of 0.5, ``w1`` reached 59 of 64 and ``ivar`` 117 of 128 after 192,000 bits
-in the unit test). The adapted table carries over between sectors of one bank,
-and firmware keeps it across head and zone switches through the save buffer.
+Cycles
+~~~~~~
 
-The inputs of a step (``M``, ``w1``, ``w2`` and ``ivar``) are read in the cycle
-after the word, and the step is added to the entry as it stands at the end of the
-sixth cycle after the word. Two steps of one pattern in quick succession therefore
-both count.
+For a decision word in cycle ``m``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - what is read or written
+   * - ``m``
+     - the LFSR and the copy's control word (enables and shifts)
+   * - ``m+1``
+     - ``M[j]`` from the working table, ``w1``, ``w2`` and ``ivar`` from the copy's
+       entries, as they stand at the start of the cycle
+   * - end of ``m+6``
+     - every step of the word, added to the entry as it stands in cycle ``m+6``,
+       and the copy's change mark
+
+Every step of a word therefore lands at the end of the sixth cycle after it, and
+the variance step and the mean and predictor step of one entry land together.
+Because a step is added to the entry as it then stands, steps of one pattern
+from words in quick succession all count, even though each read its inputs
+before the other landed.
+
+Rate
+~~~~
+
+With ``VAR_SHIFT`` at 0 a pattern casts a vote about once every 32 bits. A word
+moves ``ivar_fine`` of an entry by at most 8, so ``ivar`` moves by at most one LSB
+per word. The mean drift per bit is the same as that of one whole ``ivar`` step
+every 256 bits, which is the rate of a rule that steps one bit per word, so
+``ivar`` settles in about the same number of bits as under such a rule. The steps
+are an eighth as large and eight times as frequent, so the variance of the walk
+around the settled value is an eighth, and its spread about a third. Because
+``q`` uses the integer ``ivar``, a settled table dithers between the two integers
+next to the inverse variance.
+
+With ``MEAN_SHIFT`` at 0 a pattern's means and taps are stepped about once every
+256 bits, and need some 100,000 to 200,000 bits to settle from neutral values (on
+first-order coloured noise with a tap of 0.5, ``w1`` reached 59 of 64 after
+192,000 bits in the unit test). A shift of ``s`` divides both rates by ``2^s``.
+The adapted table carries over between sectors of one bank, and firmware keeps
+it across head and zone switches through the save buffer.
 
 Log-variance
 ~~~~~~~~~~~~
@@ -391,8 +476,8 @@ each pattern, and it beats the Euclidean metric wherever the samples follow that
 model. On the target's response with noise coloured by (1, 0.5, 0.25) at
 sigma 0.3, a fitted table reads 17 errors against 228 for plain Viterbi in
 204,800 bits. On the synthetic HAMR channel behind the adapted equalizer,
-however, only the variances gain, and only with more jitter than the test plan's
-default channel has. We measured the floating-point detector against plain Viterbi (target
+however, only the variances gain, and only at a jitter of about 0.08 T rms or
+more. We measured the floating-point detector against plain Viterbi (target
 means, zero predictors, unit variance) with ``python3 dv/model/gen/ddnp_study.py``
 on five sectors of 40,960 bits per point. A fitted table takes the means,
 predictors and variances of every pattern from the written bits by least
@@ -454,10 +539,10 @@ the target's means. We found these reasons for the loss:
   equalizer trained at 30 dB and held, so that the target does not take that
   gain, the fitted table reads 602 errors against 1,333 for plain Viterbi at
   0.08 T and 19.5 dB.
-* The adaptation sees one bit of every word, about 160 bits of each pattern per
-  sector. One ``ivar`` step of 1/8 then leaves the settled inverse variances some
-  11 % apart from the fitted ones, which is as large as the spread that carries
-  the gain.
+* An adaptation that sees one bit of every word sees about 160 bits of each
+  pattern per sector. One ``ivar`` step of 1/8 then leaves the settled inverse
+  variances some 11 % apart from the fitted ones, which is as large as the
+  spread that carries the gain.
 
 The last point shows on the same samples at 0.08 T and 20.5 dB, with only the
 variances adapting from a neutral table over two sectors before five are
@@ -469,7 +554,7 @@ measured:
    * - adaptation
      - DDNP
      - plain Viterbi
-   * - one bit per word, step 1/8 (this unit)
+   * - one bit per word, step 1/8 (the unit's earlier rule)
      - 266
      - 265
    * - one bit per word, step 1/64
@@ -478,43 +563,51 @@ measured:
    * - every bit, step 1/8
      - 234
      - 265
-   * - every bit, step 1/64
+   * - every bit, step 1/64 (this unit)
      - 222
      - 267
    * - variances fitted on the same samples
      - 217
      - 272
 
-At 0.02 T and 18.834 dB the same runs give 113 errors against 96 as built, 91
-against 94 with every bit and a step of 1/64, and 95 against 103 with the
+At 0.02 T and 18.834 dB the same runs give 113 errors against 96 with the
+earlier rule, 91 against 94 with every bit and a step of 1/64, and 95 against 103 with the
 variances fitted. With means, predictors and variances adapting, the reader
 loses at every jitter we tried (201 errors against 92 at 0.02 T and 18.834 dB,
 and 420 against 267 at 0.08 T and 20.5 dB). Adapting every bit with the finer
 step makes that worse (566 against 265), because the means then come closer to
 the pattern means that lose.
 
-On this channel the table should therefore run with ``VAR_EN`` set, ``MEAN_EN``
-and ``PRED_EN`` clear and the residual means and taps of the entries at zero. The
-transition-shift part still follows the LTS loop. The variances then gain only
-at a jitter of about 0.08 T or more, and only fully with an adaptation that sees
-every bit and steps ``ivar`` in finer fractions than one LSB.
+The unit therefore adapts the variances on every bit with a step of 1/64, and
+the shipped configuration (the recommended start values in the register
+chapter) sets ``VAR_EN`` and clears ``MEAN_EN`` and ``PRED_EN``, with the
+residual means and taps of every entry at zero. The transition-shift part of
+each mean still follows the LTS loop. Mean and predictor adaptation stay in the
+unit with their rules unchanged, but on this channel they cost errors for the
+reasons above, so the shipped detector does not use its predictors. The
+variances gain only at a jitter of about 0.08 T or more.
 
 Snapshot
 --------
 
 When the decision word that closes a sector has ``snap_en`` set, the unit writes
-the 32 entries of the word's bank to ``ddnp_cfg_snap``, with
-``ddnp_cfg_snap_hdr`` valid for one cycle 8 cycles after the close word. That is
-after the adaptation of the sector's last word has landed. The header carries
-the sector number from ``ctl.seq`` and the bank. The reserved byte of each entry
-is zero.
+the 32 entries of the word's bank to ``ddnp_cfg_snap``. For a close word in
+cycle ``m``, ``ddnp_cfg_snap_hdr`` is valid for one cycle in cycle ``m+8``, and the
+entries are those of the copy as they stand at the end of cycle ``m+6``. The
+header carries the sector number from ``ctl.seq`` and the bank. Each entry
+carries the integer ``ivar`` without its fraction, and its reserved byte is zero.
+
+The close word carries no bits, so the sector's last data word is in cycle
+``m-1`` at the latest, and its steps land at the end of ``m+5``. The next sector
+on the same bank can start its word 0 in cycle ``m+1``. Its first steps land at
+the end of ``m+7`` and are not in the snapshot.
 
 Reset
 -----
 
 Reset clears the valid bits of the lanes, the build schedule and the builder,
-the pending updates, the window count, the adaptation history and the LFSR. The
-table copies and their inputs are not reset, and a reset during a swap can leave
+the pending updates, the window count, the adaptation history and pipeline,
+and the LFSR. The table copies, their inputs and the fractions are not reset, and a reset during a swap can leave
 a copy half replaced. The stream rules put ``bank_load`` on the first sector
 after reset, so every bank is loaded again before a request uses it. A load word
 is taken in the first cycle after reset.
@@ -599,9 +692,12 @@ it.
 Settling
 --------
 
-A head's bank may start from a neutral table (predictors and residual means
-zero, ``ivar`` 8, ``lvar`` 55) with every adaptation on and the LTS loop on
-from zero estimates. The accuracy figure then holds from the third 40,960-bit
-sector of that head on, so two sectors may pass before the measured ones. The
-first sector after a head or zone switch meets it with no settling, when its
-bank holds the DDNP entries and LTS estimates of that head's last save buffer.
+A head's bank may start from the recommended start values of the register
+chapter (predictors and residual means zero, ``ivar`` 8, ``lvar`` 55, only
+``VAR_EN`` set) with the LTS loop on from zero estimates. The accuracy figure
+then holds from the third 40,960-bit sector of that head on, so two sectors may
+pass before the measured ones. The floating-point reference of that figure
+adapts by the same rules from the same start, so the figure does not show how
+far the table has settled by then. The first sector after a head or zone
+switch meets it with no settling, when its bank holds the DDNP entries and LTS
+estimates of that head's last save buffer.
