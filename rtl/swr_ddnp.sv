@@ -70,10 +70,12 @@ module swr_ddnp
   logic            [   SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] tgt_held        [SWR_BANKS];
   logic            [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_held        [SWR_BANKS];
 
-  logic                                                 adapt_write;
+  ddnp_all_fracs_t                                      fracs;
+  logic            [   SWR_PATTERNS-1:0]                adapt_write;
   logic            [     SWR_BANK_W-1:0]                adapt_bank;
-  logic            [                4:0]                adapt_pattern;
-  swr_ddnp_entry_t                                      adapt_entry;
+  swr_ddnp_entry_t [   SWR_PATTERNS-1:0]                adapt_entry;
+  ddnp_fracs_t                                          adapt_frac;
+  logic                                                 adapt_change;
   swr_close_t                                           adapt_done;
   logic                                                 adapt_done_snap;
 
@@ -90,11 +92,13 @@ module swr_ddnp
     logic this_tgt;
     logic this_est;
     logic this_start;
+    logic this_adapt;
 
     assign this_load  = load && load_bank == SWR_BANK_W'(b);
     assign this_tgt   = eq_ddnp_tgt.valid && eq_ddnp_tgt.bank == SWR_BANK_W'(b);
     assign this_est   = lts_ddnp_est.valid && lts_ddnp_est.bank == SWR_BANK_W'(b);
     assign this_start = build_taken && build_bank == SWR_BANK_W'(b);
+    assign this_adapt = adapt_bank == SWR_BANK_W'(b);
 
     always_ff @(posedge clk) begin
       if (this_load) begin
@@ -109,8 +113,17 @@ module swr_ddnp
         if (boundary && est_pending[b]) begin
           copies[b].est <= est_held[b];
         end
-        if (adapt_write && adapt_bank == SWR_BANK_W'(b)) begin
-          copies[b].entry[adapt_pattern] <= adapt_entry;
+        for (int p = 0; p < SWR_PATTERNS; p++) begin
+          if (adapt_write[p] && this_adapt) begin
+            copies[b].entry[p] <= adapt_entry[p];
+          end
+        end
+      end
+      for (int p = 0; p < SWR_PATTERNS; p++) begin
+        if (this_load) begin
+          fracs[b][p] <= DDNP_FRAC_W'(4);
+        end else if (adapt_write[p] && this_adapt) begin
+          fracs[b][p] <= adapt_frac[p];
         end
       end
       if (this_tgt) begin
@@ -134,7 +147,7 @@ module swr_ddnp
 
         if (this_load) begin
           changed[b] <= 1'b0;
-        end else if (adapt_write && adapt_bank == SWR_BANK_W'(b)) begin
+        end else if (adapt_change && this_adapt) begin
           changed[b] <= 1'b1;
         end else if (boundary) begin
           changed[b] <= 1'b0;
@@ -241,18 +254,23 @@ module swr_ddnp
       .clk            (clk),
       .rst_n          (rst_n),
       .det_dec_word   (det_dec_word),
+      .load           (load),
+      .load_bank      (load_bank),
       .copies         (copies),
+      .fracs          (fracs),
       .works          (works),
       .adapt_write    (adapt_write),
       .adapt_bank     (adapt_bank),
-      .adapt_pattern  (adapt_pattern),
       .adapt_entry    (adapt_entry),
+      .adapt_frac     (adapt_frac),
+      .adapt_change   (adapt_change),
       .adapt_done     (adapt_done),
       .adapt_done_snap(adapt_done_snap)
   );
 
   // SNAPSHOT AND DONE
-  // The table is read in the cycle after the adaptation's last write for the sector.
+  // The table is read in the cycle after the last landing of the sector's steps,
+  // before the next sector's first steps land.
   swr_close_t snap_close_q;
   logic       snap_take_q;
 

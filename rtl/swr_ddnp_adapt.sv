@@ -1,36 +1,67 @@
-// Sign-sign adaptation of the DDNP entries from the decision stream.
+// Adaptation of the DDNP entries from the decision stream, with variance votes on every bit.
 module swr_ddnp_adapt
   import swr_pkg::*;
   import swr_ddnp_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Only the markers, the decisions and the samples are used, and an LLR only
     // for being nonzero.
     // verilator lint_off UNUSEDSIGNAL
-    input  swr_dec_word_t                    det_dec_word,
+    input  swr_dec_word_t                      det_dec_word,
     // verilator lint_on UNUSEDSIGNAL
-    input  ddnp_copies_t                     copies,
-    input  ddnp_works_t                      works,
-    output logic                             adapt_write,
-    output logic            [SWR_BANK_W-1:0] adapt_bank,
-    output logic            [           4:0] adapt_pattern,
-    output swr_ddnp_entry_t                  adapt_entry,
-    output swr_close_t                       adapt_done,
-    output logic                             adapt_done_snap
+    input  logic                               load,
+    input  logic            [  SWR_BANK_W-1:0] load_bank,
+    input  ddnp_copies_t                       copies,
+    input  ddnp_all_fracs_t                    fracs,
+    input  ddnp_works_t                        works,
+    output logic            [SWR_PATTERNS-1:0] adapt_write,
+    output logic            [  SWR_BANK_W-1:0] adapt_bank,
+    output swr_ddnp_entry_t [SWR_PATTERNS-1:0] adapt_entry,
+    output ddnp_fracs_t                        adapt_frac,
+    output logic                               adapt_change,
+    output swr_close_t                         adapt_done,
+    output logic                               adapt_done_snap
 );
 
   localparam int unsigned N_W = 11;
   localparam int unsigned WN_W = 19;
   localparam int unsigned E13_W = 21;
-  localparam int unsigned E6_W = 12;
-  localparam int unsigned SQ_W = 23;
-  localparam int unsigned Q_W = 31;
-  localparam logic [Q_W-1:0] MEDIAN = Q_W'(14906);  // 0.4549 in units of 2^-15
+  localparam int unsigned E6_W = E13_W - 7;
+  localparam int unsigned MAG_W = 8;
+  localparam int unsigned SUM_W = 5;  // -8 to +8
+  localparam int unsigned MEDIAN = 14906;  // 0.4549 in units of 2^-15
+  localparam logic [DDNP_FINE_W-1:0] FINE_MIN = DDNP_FINE_W'(8);
+  localparam logic [DDNP_FINE_W-1:0] FINE_MAX = DDNP_FINE_W'(2047);
 
   localparam logic [31:0] LFSR_SEED = 32'h0000_0001;
 
   typedef logic signed [N_W-1:0] n_t;
+  typedef logic [MAG_W-1:0] mag_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [SWR_LANES-1:0][4:0] lane_patterns_t;
+
+  // VOTE LIMITS
+  // A bit votes up when e6^2 ivar is below the median. Since e6^2 ivar never
+  // equals it for an 8-bit ivar, the vote is up exactly when the clamped
+  // magnitude of e6 is at most the largest root below median / ivar, so no
+  // product is needed. Computed at elaboration.
+  typedef mag_t vote_limits_t[1<<DDNP_VAR_W];
+
+  function automatic vote_limits_t largest_roots();
+    vote_limits_t limits;
+    for (int unsigned v = 0; v < (1 << DDNP_VAR_W); v++) begin
+      limits[v] = '0;
+      for (int unsigned r = 1; r < (1 << MAG_W); r++) begin
+        if (r * r * v < MEDIAN) begin
+          limits[v] = MAG_W'(r);
+        end
+      end
+    end
+    return limits;
+  endfunction
+
+  localparam vote_limits_t VOTE_LIMIT = largest_roots();
 
   function automatic logic [7:0] log_variance(input logic [7:0] ivar);
     logic [ 2:0] lead;
@@ -78,6 +109,11 @@ module swr_ddnp_adapt
     return value + 8'(delta);
   endfunction
 
+  function automatic logic dropped(input logic [SWR_BANK_W-1:0] bank, input logic load_now,
+                                   input logic [SWR_BANK_W-1:0] load_to);
+    return load_now && bank == load_to;
+  endfunction
+
   // A0: WORD COUNT, HISTORY AND GATES
   logic                                             dec_valid;
   logic                                             dec_close;
@@ -93,17 +129,12 @@ module swr_ddnp_adapt
   logic              [2*SWR_LANES-1:0]              bits_d;
   logic              [2*SWR_LANES-1:0][SWR_Y_W-1:0] y_d;
   logic              [2*SWR_LANES-1:0]              live_d;
-  logic                                             take_d;
-  logic              [            4:0]              pattern_d;
+  logic              [  SWR_LANES-1:0]              take_d;
+  lane_patterns_t                                   pattern_d;
   // Only the shifts and enables of the bank's control word are used.
   // verilator lint_off UNUSEDSIGNAL
   swr_ddnp_ctl_par_t                                ctl_d;
   // verilator lint_on UNUSEDSIGNAL
-  logic              [            3:0]              mean_shift_d;
-  logic              [            3:0]              var_shift_d;
-  logic                                             mean_en_d;
-  logic                                             pred_en_d;
-  logic                                             var_en_d;
   logic                                             gate_mean_d;
   logic                                             gate_var_d;
 
@@ -119,24 +150,20 @@ module swr_ddnp_adapt
       live_d[l]           = live_last[l];
       live_d[l+SWR_LANES] = det_dec_word.llr[l] != '0;
     end
-    pattern_d = '0;
-    for (int b = 0; b < 5; b++) begin
-      pattern_d[4-b] = bits_d[SWR_LANES+32'(lane)-4+b];
+    for (int l = 0; l < SWR_LANES; l++) begin
+      for (int b = 0; b < 5; b++) begin
+        pattern_d[l][4-b] = bits_d[SWR_LANES+l-4+b];
+      end
+      take_d[l] = (history_valid || l >= 4) && live_d[SWR_LANES+l] && live_d[SWR_LANES+l-1]
+          && live_d[SWR_LANES+l-2];
     end
-    take_d = data_word && history_valid && live_d[SWR_LANES+32'(lane)]
-           && live_d[SWR_LANES+32'(lane)-1] && live_d[SWR_LANES+32'(lane)-2];
     case (dec_bank)
       2'd1: ctl_d = copies[1].ctl;
       2'd2: ctl_d = copies[2].ctl;
       default: ctl_d = copies[0].ctl;
     endcase
-    mean_shift_d = ctl_d.mean_shift;
-    var_shift_d  = ctl_d.var_shift;
-    mean_en_d    = ctl_d.mean_en;
-    pred_en_d    = ctl_d.pred_en;
-    var_en_d     = ctl_d.var_en;
-    gate_mean_d  = (lfsr[15:0] & ((16'd1 << mean_shift_d) - 16'd1)) == '0;
-    gate_var_d   = (lfsr[31:16] & ((16'd1 << var_shift_d) - 16'd1)) == '0;
+    gate_mean_d = (lfsr[15:0] & ((16'd1 << ctl_d.mean_shift) - 16'd1)) == '0;
+    gate_var_d  = (lfsr[31:16] & ((16'd1 << ctl_d.var_shift) - 16'd1)) == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,295 +194,392 @@ module swr_ddnp_adapt
     end
   end
 
-  // A1: NOISE SAMPLES
-  logic                         valid_a1;
-  logic        [SWR_BANK_W-1:0] bank_a1;
-  logic        [           4:0] pattern_a1;
-  logic                         mean_a1;
-  logic                         pred_a1;
-  logic                         var_a1;
-  logic signed [   SWR_Y_W-1:0] y_a1       [3];
+  // A1: TABLE READ AND NOISE SAMPLES
+  // The word's flags travel with it. A load of the word's bank drops it from
+  // every stage, and the landing stage is overridden by the load in the copy.
+  logic                            valid_a1;
+  logic           [SWR_BANK_W-1:0] bank_a1;
+  logic           [ SWR_LANES-1:0] take_a1;
+  lane_patterns_t                  pattern_a1;
+  logic signed    [   SWR_Y_W-1:0] y_a1       [SWR_LANES][3];
+  logic           [           2:0] lane_a1;
+  logic                            var_a1;
+  logic                            mean_a1;
+  logic                            pred_a1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a1 <= 1'b0;
     end else begin
-      valid_a1 <= take_d;
+      valid_a1 <= data_word && !dropped(dec_bank, load, load_bank);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_d) begin
+    if (data_word) begin
       bank_a1    <= dec_bank;
+      take_a1    <= take_d;
       pattern_a1 <= pattern_d;
-      mean_a1    <= mean_en_d && gate_mean_d;
-      pred_a1    <= pred_en_d && gate_mean_d;
-      var_a1     <= var_en_d && gate_var_d;
-      for (int j = 0; j < 3; j++) begin
-        y_a1[j] <= y_d[SWR_LANES+32'(lane)-j];
+      lane_a1    <= lane;
+      var_a1     <= ctl_d.var_en && gate_var_d;
+      mean_a1    <= ctl_d.mean_en && gate_mean_d && take_d[lane];
+      pred_a1    <= ctl_d.pred_en && gate_mean_d && take_d[lane];
+      for (int l = 0; l < SWR_LANES; l++) begin
+        for (int j = 0; j < 3; j++) begin
+          y_a1[l][j] <= y_d[SWR_LANES+l-j];
+        end
       end
     end
   end
 
-  ddnp_mean_t [2:0] means_a1;
-  logic signed [7:0] w1_a1;
-  logic signed [7:0] w2_a1;
-  logic [7:0] ivar_a1;
-
-  // The adaptation reads the predictor taps and inverse variance of the entry.
+  // The bank is selected once for the whole table, then each lane picks its
+  // pattern.
+  ddnp_mean_t      [SWR_PATTERNS-1:0][2:0] bank_means_a1;
+  // Only the taps and the inverse variance of an entry are read here.
   // verilator lint_off UNUSEDSIGNAL
-  swr_ddnp_entry_t entry_a1;
+  swr_ddnp_entry_t [SWR_PATTERNS-1:0]      bank_entries_a1;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     case (bank_a1)
       2'd1: begin
-        means_a1 = works[1].mean[pattern_a1];
-        entry_a1 = copies[1].entry[pattern_a1];
+        bank_means_a1   = works[1].mean;
+        bank_entries_a1 = copies[1].entry;
       end
       2'd2: begin
-        means_a1 = works[2].mean[pattern_a1];
-        entry_a1 = copies[2].entry[pattern_a1];
+        bank_means_a1   = works[2].mean;
+        bank_entries_a1 = copies[2].entry;
       end
       default: begin
-        means_a1 = works[0].mean[pattern_a1];
-        entry_a1 = copies[0].entry[pattern_a1];
+        bank_means_a1   = works[0].mean;
+        bank_entries_a1 = copies[0].entry;
       end
     endcase
   end
 
-  assign w1_a1   = entry_a1.w1;
-  assign w2_a1   = entry_a1.w2;
-  assign ivar_a1 = entry_a1.ivar;
-
-  logic                         valid_a2;
-  logic        [SWR_BANK_W-1:0] bank_a2;
-  logic        [           4:0] pattern_a2;
-  logic                         mean_a2;
-  logic                         pred_a2;
-  logic                         var_a2;
-  n_t                           noise_a2   [3];
-  logic signed [           7:0] w1_a2;
-  logic signed [           7:0] w2_a2;
-  logic        [           7:0] ivar_a2;
+  logic                            valid_a2;
+  logic           [SWR_BANK_W-1:0] bank_a2;
+  logic           [ SWR_LANES-1:0] take_a2;
+  lane_patterns_t                  pattern_a2;
+  logic           [           2:0] lane_a2;
+  logic                            var_a2;
+  logic                            mean_a2;
+  logic                            pred_a2;
+  n_t                              noise_a2   [SWR_LANES] [3];
+  logic signed    [DDNP_TAP_W-1:0] w1_a2      [SWR_LANES];
+  logic signed    [DDNP_TAP_W-1:0] w2_a2      [SWR_LANES];
+  logic           [DDNP_VAR_W-1:0] ivar_a2    [SWR_LANES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a2 <= 1'b0;
     end else begin
-      valid_a2 <= valid_a1;
+      valid_a2 <= valid_a1 && !dropped(bank_a1, load, load_bank);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_a1) begin
       bank_a2    <= bank_a1;
+      take_a2    <= take_a1;
       pattern_a2 <= pattern_a1;
+      lane_a2    <= lane_a1;
+      var_a2     <= var_a1;
       mean_a2    <= mean_a1;
       pred_a2    <= pred_a1;
-      var_a2     <= var_a1;
-      w1_a2      <= w1_a1;
-      w2_a2      <= w2_a1;
-      ivar_a2    <= ivar_a1;
-      for (int j = 0; j < 3; j++) begin
-        noise_a2[j] <= (N_W'(y_a1[j]) <<< 2) - N_W'($signed(means_a1[j]));
+      for (int l = 0; l < SWR_LANES; l++) begin
+        w1_a2[l]   <= bank_entries_a1[pattern_a1[l]].w1;
+        w2_a2[l]   <= bank_entries_a1[pattern_a1[l]].w2;
+        ivar_a2[l] <= bank_entries_a1[pattern_a1[l]].ivar;
+        for (int j = 0; j < 3; j++) begin
+          noise_a2[l][j] <= (N_W'(y_a1[l][j]) <<< 2) -
+              N_W'($signed(bank_means_a1[pattern_a1[l]][j]));
+        end
       end
     end
   end
 
-  // A2: PREDICTOR PRODUCTS
-  logic                         valid_a3;
-  logic        [SWR_BANK_W-1:0] bank_a3;
-  logic        [           4:0] pattern_a3;
-  logic                         mean_a3;
-  logic                         pred_a3;
-  logic                         var_a3;
-  n_t                           noise_a3   [3];
-  logic        [           7:0] ivar_a3;
-  logic signed [      WN_W-1:0] wn_a3      [2];
+  // A2: PREDICTOR PRODUCTS AND VOTE LIMITS
+  logic                            valid_a3;
+  logic           [SWR_BANK_W-1:0] bank_a3;
+  logic           [ SWR_LANES-1:0] take_a3;
+  lane_patterns_t                  pattern_a3;
+  logic           [           2:0] lane_a3;
+  logic                            var_a3;
+  logic                            mean_a3;
+  logic                            pred_a3;
+  n_t                              noise0_a3  [SWR_LANES];
+  logic signed    [      WN_W-1:0] wn_a3      [SWR_LANES] [2];
+  mag_t                            limit_a3   [SWR_LANES];
+  logic signed    [           1:0] sign_n_a3  [        3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a3 <= 1'b0;
     end else begin
-      valid_a3 <= valid_a2;
+      valid_a3 <= valid_a2 && !dropped(bank_a2, load, load_bank);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_a2) begin
       bank_a3    <= bank_a2;
+      take_a3    <= take_a2;
       pattern_a3 <= pattern_a2;
+      lane_a3    <= lane_a2;
+      var_a3     <= var_a2;
       mean_a3    <= mean_a2;
       pred_a3    <= pred_a2;
-      var_a3     <= var_a2;
-      noise_a3   <= noise_a2;
-      ivar_a3    <= ivar_a2;
-      wn_a3[0]   <= WN_W'(w1_a2) * WN_W'(noise_a2[1]);
-      wn_a3[1]   <= WN_W'(w2_a2) * WN_W'(noise_a2[2]);
+      for (int l = 0; l < SWR_LANES; l++) begin
+        noise0_a3[l] <= noise_a2[l][0];
+        wn_a3[l][0]  <= WN_W'(w1_a2[l]) * WN_W'(noise_a2[l][1]);
+        wn_a3[l][1]  <= WN_W'(w2_a2[l]) * WN_W'(noise_a2[l][2]);
+        limit_a3[l]  <= VOTE_LIMIT[ivar_a2[l]];
+      end
+      for (int j = 0; j < 3; j++) begin
+        sign_n_a3[j] <= sign_of(E13_W'(noise_a2[lane_a2][j]));
+      end
     end
   end
 
-  // A3: WHITENED ERROR
-  logic signed [E13_W-1:0] e13_d;
-  logic signed [E13_W-8:0] e6_wide_d;
+  // A3: WHITENED ERROR AND PATTERN SELECTS
+  logic signed [E13_W-1:0] e13_d[SWR_LANES];
+  mag_t                    mag_d[SWR_LANES];
 
-  assign e13_d = (E13_W'(noise_a3[0]) <<< 7) - E13_W'(wn_a3[0]) - E13_W'(wn_a3[1]);
-  assign e6_wide_d = (E13_W - 7)'((e13_d + E13_W'(64)) >>> 7);
+  always_comb begin
+    for (int l = 0; l < SWR_LANES; l++) begin
+      logic signed [E6_W-1:0] e6;
+      e13_d[l] = (E13_W'(noise0_a3[l]) <<< 7) - E13_W'(wn_a3[l][0]) - E13_W'(wn_a3[l][1]);
+      e6       = E6_W'((e13_d[l] + E13_W'(64)) >>> 7);
+      if (e6 >= E6_W'(1 << MAG_W) || e6 <= -E6_W'(1 << MAG_W)) begin
+        mag_d[l] = '1;
+      end else if (e6 < 0) begin
+        mag_d[l] = MAG_W'(-e6);
+      end else begin
+        mag_d[l] = MAG_W'(e6);
+      end
+    end
+  end
 
-  logic                         valid_a4;
-  logic        [SWR_BANK_W-1:0] bank_a4;
-  logic        [           4:0] pattern_a4;
-  logic                         mean_a4;
-  logic                         pred_a4;
-  logic                         var_a4;
-  logic signed [           1:0] sign_n_a4  [3];
-  logic signed [           1:0] sign_e_a4;
-  logic signed [      E6_W-1:0] e6_a4;
-  logic        [           7:0] ivar_a4;
+  logic                                             valid_a4;
+  logic        [  SWR_BANK_W-1:0]                   bank_a4;
+  logic        [   SWR_LANES-1:0]                   take_a4;
+  logic                                             var_a4;
+  logic                                             mean_a4;
+  logic                                             pred_a4;
+  mag_t                                             mag_a4         [SWR_LANES];
+  mag_t                                             limit_a4       [SWR_LANES];
+  logic        [   SWR_LANES-1:0][SWR_PATTERNS-1:0] select_a4;
+  logic        [SWR_PATTERNS-1:0]                   mean_select_a4;
+  logic signed [             1:0]                   sign_n_a4      [        3];
+  logic signed [             1:0]                   sign_e_a4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a4 <= 1'b0;
     end else begin
-      valid_a4 <= valid_a3;
+      valid_a4 <= valid_a3 && !dropped(bank_a3, load, load_bank);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_a3) begin
-      bank_a4    <= bank_a3;
-      pattern_a4 <= pattern_a3;
-      mean_a4    <= mean_a3;
-      pred_a4    <= pred_a3;
-      var_a4     <= var_a3;
-      ivar_a4    <= ivar_a3;
-      sign_e_a4  <= sign_of(e13_d);
-      for (int j = 0; j < 3; j++) begin
-        sign_n_a4[j] <= sign_of(E13_W'(noise_a3[j]));
+      bank_a4   <= bank_a3;
+      take_a4   <= take_a3;
+      var_a4    <= var_a3;
+      mean_a4   <= mean_a3;
+      pred_a4   <= pred_a3;
+      mag_a4    <= mag_d;
+      limit_a4  <= limit_a3;
+      sign_n_a4 <= sign_n_a3;
+      sign_e_a4 <= sign_of(e13_d[lane_a3]);
+      for (int l = 0; l < SWR_LANES; l++) begin
+        for (int p = 0; p < SWR_PATTERNS; p++) begin
+          select_a4[l][p] <= pattern_a3[l] == 5'(p);
+        end
       end
-      if (e6_wide_d > 2047) begin
-        e6_a4 <= 12'sd2047;
-      end else if (e6_wide_d < -2048) begin
-        e6_a4 <= -12'sd2048;
-      end else begin
-        e6_a4 <= E6_W'(e6_wide_d);
+      for (int p = 0; p < SWR_PATTERNS; p++) begin
+        mean_select_a4[p] <= (mean_a3 || pred_a3) && pattern_a3[lane_a3] == 5'(p);
       end
     end
   end
 
-  // A4: SQUARE
-  logic                         valid_a5;
-  logic        [SWR_BANK_W-1:0] bank_a5;
-  logic        [           4:0] pattern_a5;
-  logic                         mean_a5;
-  logic                         pred_a5;
-  logic                         var_a5;
-  logic signed [           1:0] sign_n_a5  [3];
-  logic signed [           1:0] sign_e_a5;
-  logic        [           7:0] ivar_a5;
-  logic        [      SQ_W-1:0] sq_a5;
+  // A4: VOTES
+  logic                                             valid_a5;
+  logic        [  SWR_BANK_W-1:0]                   bank_a5;
+  logic                                             var_a5;
+  logic                                             mean_a5;
+  logic                                             pred_a5;
+  logic        [   SWR_LANES-1:0]                   up_a5;
+  logic        [   SWR_LANES-1:0]                   down_a5;
+  logic        [   SWR_LANES-1:0][SWR_PATTERNS-1:0] select_a5;
+  logic        [SWR_PATTERNS-1:0]                   mean_select_a5;
+  logic signed [             1:0]                   sign_n_a5      [3];
+  logic signed [             1:0]                   sign_e_a5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a5 <= 1'b0;
     end else begin
-      valid_a5 <= valid_a4;
+      valid_a5 <= valid_a4 && !dropped(bank_a4, load, load_bank);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_a4) begin
-      bank_a5    <= bank_a4;
-      pattern_a5 <= pattern_a4;
-      mean_a5    <= mean_a4;
-      pred_a5    <= pred_a4;
-      var_a5     <= var_a4;
-      sign_n_a5  <= sign_n_a4;
-      sign_e_a5  <= sign_e_a4;
-      ivar_a5    <= ivar_a4;
-      sq_a5      <= SQ_W'(e6_a4) * SQ_W'(e6_a4);
+      bank_a5        <= bank_a4;
+      var_a5         <= var_a4;
+      mean_a5        <= mean_a4;
+      pred_a5        <= pred_a4;
+      select_a5      <= select_a4;
+      mean_select_a5 <= mean_select_a4;
+      sign_n_a5      <= sign_n_a4;
+      sign_e_a5      <= sign_e_a4;
+      for (int l = 0; l < SWR_LANES; l++) begin
+        up_a5[l]   <= take_a4[l] && mag_a4[l] <= limit_a4[l];
+        down_a5[l] <= take_a4[l] && mag_a4[l] > limit_a4[l];
+      end
     end
   end
 
-  // A5: SCALED SQUARE
-  logic                         valid_a6;
-  logic        [SWR_BANK_W-1:0] bank_a6;
-  logic        [           4:0] pattern_a6;
-  logic                         mean_a6;
-  logic                         pred_a6;
-  logic                         var_a6;
-  logic signed [           1:0] sign_n_a6  [3];
-  logic signed [           1:0] sign_e_a6;
-  logic        [       Q_W-1:0] q_a6;
+  // A5: SUM OF VOTES PER PATTERN
+  sum_t                    sum_d      [SWR_PATTERNS];
+  logic [SWR_PATTERNS-1:0] var_step_d;
+
+  always_comb begin
+    for (int p = 0; p < SWR_PATTERNS; p++) begin
+      logic signed [1:0] vote[SWR_LANES];
+      logic signed [2:0] pair[SWR_LANES/2];
+      logic signed [3:0] quad[2];
+      for (int l = 0; l < SWR_LANES; l++) begin
+        if (select_a5[l][p] && up_a5[l]) begin
+          vote[l] = 2'sd1;
+        end else if (select_a5[l][p] && down_a5[l]) begin
+          vote[l] = -2'sd1;
+        end else begin
+          vote[l] = 2'sd0;
+        end
+      end
+      for (int i = 0; i < SWR_LANES / 2; i++) begin
+        pair[i] = 3'(vote[2*i]) + 3'(vote[2*i+1]);
+      end
+      for (int i = 0; i < 2; i++) begin
+        quad[i] = 4'(pair[2*i]) + 4'(pair[2*i+1]);
+      end
+      sum_d[p]      = SUM_W'(quad[0]) + SUM_W'(quad[1]);
+      var_step_d[p] = var_a5 && sum_d[p] != '0;
+    end
+  end
+
+  logic                           valid_a6;
+  logic        [  SWR_BANK_W-1:0] bank_a6;
+  logic        [   SWR_BANKS-1:0] bank_select_a6;
+  logic                           mean_a6;
+  logic                           pred_a6;
+  sum_t                           sum_a6         [SWR_PATTERNS];
+  logic        [SWR_PATTERNS-1:0] var_step_a6;
+  logic        [SWR_PATTERNS-1:0] mean_select_a6;
+  logic signed [             1:0] sign_n_a6      [           3];
+  logic signed [             1:0] sign_e_a6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_a6 <= 1'b0;
     end else begin
-      valid_a6 <= valid_a5;
+      valid_a6 <= valid_a5 && !dropped(bank_a5, load, load_bank);
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_a5) begin
-      bank_a6    <= bank_a5;
-      pattern_a6 <= pattern_a5;
-      mean_a6    <= mean_a5;
-      pred_a6    <= pred_a5;
-      var_a6     <= var_a5;
-      sign_n_a6  <= sign_n_a5;
-      sign_e_a6  <= sign_e_a5;
-      q_a6       <= Q_W'(sq_a5) * Q_W'(ivar_a5);
+      bank_a6        <= bank_a5;
+      mean_a6        <= mean_a5;
+      pred_a6        <= pred_a5;
+      sum_a6         <= sum_d;
+      var_step_a6    <= var_step_d;
+      mean_select_a6 <= mean_select_a5;
+      sign_n_a6      <= sign_n_a5;
+      sign_e_a6      <= sign_e_a5;
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        bank_select_a6[b] <= bank_a5 == SWR_BANK_W'(b);
+      end
     end
   end
 
-  // A6: STEP THE CURRENT ENTRY
-  // The steps go onto the entry as it is now, so two close updates of one pattern
-  // both count even though the second read its inputs before the first wrote.
-  swr_ddnp_entry_t entry_now;
-  swr_ddnp_entry_t entry_new;
+  // A6: STEP THE CURRENT ENTRIES
+  // The steps go onto the entries as they are now, so close steps of one
+  // pattern all count even though the later ones read their inputs first.
+  swr_ddnp_entry_t [SWR_PATTERNS-1:0] entry_now;
+  ddnp_fracs_t                        frac_now;
+  swr_ddnp_entry_t                    mean_now;
+  swr_ddnp_entry_t                    mean_new;
+  logic                               mean_step;
+  logic                               mean_change;
+  logic            [SWR_PATTERNS-1:0] ivar_change;
 
   always_comb begin
-    logic [7:0] ivar_next;
-    case (bank_a6)
-      2'd1: entry_now = copies[1].entry[pattern_a6];
-      2'd2: entry_now = copies[2].entry[pattern_a6];
-      default: entry_now = copies[0].entry[pattern_a6];
-    endcase
-    entry_new      = entry_now;
-    entry_new.rsvd = '0;
+    for (int p = 0; p < SWR_PATTERNS; p++) begin
+      entry_now[p] = '0;
+      frac_now[p]  = '0;
+      for (int b = 0; b < SWR_BANKS; b++) begin
+        entry_now[p] |= bank_select_a6[b] ? copies[b].entry[p] : '0;
+        frac_now[p] |= bank_select_a6[b] ? fracs[b][p] : '0;
+      end
+    end
+
+    mean_now = '0;
+    for (int p = 0; p < SWR_PATTERNS; p++) begin
+      mean_now |= mean_select_a6[p] ? entry_now[p] : '0;
+    end
+    mean_new = mean_now;
     if (mean_a6) begin
-      entry_new.m0 = step8(entry_now.m0, sign_n_a6[0]);
-      entry_new.m1 = step8(entry_now.m1, sign_n_a6[1]);
-      entry_new.m2 = step8(entry_now.m2, sign_n_a6[2]);
+      mean_new.m0 = step8(mean_now.m0, sign_n_a6[0]);
+      mean_new.m1 = step8(mean_now.m1, sign_n_a6[1]);
+      mean_new.m2 = step8(mean_now.m2, sign_n_a6[2]);
     end
     if (pred_a6) begin
-      entry_new.w1 = step8(entry_now.w1, sign_e_a6 * sign_n_a6[1]);
-      entry_new.w2 = step8(entry_now.w2, sign_e_a6 * sign_n_a6[2]);
+      mean_new.w1 = step8(mean_now.w1, sign_e_a6 * sign_n_a6[1]);
+      mean_new.w2 = step8(mean_now.w2, sign_e_a6 * sign_n_a6[2]);
     end
-    ivar_next = entry_now.ivar;
-    if (q_a6 < MEDIAN && entry_now.ivar != 8'd255) begin
-      ivar_next = entry_now.ivar + 8'd1;
-    end else if (q_a6 > MEDIAN && entry_now.ivar > 8'd1) begin
-      ivar_next = entry_now.ivar - 8'd1;
-    end else if (entry_now.ivar == 8'd0) begin
-      ivar_next = 8'd1;
-    end
-    if (var_a6) begin
-      entry_new.ivar = ivar_next;
-      entry_new.lvar = log_variance(ivar_next);
+    mean_step = mean_a6 || pred_a6;
+    mean_change = mean_new.w1 != mean_now.w1 || mean_new.w2 != mean_now.w2
+        || mean_new.m0 != mean_now.m0 || mean_new.m1 != mean_now.m1
+        || mean_new.m2 != mean_now.m2;
+
+    for (int p = 0; p < SWR_PATTERNS; p++) begin
+      logic signed [  DDNP_FINE_W:0] fine;
+      logic        [DDNP_FINE_W-1:0] fine_new;
+      fine = $signed({1'b0, entry_now[p].ivar, frac_now[p]}) + (DDNP_FINE_W + 1)'(sum_a6[p]);
+      if (fine < $signed({1'b0, FINE_MIN})) begin
+        fine_new = FINE_MIN;
+      end else if (fine > $signed({1'b0, FINE_MAX})) begin
+        fine_new = FINE_MAX;
+      end else begin
+        fine_new = DDNP_FINE_W'(fine);
+      end
+      ivar_change[p] = var_step_a6[p] && fine_new[DDNP_FINE_W-1:DDNP_FRAC_W] != entry_now[p].ivar;
+
+      adapt_entry[p] = mean_select_a6[p] ? mean_new : entry_now[p];
+      adapt_entry[p].rsvd = '0;
+      adapt_frac[p] = frac_now[p];
+      if (var_step_a6[p]) begin
+        adapt_entry[p].ivar = fine_new[DDNP_FINE_W-1:DDNP_FRAC_W];
+        adapt_frac[p]       = fine_new[DDNP_FRAC_W-1:0];
+      end
+      if (ivar_change[p]) begin
+        adapt_entry[p].lvar = log_variance(fine_new[DDNP_FINE_W-1:DDNP_FRAC_W]);
+      end
+      adapt_write[p] = valid_a6 && (var_step_a6[p] || (mean_step && mean_select_a6[p]));
     end
   end
 
-  assign adapt_write   = valid_a6 && (mean_a6 || pred_a6 || var_a6);
-  assign adapt_bank    = bank_a6;
-  assign adapt_pattern = pattern_a6;
-  assign adapt_entry   = entry_new;
+  assign adapt_bank   = bank_a6;
+  assign adapt_change = valid_a6 && (|ivar_change || (mean_step && mean_change));
 
   // CLOSE MARKER
-  // The close moves beside the stages and leaves in the cycle of the last write that
-  // a word of its sector can make, which is A6 of a close word that carries data.
+  // The close moves beside the stages and leaves in the landing cycle of a word
+  // in its cycle. A close word carries no bits, so every step of its sector has
+  // landed by then.
   localparam int unsigned DONE_STAGES = 6;
 
   swr_close_t                   done_q      [DONE_STAGES];

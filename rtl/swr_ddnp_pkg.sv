@@ -49,6 +49,14 @@ package swr_ddnp_pkg;
 
   typedef ddnp_copy_t [SWR_BANKS-1:0] ddnp_copies_t;
 
+  // FRACTIONS BELOW IVAR
+  // Kept beside the copies, because no bank or snapshot holds them.
+  localparam int unsigned DDNP_FRAC_W = 3;
+  localparam int unsigned DDNP_FINE_W = DDNP_VAR_W + DDNP_FRAC_W;
+
+  typedef logic [SWR_PATTERNS-1:0][DDNP_FRAC_W-1:0] ddnp_fracs_t;
+  typedef ddnp_fracs_t [SWR_BANKS-1:0] ddnp_all_fracs_t;
+
   // Tap times sample through radix-16 recoding of the tap. The multiples 0 to 8
   // of the sample are formed once and shared by every pattern.
   typedef logic signed [DDNP_MULT_W-1:0] ddnp_mult_t;
