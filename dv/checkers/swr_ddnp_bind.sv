@@ -15,6 +15,13 @@ bind swr_ddnp swr_ddnp_chk u_ddnp_chk (
     .build_stages     ({u_build.valid_b4, u_build.valid_b3, u_build.valid_b2, u_build.valid_b1}),
     .adapt_write      (adapt_write),
     .adapt_bank       (adapt_bank),
+    .adapt_entry      (adapt_entry),
+    .adapt_frac       (adapt_frac),
+    .adapt_valid      (u_adapt.valid_a6),
+    .adapt_var_step   (u_adapt.var_step_a6),
+    .adapt_sum        (u_adapt.sum_a6),
+    .copies           (copies),
+    .fracs            (fracs),
     .ddnp_cfg_snap_hdr(ddnp_cfg_snap_hdr),
     .ddnp_cfg_snap    (ddnp_cfg_snap)
 );

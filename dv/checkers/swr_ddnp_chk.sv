@@ -1,28 +1,36 @@
 // Assertions on the DDNP unit's requests, builds, adaptation writes and snapshots.
 module swr_ddnp_chk
   import swr_pkg::*;
+  import swr_ddnp_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
+    input logic                                      clk,
+    input logic                                      rst_n,
     // Only the markers and the tags are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input swr_ctl_t                         eq_det_ctl,
-    input swr_dec_word_t                    det_dec_word,
+    input swr_ctl_t                                  eq_det_ctl,
+    input swr_dec_word_t                             det_dec_word,
     // verilator lint_on UNUSEDSIGNAL
-    input swr_close_t                       ddnp_cfg_done,
-    input swr_bm_req_t    [SWR_ENGINES-1:0] det_ddnp_bm_req,
-    input swr_bm_set_t    [SWR_ENGINES-1:0] ddnp_det_bm,
-    input logic                             swap_taps,
-    input logic                             swap_c,
-    input logic                             swap_ivar,
-    input logic                             swap_lvar,
-    input logic           [ SWR_BANK_W-1:0] swap_bank,
-    input logic                             build_idle,
-    input logic           [            3:0] build_stages,   // group valid in stages B1 to B4
-    input logic                             adapt_write,
-    input logic           [ SWR_BANK_W-1:0] adapt_bank,
-    input swr_snap_hdr_t                    ddnp_cfg_snap_hdr,
-    input swr_ddnp_snap_t                   ddnp_cfg_snap
+    input swr_close_t                                ddnp_cfg_done,
+    input swr_bm_req_t     [ SWR_ENGINES-1:0]        det_ddnp_bm_req,
+    input swr_bm_set_t     [ SWR_ENGINES-1:0]        ddnp_det_bm,
+    input logic                                      swap_taps,
+    input logic                                      swap_c,
+    input logic                                      swap_ivar,
+    input logic                                      swap_lvar,
+    input logic            [  SWR_BANK_W-1:0]        swap_bank,
+    input logic                                      build_idle,
+    input logic            [             3:0]        build_stages,      // group valid in B1 to B4
+    input logic            [SWR_PATTERNS-1:0]        adapt_write,
+    input logic            [  SWR_BANK_W-1:0]        adapt_bank,
+    input swr_ddnp_entry_t [SWR_PATTERNS-1:0]        adapt_entry,
+    input ddnp_fracs_t                               adapt_frac,
+    input logic                                      adapt_valid,       // a word in the landing stage
+    input logic            [SWR_PATTERNS-1:0]        adapt_var_step,
+    input logic signed     [             4:0]        adapt_sum          [SWR_PATTERNS],
+    input ddnp_copies_t                              copies,
+    input ddnp_all_fracs_t                           fracs,
+    input swr_snap_hdr_t                             ddnp_cfg_snap_hdr,
+    input swr_ddnp_snap_t                            ddnp_cfg_snap
 );
 
   // COPIES BUILT SINCE RESET
@@ -96,7 +104,40 @@ module swr_ddnp_chk
   // ADAPTATION AND SNAPSHOT
   adapt_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    adapt_write |-> adapt_bank < SWR_BANK_W'(SWR_BANKS));
+    |adapt_write |-> adapt_bank < SWR_BANK_W'(SWR_BANKS));
+
+  // A word has eight bits, so the sums of its votes over the patterns hold at
+  // most eight votes in all.
+  logic [8:0] votes_in_word;
+
+  always_comb begin
+    votes_in_word = '0;
+    for (int p = 0; p < SWR_PATTERNS; p++) begin
+      votes_in_word += adapt_sum[p] < 0 ? 9'(-adapt_sum[p]) : 9'(adapt_sum[p]);
+    end
+  end
+
+  for (genvar p = 0; p < SWR_PATTERNS; p++) begin : g_pattern
+    vote_sum_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_valid |-> adapt_sum[p] >= -5'sd8 && adapt_sum[p] <= 5'sd8);
+
+    fine_step_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_write[p] && adapt_var_step[p]
+      |-> {adapt_entry[p].ivar, adapt_frac[p]} >= DDNP_FINE_W'(8));
+
+    // A load gives 4 to 2044 and a step 8 to 2047, so a stored value below 4 is
+    // a fault.
+    for (genvar b = 0; b < SWR_BANKS; b++) begin : g_bank
+      fine_stored_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        built_q[b] |-> {copies[b].entry[p].ivar, fracs[b][p]} >= DDNP_FINE_W'(4));
+    end
+  end
+
+  votes_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_valid |-> votes_in_word <= 9'd8);
 
   snapshot_known :
   assert property (@(posedge clk) disable iff (!rst_n) ddnp_cfg_snap_hdr.valid |-> !$isunknown(
