@@ -31,8 +31,6 @@ module swr_ddnp_adapt
   localparam int unsigned MAG_W = 8;
   localparam int unsigned SUM_W = 5;  // -8 to +8
   localparam int unsigned MEDIAN = 14906;  // 0.4549 in units of 2^-15
-  localparam logic [DDNP_FINE_W-1:0] FINE_MIN = DDNP_FINE_W'(8);
-  localparam logic [DDNP_FINE_W-1:0] FINE_MAX = DDNP_FINE_W'(2047);
 
   localparam logic [31:0] LFSR_SEED = 32'h0000_0001;
 
@@ -88,6 +86,30 @@ module swr_ddnp_adapt
     scaled = 12'(4'd8 - 4'(lead)) * 12'd355 - 12'(table_value) + 12'd16;
     return 8'(scaled >> 5);
   endfunction
+
+  // LOG-VARIANCE ONE STEP AWAY
+  // A step moves ivar by at most one, so lvar is looked up for ivar + 1 and
+  // ivar - 1 from the entry as it stands, beside the fraction sum instead of
+  // after it. Computed at elaboration.
+  typedef logic [7:0] lvar_table_t[1<<DDNP_VAR_W];
+
+  function automatic lvar_table_t log_variance_beside(input int step);
+    lvar_table_t values;
+    for (int v = 0; v < (1 << DDNP_VAR_W); v++) begin
+      int next;
+      next = v + step;
+      if (next < 1) begin
+        next = 1;
+      end else if (next > 255) begin
+        next = 255;
+      end
+      values[v] = log_variance(8'(next));
+    end
+    return values;
+  endfunction
+
+  localparam lvar_table_t LVAR_UP = log_variance_beside(1);
+  localparam lvar_table_t LVAR_DOWN = log_variance_beside(-1);
 
   function automatic logic signed [1:0] sign_of(input logic signed [E13_W-1:0] value);
     if (value > 0) begin
@@ -471,16 +493,16 @@ module swr_ddnp_adapt
     end
   end
 
-  logic                           valid_a6;
-  logic        [  SWR_BANK_W-1:0] bank_a6;
-  logic        [   SWR_BANKS-1:0] bank_select_a6;
-  logic                           mean_a6;
-  logic                           pred_a6;
-  sum_t                           sum_a6         [SWR_PATTERNS];
-  logic        [SWR_PATTERNS-1:0] var_step_a6;
-  logic        [SWR_PATTERNS-1:0] mean_select_a6;
-  logic signed [             1:0] sign_n_a6      [           3];
-  logic signed [             1:0] sign_e_a6;
+  logic valid_a6;
+  logic [SWR_BANK_W-1:0] bank_a6;
+  logic [SWR_PATTERNS-1:0][SWR_BANKS-1:0] bank_select_a6;  // a copy per pattern to cut the fan-out
+  logic mean_a6;
+  logic pred_a6;
+  sum_t sum_a6[SWR_PATTERNS];
+  logic [SWR_PATTERNS-1:0] var_step_a6;
+  logic [SWR_PATTERNS-1:0] mean_select_a6;
+  logic signed [1:0] sign_n_a6[3];
+  logic signed [1:0] sign_e_a6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,8 +522,10 @@ module swr_ddnp_adapt
       mean_select_a6 <= mean_select_a5;
       sign_n_a6      <= sign_n_a5;
       sign_e_a6      <= sign_e_a5;
-      for (int b = 0; b < SWR_BANKS; b++) begin
-        bank_select_a6[b] <= bank_a5 == SWR_BANK_W'(b);
+      for (int p = 0; p < SWR_PATTERNS; p++) begin
+        for (int b = 0; b < SWR_BANKS; b++) begin
+          bank_select_a6[p][b] <= bank_a5 == SWR_BANK_W'(b);
+        end
       end
     end
   end
@@ -522,8 +546,8 @@ module swr_ddnp_adapt
       entry_now[p] = '0;
       frac_now[p]  = '0;
       for (int b = 0; b < SWR_BANKS; b++) begin
-        entry_now[p] |= bank_select_a6[b] ? copies[b].entry[p] : '0;
-        frac_now[p] |= bank_select_a6[b] ? fracs[b][p] : '0;
+        entry_now[p] |= bank_select_a6[p][b] ? copies[b].entry[p] : '0;
+        frac_now[p] |= bank_select_a6[p][b] ? fracs[b][p] : '0;
       end
     end
 
@@ -546,28 +570,44 @@ module swr_ddnp_adapt
         || mean_new.m0 != mean_now.m0 || mean_new.m1 != mean_now.m1
         || mean_new.m2 != mean_now.m2;
 
+    // ivar_fine = min(2047, max(8, ivar_fine + sum)), taken apart: the fraction
+    // plus the sum carries at most one into or out of ivar.
     for (int p = 0; p < SWR_PATTERNS; p++) begin
-      logic signed [  DDNP_FINE_W:0] fine;
-      logic        [DDNP_FINE_W-1:0] fine_new;
-      fine = $signed({1'b0, entry_now[p].ivar, frac_now[p]}) + (DDNP_FINE_W + 1)'(sum_a6[p]);
-      if (fine < $signed({1'b0, FINE_MIN})) begin
-        fine_new = FINE_MIN;
-      end else if (fine > $signed({1'b0, FINE_MAX})) begin
-        fine_new = FINE_MAX;
-      end else begin
-        fine_new = DDNP_FINE_W'(fine);
-      end
-      ivar_change[p] = var_step_a6[p] && fine_new[DDNP_FINE_W-1:DDNP_FRAC_W] != entry_now[p].ivar;
+      logic signed [       SUM_W:0] low;
+      logic                         rise;
+      logic                         fall;
+      logic        [DDNP_VAR_W-1:0] ivar;
+      ivar = entry_now[p].ivar;
+      low = (SUM_W + 1)'(frac_now[p]) + (SUM_W + 1)'(sum_a6[p]);
+      rise = low >= (SUM_W + 1)'(8);
+      fall = low < 0;
 
       adapt_entry[p] = mean_select_a6[p] ? mean_new : entry_now[p];
       adapt_entry[p].rsvd = '0;
       adapt_frac[p] = frac_now[p];
+      ivar_change[p] = 1'b0;
       if (var_step_a6[p]) begin
-        adapt_entry[p].ivar = fine_new[DDNP_FINE_W-1:DDNP_FRAC_W];
-        adapt_frac[p]       = fine_new[DDNP_FRAC_W-1:0];
-      end
-      if (ivar_change[p]) begin
-        adapt_entry[p].lvar = log_variance(fine_new[DDNP_FINE_W-1:DDNP_FRAC_W]);
+        adapt_frac[p] = DDNP_FRAC_W'(low);
+        if (ivar == '0) begin
+          ivar_change[p] = 1'b1;
+          adapt_entry[p].ivar = DDNP_VAR_W'(1);
+          adapt_entry[p].lvar = LVAR_UP[ivar];
+          if (!rise) begin
+            adapt_frac[p] = '0;
+          end
+        end else if (rise && ivar == '1) begin
+          adapt_frac[p] = '1;
+        end else if (fall && ivar == DDNP_VAR_W'(1)) begin
+          adapt_frac[p] = '0;
+        end else if (rise) begin
+          ivar_change[p] = 1'b1;
+          adapt_entry[p].ivar = ivar + DDNP_VAR_W'(1);
+          adapt_entry[p].lvar = LVAR_UP[ivar];
+        end else if (fall) begin
+          ivar_change[p] = 1'b1;
+          adapt_entry[p].ivar = ivar - DDNP_VAR_W'(1);
+          adapt_entry[p].lvar = LVAR_DOWN[ivar];
+        end
       end
       adapt_write[p] = valid_a6 && (var_step_a6[p] || (mean_step && mean_select_a6[p]));
     end

@@ -52,7 +52,6 @@ package swr_ddnp_pkg;
   // FRACTIONS BELOW IVAR
   // Kept beside the copies, because no bank or snapshot holds them.
   localparam int unsigned DDNP_FRAC_W = 3;
-  localparam int unsigned DDNP_FINE_W = DDNP_VAR_W + DDNP_FRAC_W;
 
   typedef logic [SWR_PATTERNS-1:0][DDNP_FRAC_W-1:0] ddnp_fracs_t;
   typedef ddnp_fracs_t [SWR_BANKS-1:0] ddnp_all_fracs_t;

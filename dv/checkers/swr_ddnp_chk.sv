@@ -125,14 +125,14 @@ module swr_ddnp_chk
     fine_step_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       adapt_write[p] && adapt_var_step[p]
-      |-> {adapt_entry[p].ivar, adapt_frac[p]} >= DDNP_FINE_W'(8));
+      |-> {adapt_entry[p].ivar, adapt_frac[p]} >= (DDNP_VAR_W + DDNP_FRAC_W)'(8));
 
     // A load gives 4 to 2044 and a step 8 to 2047, so a stored value below 4 is
     // a fault.
     for (genvar b = 0; b < SWR_BANKS; b++) begin : g_bank
       fine_stored_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-        built_q[b] |-> {copies[b].entry[p].ivar, fracs[b][p]} >= DDNP_FINE_W'(4));
+        built_q[b] |-> {copies[b].entry[p].ivar, fracs[b][p]} >= (DDNP_VAR_W + DDNP_FRAC_W)'(4));
     end
   end
 
