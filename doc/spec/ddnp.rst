@@ -360,9 +360,9 @@ works on
 
    ivar_fine = 8 ivar + frac                      11 bits, LSB 1/64 per target unit squared
 
-The fraction is internal to the copy. It is not in the bank, the save buffer or
-any register, a load sets it to 4 (half an ``ivar`` LSB) and a snapshot writes
-``ivar`` alone. The table's metric and ``lvar`` use the integer ``ivar`` only.
+The fraction is internal to the copy and is not in the bank, the save buffer or
+the register map. A load sets it to 4 (half an ``ivar`` LSB), and a snapshot
+writes ``ivar`` alone. The table's metric and ``lvar`` use the integer ``ivar`` only.
 
 Every bit of the word votes. The vote ``v`` of a bit is +1 when ``q`` is below
 14,906, -1 when it is above and 0 when the bit is skipped. ``q`` never equals
