@@ -521,8 +521,8 @@ async def latency(dut):
             figures.append(out_by_window[window.index] - source)
     dut._log.info(f"latency from eq_det_word to det_dec_word of bit 0 of windows with a warm-up: "
                   f"min {min(figures)}, max {max(figures)} cycles over {len(figures)} windows")
-    # the detector's lines in the latency budget add up to 286 cycles
-    assert max(figures) <= 286, "latency above the detector's share of the budget"
+    # the detector's lines in the latency budget add up to 287 cycles
+    assert max(figures) <= 287, "latency above the detector's share of the budget"
 
 
 @cocotb.test()

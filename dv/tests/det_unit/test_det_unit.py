@@ -13,7 +13,7 @@ SYNC_LEN = 16
 TAIL_BITS = 32
 POSTAMBLE_BITS = 64
 SYNC_DELAY = 13                 # sync position trails the data-start word, as in timing recovery
-LATENCY_BUDGET = 286            # framer 2, warm-up lead -4, metrics 7, forward 192, backward 85, merge 4
+LATENCY_BUDGET = 287            # framer 2, warm-up lead -4, metrics 8, forward 192, backward 85, merge 4
 
 
 # STIMULUS
