@@ -1,9 +1,10 @@
 import numpy as np
 
-from .fixed import PKG, round_shift, sat, wrap
+from .fixed import CTL, PKG, round_shift, sat, wrap
 
 PATTERNS = 32
 ENTRY = PKG["swr_ddnp_entry_t"]
+CONTROL = PKG["swr_ddnp_ctl_par_t"]
 ERROR_MAX = 127
 BM2_MAX = 1023
 LOG_TABLE = (0, 60, 114, 163, 208, 249, 287, 322)
@@ -143,6 +144,11 @@ def pack_entries(entries):
 
 # ADAPTATION
 
+FRACTION_BITS = 3
+LOAD_FRACTION = 4        # half an ivar LSB
+IVAR_FINE_MIN = 8
+IVAR_FINE_MAX = 2047
+
 
 class Lfsr:
     """32-bit Fibonacci LFSR, taps 32, 22, 2 and 1, shifting toward the high bits."""
@@ -164,56 +170,80 @@ def _sign(value):
     return (value > 0) - (value < 0)
 
 
-def adapt_step(entry, means, samples, control, lfsr):
-    """The step of one adapted bit as field increments, from the inputs read for it.
-
-    means are M[0..2] of the pattern from the working table, samples y[k], y[k-1],
-    y[k-2]. The caller shifts the LFSR after the call.
-    """
+def whitened_error(entry, means, samples):
+    """Noise n[0..2], e13 and the vote energy q of one bit, from M[0..2] and y[k], y[k-1], y[k-2]."""
     noise = [4 * int(samples[j]) - int(means[j]) for j in range(3)]
     e13 = 128 * noise[0] - entry["w1"] * noise[1] - entry["w2"] * noise[2]
     e6 = sat(round_shift(e13, 7), 12)
-    energy = e6 * e6 * entry["ivar"]
-    mean_gate = lfsr.low_zero(control["mean_shift"])
-    var_gate = lfsr.low_zero(control["var_shift"], 16)
-    step = {}
-    if control["mean_en"] and mean_gate:
-        for j, name in enumerate(("m0", "m1", "m2")):
-            step[name] = _sign(noise[j])
-    if control["pred_en"] and mean_gate:
-        step["w1"] = _sign(e13) * _sign(noise[1])
-        step["w2"] = _sign(e13) * _sign(noise[2])
-    if control["var_en"] and var_gate:
-        step["ivar"] = (energy < IVAR_MEDIAN) - (energy > IVAR_MEDIAN)
-    return step
+    return noise, e13, e6 * e6 * entry["ivar"]
 
 
-def land_step(entry, step):
-    """Add a step to an entry as it stands; returns whether the entry changed."""
+def gates(control, lfsr):
+    """Mean and variance gates of a word, from the LFSR before the word's own shift."""
+    return lfsr.low_zero(control["mean_shift"]), lfsr.low_zero(control["var_shift"], 16)
+
+
+def word_steps(entries, means, bits, llrs, samples, word_number, control, gate):
+    """Steps of one data word as {pattern: {field: increment}}, from the inputs read for it.
+
+    bits, llrs and samples hold 16 lanes, the previous data word first. means is
+    [3, 32] from the working table, gate the (mean, variance) gates of the word.
+    Every usable bit votes on its pattern's ivar under the variance gate, and the
+    bit of lane word_number mod 8 also steps its means and taps under the mean gate.
+    """
+    mean_gate, var_gate = gate
+    steps = {}
+    for lane in range(8):
+        here = 8 + lane
+        if 8 * word_number + lane < 4 or any(llrs[here - age] == 0 for age in range(3)):
+            continue
+        pattern = sum(int(bits[here - age]) << age for age in range(5))
+        entry = entries[pattern]
+        noise, e13, energy = whitened_error(entry, [means[j][pattern] for j in range(3)],
+                                            [samples[here - age] for age in range(3)])
+        step = steps.setdefault(pattern, {})
+        if control["var_en"] and var_gate:
+            step["votes"] = step.get("votes", 0) + (energy < IVAR_MEDIAN) - (energy > IVAR_MEDIAN)
+        if lane == word_number % 8 and mean_gate:
+            if control["mean_en"]:
+                for j, name in enumerate(("m0", "m1", "m2")):
+                    step[name] = _sign(noise[j])
+            if control["pred_en"]:
+                step["w1"] = _sign(e13) * _sign(noise[1])
+                step["w2"] = _sign(e13) * _sign(noise[2])
+    return steps
+
+
+def land_step(entry, fraction, step):
+    """Add one pattern's step to an entry as it stands.
+
+    Returns the new fraction and whether an integer field changed, which is what
+    marks the copy for a build.
+    """
     before = dict(entry)
-    for name, change in step.items():
-        if name == "ivar":
-            entry["ivar"] = min(255, max(1, entry["ivar"] + change))
+    votes = step.get("votes", 0)
+    if votes:
+        fine = min(IVAR_FINE_MAX, max(IVAR_FINE_MIN, (entry["ivar"] << FRACTION_BITS) + fraction + votes))
+        fraction = fine & ((1 << FRACTION_BITS) - 1)
+        if fine >> FRACTION_BITS != entry["ivar"]:
+            entry["ivar"] = fine >> FRACTION_BITS
             entry["lvar"] = log_variance(entry["ivar"])
-        else:
+    for name, change in step.items():
+        if name != "votes":
             entry[name] = sat(entry[name] + change, 8)
-    return entry != before
-
-
-def adapt_bit(entry, means, pattern, samples, control, lfsr):
-    """Apply one adaptation to an entry dict in place, with no pipeline delay."""
-    land_step(entry, adapt_step(entry, means, samples, control, lfsr))
+    return fraction, entry != before
 
 
 class Adapter:
-    """Adaptation of one bank's entries from its sectors' data words.
+    """Adaptation of one bank's entries from its sectors' data words, with no pipeline delay.
 
-    means_of(pattern) gives M[0..2] of the working table in force for the word.
+    The caller passes the effective means ([3, 32]) of the working table in force.
     The LFSR is shared by every bank, as in the unit.
     """
 
     def __init__(self, entries, control, lfsr):
         self.entries = [dict(entry) for entry in entries]
+        self.fractions = [LOAD_FRACTION] * PATTERNS
         self.control = dict(control)
         self.lfsr = lfsr
         self.previous = None
@@ -221,22 +251,14 @@ class Adapter:
         self.changed = False
 
     def word(self, hard, llr, y, means):
-        """One data word: hard bits, LLRs and samples of lanes 0..7; means is [3, 32]."""
-        if self.previous is None:
-            self.previous = ([0] * 8, [0] * 8, [0] * 8)
-        bits = list(self.previous[0]) + list(hard)
-        llrs = list(self.previous[1]) + list(llr)
-        samples = list(self.previous[2]) + list(y)
-        lane = self.word_number % 8
-        bit = 8 * self.word_number + lane
-        here = 8 + lane
-        if bit >= 4 and all(llrs[here - age] != 0 for age in range(3)):
-            pattern = sum(int(bits[here - age]) << age for age in range(5))
-            entry = self.entries[pattern]
-            before = dict(entry)
-            adapt_bit(entry, [int(means[j][pattern]) for j in range(3)], pattern,
-                      [samples[here - age] for age in range(3)], self.control, self.lfsr)
-            self.changed |= entry != before
+        """One data word: hard bits, LLRs and samples of lanes 0..7."""
+        previous = self.previous or ([0] * 8, [0] * 8, [0] * 8)
+        steps = word_steps(self.entries, means, list(previous[0]) + list(hard), list(previous[1]) + list(llr),
+                           list(previous[2]) + list(y), self.word_number, self.control,
+                           gates(self.control, self.lfsr))
+        for pattern, step in steps.items():
+            self.fractions[pattern], changed = land_step(self.entries[pattern], self.fractions[pattern], step)
+            self.changed |= changed
         self.lfsr.step()
         self.previous = (list(hard), list(llr), list(y))
         self.word_number += 1
@@ -248,15 +270,21 @@ class Adapter:
 
 # WORKING COPIES
 
-BUILD_SWAP = 12          # cycles from a build start to the swap of w1, w2 and the means
-BUILD_VISIBLE = 13       # cycles from a build start to the first request on the port that sees the table
+BUILD_SWAP = 12          # cycles from a build start to the swap of w1, w2, the means and c
+MEANS_VISIBLE = 13       # cycles from a build start to the first adaptation read of the new means
+BUILD_VISIBLE = 12       # cycles from a build start to the first request on the port that sees the table
 BUILD_SPACING = 17       # cycles between two build starts at the least
 SWAP_CYCLES = 4
 BOUNDARY_DELAY = 7       # cycles from the word that ends a window to its boundary
 BUILD_DELAY = 9          # cycles from that word to the start of the build it queues
 STEP_READ = 1            # cycles from a data word to the read of its step's inputs
 STEP_LAND = 6            # cycles from a data word to the end of the cycle its step lands in
-SNAP_DELAY = 8
+SNAP_READ = 6            # cycles from a close word to the end of the cycle whose entries are written
+SNAP_DELAY = 8           # cycles from a close word to the save-buffer header
+
+
+def _ctl_dict(ctl):
+    return CTL.unpack(ctl) if isinstance(ctl, int) else ctl
 
 
 class Copies:
@@ -265,8 +293,9 @@ class Copies:
     Feed ctl() with every eq_det_ctl word, target() and estimates_update() with the
     tagged updates and decision() with every det_dec_word word, in cycle order, then
     call finish(). versions[bank] then lists (first request cycle, Table) of every
-    table the lanes used, and snaps the expected save-buffer writes. A request cycle
-    is the cycle in which the request is on the lane's port.
+    table the lanes used, snaps the expected save-buffer writes as (seq, bank,
+    entries) and snap_headers their (header cycle, seq, bank). A request cycle is
+    the cycle in which the request is on the lane's port.
     """
 
     def __init__(self, banks):
@@ -281,9 +310,10 @@ class Copies:
 
     # INPUT EVENTS
 
-    def ctl(self, cycle, ctl):
+    def ctl(self, cycle, ctl, bank=None):
+        """A word on eq_det_ctl; bank, if given, is the bank's registers at that cycle."""
         if ctl.get("valid") and ctl.get("bank_load"):
-            self._event(cycle, 0, "load", int(ctl["bank"]))
+            self._event(cycle, 0, "load", int(ctl["bank"]), bank)
 
     def target(self, cycle, update):
         if update.get("valid"):
@@ -302,6 +332,7 @@ class Copies:
     def finish(self):
         banks = range(len(self.banks))
         self.entries = [None for _ in banks]
+        self.fractions = [None for _ in banks]
         self.control = [None for _ in banks]
         self.targets = [(0, 0) for _ in banks]
         self.estimates = [[0] * 8 for _ in banks]
@@ -310,21 +341,24 @@ class Copies:
         self.changed = [False for _ in banks]
         self.versions = [[] for _ in banks]
         self.snaps = []
-        queue = []                       # (earliest start, bank) waiting for the builder
-        build = None                     # (start, bank, entries read so far)
+        self.snap_headers = []
+        self.loads = [[] for _ in banks]  # load cycles of each bank
+        self.dropped = 0                  # words whose steps a load dropped
+        queue = []                        # (earliest start, bank) waiting for the builder
+        build = None                      # (start, bank, entries read so far, target, estimates)
         last_start = -BUILD_SPACING
-        history = None                   # previous data word of the sector, for the pattern
+        history = None                    # previous data word of the sector, for the patterns
         word_number = 0
         window_words = 0
-        pending_steps = []               # (landing cycle, bank, pattern, step)
+        reads = []                        # (read cycle, word cycle, bank, lanes, word number, control, gates)
+        pending_steps = []                # (landing cycle, word cycle, bank, steps)
+        boundaries = []                   # (boundary cycle, earliest build start)
+        snap_at = []                      # (read cycle, seq, bank)
 
         events = sorted(self.events)
         cycle = events[0][0] if events else 0
         end = (events[-1][0] if events else 0) + 64
         index = 0
-        reads = []                       # (read cycle, bank, pattern, samples) of adapted bits
-        boundaries = []                  # (boundary cycle, earliest build start)
-        snap_at = []                     # (read cycle, seq, bank)
         while cycle <= end:
             # loads of this cycle; tagged updates wait until after the boundaries
             arrived = []
@@ -333,13 +367,15 @@ class Copies:
                 index += 1
                 if kind == "load":
                     bank = data[0]
-                    par = self.banks[bank]
+                    par = data[1] if data[1] is not None else self.banks[bank]
                     self.entries[bank] = bank_entries(par)
-                    self.control[bank] = dict(par["ddnp"]["ctl"])
+                    self.fractions[bank] = [LOAD_FRACTION] * PATTERNS
+                    self.control[bank] = CONTROL.unpack(CONTROL.pack(par["ddnp"]["ctl"]))
                     self.targets[bank] = bank_target(par)
                     self.estimates[bank] = bank_estimates(par)
                     self.pending_target[bank] = None
                     self.pending_estimates[bank] = None
+                    self.loads[bank].append(cycle)
                     start = cycle + 1
                     if build is not None:
                         if cycle + 1 < build[0] + BUILD_SWAP:
@@ -347,16 +383,16 @@ class Copies:
                             build = None
                         else:
                             start = max(start, build[0] + BUILD_SWAP + SWAP_CYCLES)
-                    queue = [(at, b) for at, b in queue if b != bank]
+                    queue = [(at, b) for at, b, *rest in queue if b != bank]
                     queue.insert(0, (start, bank, "load"))
                 else:
                     arrived.append((kind, data))
 
-            # decision words of this cycle
+            # decision words of this cycle; the LFSR and the control word are read here
             while index < len(events) and events[index][0] == cycle:
                 _, _, _, _, (word,) = events[index]
                 index += 1
-                ctl = word["ctl"]
+                ctl = _ctl_dict(word["ctl"])
                 if not ctl.get("valid"):
                     continue
                 bank = int(ctl["bank"])
@@ -365,19 +401,12 @@ class Copies:
                     hard = [(hard >> lane) & 1 for lane in range(8)] if isinstance(hard, int) else list(hard)
                     current = (hard, [wrap(int(v), 6) for v in word["llr"]], [wrap(int(v), 8) for v in word["y"]])
                     previous = history or ([0] * 8, [0] * 8, [0] * 8)
-                    lane = word_number % 8
-                    bit = 8 * word_number + lane
-                    here = 8 + lane
-                    bits = previous[0] + current[0]
-                    llrs = previous[1] + current[1]
-                    samples = previous[2] + current[2]
-                    if self.entries[bank] is not None:
-                        if bit >= 4 and all(llrs[here - age] != 0 for age in range(3)):
-                            pattern = sum(int(bits[here - age]) << age for age in range(5))
-                            reads.append((cycle + STEP_READ, bank, pattern,
-                                          [samples[here - age] for age in range(3)]))
-                        else:
-                            reads.append((cycle + STEP_READ, bank, None, None))
+                    lanes = tuple(previous[part] + current[part] for part in range(3))
+                    if self.control[bank] is not None:
+                        control = dict(self.control[bank])
+                        reads.append((cycle + STEP_READ, cycle, bank, lanes, word_number, control,
+                                      gates(control, self.lfsr)))
+                    self.lfsr.step()
                     history = current
                     word_number += 1
                     window_words += 1
@@ -385,7 +414,8 @@ class Copies:
                     history = None
                     word_number = 0
                     if ctl.get("snap_en"):
-                        snap_at.append((cycle + SNAP_DELAY, int(ctl["seq"]), bank))
+                        snap_at.append((cycle + SNAP_READ, int(ctl["seq"]), bank))
+                        self.snap_headers.append((cycle + SNAP_DELAY, int(ctl["seq"]), bank))
                 if ctl.get("close") or window_words == 16:
                     window_words = 0
                     boundaries.append((cycle + BOUNDARY_DELAY, cycle + BUILD_DELAY))
@@ -410,7 +440,7 @@ class Copies:
                         read[pattern] = dict(self.entries[bank][pattern])
                 if offset == BUILD_SWAP:
                     table = Table(read, *target, estimates)
-                    table.swap = start + BUILD_VISIBLE
+                    table.swap = start + MEANS_VISIBLE
                     self.versions[bank].append((start + BUILD_VISIBLE, table))
                 if offset == BUILD_SWAP + SWAP_CYCLES - 1:
                     build = None
@@ -431,6 +461,7 @@ class Copies:
                     if self.changed[bank] and all(b != bank for _, b, *rest in queue):
                         queue.append((build_at, bank))
                 queue.sort(key=lambda item: (len(item) == 2, item[1]))
+            boundaries = [b for b in boundaries if b[0] != cycle]
 
             # updates that arrived in this cycle are taken by the next boundary
             for kind, data in arrived:
@@ -439,25 +470,29 @@ class Copies:
                 else:
                     self.pending_estimates[data[0]] = data[1]
 
-            # step inputs read this cycle, with the LFSR in word order
-            for read_cycle, bank, pattern, samples in [r for r in reads if r[0] == cycle]:
-                if pattern is not None:
-                    means = self._means_at(bank, cycle)
-                    step = adapt_step(self.entries[bank][pattern], means[:, pattern], samples,
-                                      self.control[bank], self.lfsr)
-                    pending_steps.append((cycle - STEP_READ + STEP_LAND, bank, pattern, step))
-                self.lfsr.step()
+            # step inputs read this cycle, as the entries and the working table stand
+            for read in [r for r in reads if r[0] == cycle]:
+                _, word_cycle, bank, (bits, llrs, samples), number, control, gate = read
+                steps = word_steps(self.entries[bank], self._means_at(bank, cycle), bits, llrs, samples, number,
+                                   control, gate)
+                pending_steps.append((word_cycle + STEP_LAND, word_cycle, bank, steps))
             reads = [r for r in reads if r[0] != cycle]
 
-            # snapshots read the entries as they stand
+            # steps that land at the end of this cycle, less those a load dropped
+            for landing, word_cycle, bank, steps in [item for item in pending_steps if item[0] == cycle]:
+                if any(word_cycle <= load <= landing for load in self.loads[bank]):
+                    self.dropped += 1
+                    continue
+                for pattern, step in steps.items():
+                    self.fractions[bank][pattern], changed = land_step(self.entries[bank][pattern],
+                                                                       self.fractions[bank][pattern], step)
+                    self.changed[bank] |= changed
+            pending_steps = [item for item in pending_steps if item[0] != cycle]
+
+            # snapshots take the entries as they stand at the end of the cycle
             for at, seq, bank in [item for item in snap_at if item[0] == cycle]:
                 self.snaps.append((seq, bank, [dict(e) for e in self.entries[bank]]))
-
-            # steps that land at the end of this cycle
-            for landing, bank, pattern, step in [item for item in pending_steps if item[0] == cycle]:
-                if land_step(self.entries[bank][pattern], step):
-                    self.changed[bank] = True
-            pending_steps = [item for item in pending_steps if item[0] != cycle]
+            snap_at = [item for item in snap_at if item[0] != cycle]
             cycle += 1
         return self
 
@@ -466,6 +501,8 @@ class Copies:
         for _, table in self.versions[bank]:
             if table.swap <= cycle:
                 current = table
+        if current is None:
+            raise ValueError(f"bank {bank}: a step in cycle {cycle} reads a working table that was never built")
         return current.means
 
     def table_at(self, bank, cycle):
