@@ -907,6 +907,38 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def reset_with_steps_in_flight(dut):
+    """A reset in the middle of adapting words and a load in the first cycle after it.
+
+    The snapshot must hold the loaded entries with the steps of the words after the
+    reset alone, taken with the LFSR and the word count as reset leaves them.
+    """
+    rng = random.Random(19)
+    bench = Bench(dut)
+    await bench.start()
+    entries = [ddnp.default_entry() for _ in range(32)]
+    bench.set_bank(1, adapting_bank(entries, mean_en=1, pred_en=1, var_en=1))
+    await load(bench, 1)
+    await settle(bench, 30)
+    table = ddnp.Table.from_bank(bench.banks[1])
+    for number in range(6):
+        await bench.tick(dec=ones_word(1, table, offset=-20, sos=int(number == 0)))
+    dut.rst_n.value = 0
+    await bench.tick()
+    await bench.tick()
+    dut.rst_n.value = 1
+    bench.restart_model()
+
+    await load(bench, 1)
+    await settle(bench, 30)
+    start = bench.cycle + 2
+    schedule = {start + number: {"dec": word} for number, word in enumerate(noisy_words(rng, 1, 24, 200, 48))}
+    schedule[start + 24] = {"dec": close_word(1, seq=16, snap_en=1)}
+    await feed(bench, rng, schedule, [1])
+    check_model(bench)
+
+
+@cocotb.test()
 async def adaptation_converges(dut):
     """On first-order coloured noise the predictors, variances and means settle where they should.
 
