@@ -378,7 +378,9 @@ class Copies:
                     self.loads[bank].append(cycle)
                     start = cycle + 1
                     if build is not None:
-                        if cycle + 1 < build[0] + BUILD_SWAP:
+                        # A build whose swap falls in the cycle the load's build would start is aborted too,
+                        # so a swap under way delays that start by 3 cycles at most.
+                        if cycle + 1 <= build[0] + BUILD_SWAP:
                             queue.append((cycle + 1, build[1]))
                             build = None
                         else:
