@@ -500,13 +500,27 @@ async def feed(bench, rng, schedule, banks, cycles=None, rate=0.5):
                               lambda now: schedule.get(now, {}), rate=rate)
 
 
+def matching_versions(bench, cycle, request, seen):
+    """First request cycles of the model's tables of the bank that give the seen metric set."""
+    y = signed_samples(request)
+    return [first for first, table in bench.model.versions[request["bank"]]
+            if seen is not None and list(table.bm4(y, request["zero_info"])) == list(seen)]
+
+
 def check_model(bench):
     """Finish the copy model and compare every metric set and save-buffer write with it."""
     bench.finish_model()
     problems = snapshot_problems(bench)
     for problem in problems[:8]:
         cocotb.log.error(problem)
-    report(compare_sets(bench, bench.sets, model_expect(bench)))
+    failures = compare_sets(bench, bench.sets, model_expect(bench))
+    for cycle, engine, request, *_ in failures[:3]:
+        seen = next(set_ for c, e, _, set_ in bench.sets if c == cycle and e == engine)
+        versions = [first for first, _ in bench.model.versions[request["bank"]]]
+        cocotb.log.error(f"cycle {cycle} bank {request['bank']}: the model's tables start at {versions}, "
+                         f"the seen set matches those from {matching_versions(bench, cycle, request, seen)}, "
+                         f"loads of the bank in {bench.model.loads[request['bank']]}")
+    report(failures)
     assert not problems, f"{len(problems)} snapshot differences"
 
 
@@ -904,6 +918,26 @@ async def reset_in_traffic(dut):
     report(failures)
     hdr, _ = bench.snapshot()
     assert not hdr["valid"]
+
+
+@cocotb.test()
+async def load_around_a_swap(dut):
+    """A load of another bank in each cycle around the swap of a running build, with requests every cycle."""
+    rng = random.Random(20)
+    bench = Bench(dut)
+    await bench.start()
+    for bank in (0, 1):
+        bench.set_bank(bank, random_bank(rng, plausible=True))
+        await load(bench, bank)
+        await settle(bench, 40)
+    for offset in range(8, 16):
+        bench.set_bank(0, random_bank(rng, plausible=True))
+        bench.set_bank(1, random_bank(rng, plausible=True))
+        first = bench.cycle + 2
+        schedule = {first: {"ctl": {"valid": 1, "sos": 1, "bank_load": 1, "bank": 0}},
+                    first + 1 + offset: {"ctl": {"valid": 1, "sos": 1, "bank_load": 1, "bank": 1}}}
+        await feed(bench, rng, schedule, [0, 1], cycles=70, rate=1.0)
+    check_model(bench)
 
 
 @cocotb.test()
