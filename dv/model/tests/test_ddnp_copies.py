@@ -85,3 +85,13 @@ def test_requests_see_a_build_twelve_cycles_after_its_start():
     (first, table), = copies.versions[0]
     assert first == 11 + ddnp.BUILD_VISIBLE == 23
     assert copies.table_at(0, 22) is None and copies.table_at(0, 23) is table
+
+
+def test_a_swap_under_way_delays_a_load_by_three_cycles_at_most():
+    banks = [bank_of([ddnp.default_entry() for _ in range(32)]) for _ in range(3)]
+    for offset, bank0_first, bank1_first in ((11, 12 + 17 + 12, 12 + 12), (12, 12, 16 + 12)):
+        copies = loaded(banks)                          # the build of bank 0 starts in cycle 1
+        copies.ctl(1 + offset, {"valid": 1, "bank_load": 1, "bank": 1})
+        copies.finish()
+        assert [first for first, _ in copies.versions[0]] == [1 + bank0_first], offset
+        assert [first for first, _ in copies.versions[1]] == [1 + bank1_first], offset
