@@ -55,15 +55,15 @@ def sector_plans(head, count, seed):
                        gap=8) for config in configs]
 
 
-def reference_errors(plans):
-    """Errors of the floating-point DDNP reader and of plain Viterbi, sector by sector, in order on one bank."""
+def reference_reads(plans):
+    """Floating-point DDNP and plain Viterbi reads, sector by sector, in order on one bank."""
     start = ddnp_float.Entries.from_codes(topenv.plain_entries())
     reader = ddnp_float.DdnpReader(SETTINGS, CONTROL, entries=start, every_bit=True)
     adapted, plain = [], []
     for plan in plans:
         result = reader.front_end(plan.readback)
-        adapted.append(reader.read(plan.readback, result).errors)
-        plain.append(ddnp_float.plain_read(result, plan.readback).errors)
+        adapted.append(reader.read(plan.readback, result))
+        plain.append(ddnp_float.plain_read(result, plan.readback))
     return adapted, plain
 
 
@@ -90,14 +90,15 @@ async def test_accuracy_every_adaptation(dut):
     measured = list(range(settle, len(plans)))
     bits = sum(len(plans[i].readback.data_bits) for i in measured)
     rtl = [port_errors(port[i], plans[i].readback.data_bits) for i in measured]
-    adapted, plain = reference_errors(plans)
-    reference = [adapted[i] for i in measured]
+    adapted, plain = reference_reads(plans)
+    reference = [adapted[i].errors for i in measured]
     ber, reference_ber = sum(rtl) / bits, sum(reference) / bits
-    plain_ber = sum(plain[i] for i in measured) / bits
+    plain_ber = sum(plain[i].errors for i in measured) / bits
     results.record("accuracy_ddnp_every_adaptation", snr_db=ddnp_point.SNR_DB, bits=bits, errors=sum(rtl),
                    ber=ber, float_ddnp_ber_same_sectors=reference_ber, float_plain_ber_same_sectors=plain_ber,
                    ratio=ber / reference_ber if reference_ber else None, ratio_limit=RATIO_LIMIT,
                    errors_per_sector=rtl, float_errors_per_sector=reference,
+                   float_slips_per_sector=[adapted[i].slips for i in measured],
                    unmeasured_errors=[port_errors(port[i], plans[i].readback.data_bits) for i in range(settle)],
                    statuses=[beats[-1].status for beats in port])
     dut._log.info(f"every adaptation on: RTL BER {ber:.3e} ({sum(rtl)} in {bits}), floating-point DDNP "
