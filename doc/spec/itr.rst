@@ -433,8 +433,8 @@ Acquisition accuracy
 --------------------
 
 We ran the reference of this chapter (``dv/tests/itr_unit/itr_ref.py``) on the
-synthetic channel with its defaults (PW50 of 2 T, 0.02 T position jitter,
-tau 1.001), with the ADC codes scaled by 4 to the front end's output format.
+synthetic channel with PW50 of 2 T, 0.02 T position jitter and
+tau 1.001, with the ADC codes scaled by 4 to the front end's output format.
 Each case is 300 sectors (seeds 1000 to 1299) at random initial phase with
 ``acq_kp_shift`` = 3 and the other shifts zero. The error of a sector is the
 median over bits 160 to 167 of the interpolated instant (phase quantization

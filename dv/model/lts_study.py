@@ -8,7 +8,7 @@ import numpy as np
 from swr_model import channel, flt
 from swr_model.lts_measure import relative_to_run2, tracking_error
 
-SNR_DB = 18.5
+SNR_DB = channel.OPERATING_SNR_DB
 SECTOR_BITS = 40000
 SECTORS = 3
 LIMIT_T = 0.02

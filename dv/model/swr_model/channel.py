@@ -26,6 +26,10 @@ DEFAULT_SYNC = 0xE35A  # sent from bit 15 down to bit 0
 DEFAULT_SYNC_LEN = 16
 _ERF_SCALE = 2.0 * np.sqrt(np.log(2.0))
 
+# The floating-point chain with Euclidean metrics reads the default channel at a
+# BER of 1e-3 here (flt.snr_for_ber(low=16, high=24, steps=8) crossed at 20.828 dB).
+OPERATING_SNR_DB = 20.83
+
 
 # BITS AND CLASSES
 
@@ -68,7 +72,7 @@ def transition_classes(bits, history=()):
 @dataclass
 class ChannelConfig:
     pw50: float = 2.0                # transition response width, in T
-    jitter_rms: float = 0.02         # position jitter per transition, in T
+    jitter_rms: float = 0.08         # position jitter per transition, in T
     class_shift: tuple = (0.0,) * 8  # per transition class, in T, positive is late
     snr_db: float = 20.0
     tau: float = 1.001               # nominal T / Ts

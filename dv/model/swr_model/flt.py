@@ -641,7 +641,8 @@ def lts_sector(y, levels, start, stop, target, estimates, shift=11, window=128, 
     return estimates
 
 
-def lts_tracking(shifts, snr_db=18.5, sectors=3, data_bits=40000, seed=5, shift=11, **overrides):
+def lts_tracking(shifts, snr_db=channel.OPERATING_SNR_DB, sectors=3, data_bits=40000, seed=5, shift=11,
+                 **overrides):
     """Class estimates after each sector for a channel with the given per-class shifts."""
     base = channel.ChannelConfig(snr_db=snr_db)
     settings = calibrate(base)

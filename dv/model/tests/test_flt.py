@@ -82,7 +82,7 @@ def test_acquisition_error_is_small_at_high_snr():
 
 
 def test_acquisition_meets_the_target_at_the_accuracy_snr():
-    errors = flt.acquisition_error(18.5, 1000.0, trials=60)
+    errors = flt.acquisition_error(channel.OPERATING_SNR_DB, 1000.0, trials=60)
     assert np.sqrt(np.mean(errors**2)) < 0.05
 
 

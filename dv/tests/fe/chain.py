@@ -15,7 +15,7 @@ SECTOR = PKG["swr_sector_t"]
 LTS_UPD = PKG["swr_lts_upd_t"]
 ERASE_DELAY = 4
 
-ACCURACY_SNR_DB = 18.5  # floating-point detector BER of 1e-3 on the default channel
+ACCURACY_SNR_DB = channel.OPERATING_SNR_DB
 ACQ_SHIFTS = (2, 8)
 TRK_SHIFTS = (7, 12)
 

@@ -8,7 +8,7 @@ from topenv import STATUS, SectorPlan, TopEnv, frozen_bank, make_bank, model_row
 from swr_model import chain, channel, flt
 from swr_model.fixed import PKG
 
-ACCURACY_SNR_DB = 18.5
+ACCURACY_SNR_DB = channel.OPERATING_SNR_DB
 
 
 def calibrated_taps():
