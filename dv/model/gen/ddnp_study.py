@@ -167,8 +167,9 @@ def main():
     parser.add_argument("--sigma", type=float, default=0.26)
     parser.add_argument("--variants", choices=sorted(VARIANTS), default="all")
     parser.add_argument("--adaptive", action="store_true", help="run the adaptive reader instead")
-    parser.add_argument("--every-bit", action="store_true", help="adapt every bit of a word, not one")
-    parser.add_argument("--ivar-step", type=float, help="step of the adaptive inverse variance, 1/8 in the unit")
+    parser.add_argument("--every-bit", action="store_true",
+                        help="variance votes on every bit of a word, not on the mean lane alone")
+    parser.add_argument("--ivar-step", type=float, help="step of the adaptive inverse variance, 1/64 by default")
     args = parser.parse_args()
     if args.ivar_step:
         ddnp_float.IVAR_STEP = args.ivar_step

@@ -11,10 +11,12 @@ WORDS_PER_WINDOW = WINDOW_BITS // 8
 GROUP_WINDOWS = 8          # windows that share one table
 IVAR_MEDIAN = ddnp.IVAR_MEDIAN / 2.0**15
 
-# Step sizes and ranges are one LSB and the field ranges of a table entry
+# Mean and tap steps are one LSB of the entry fields. The inverse variance steps in
+# 1/64, the LSB of the adapted value with its fraction, over the range of ivar 1..255.
 MEAN_STEP, MEAN_RANGE = 1.0 / 64, (-2.0, 127.0 / 64)
 TAP_STEP, TAP_RANGE = 1.0 / 128, (-1.0, 127.0 / 128)
-IVAR_STEP, IVAR_RANGE = 1.0 / 8, (1.0 / 8, 255.0 / 8)
+IVAR_STEP, IVAR_RANGE = 1.0 / 64, (8.0 / 64, 2047.0 / 64)
+IVAR_LOAD_FRACTION = 4.0 / 64      # a load puts the fraction at half an ivar LSB
 EST_RANGE = (-0.5, 127.0 / 256)
 LOG_VARIANCE_OFFSET = np.log(32.0)   # lvar is ln(256 / ivar code) metric units
 
@@ -34,6 +36,10 @@ class Control:
     llr_shift: int = 4       # only for quantize()
 
 
+# shipped configuration: only the inverse variances adapt, with the LTS loop running
+SHIPPED = Control(mean_en=False, pred_en=False)
+
+
 @dataclass
 class Entries:
     """Adapted part of the table: residual means, predictor taps and inverse variances."""
@@ -47,10 +53,10 @@ class Entries:
 
     @classmethod
     def from_codes(cls, entries):
-        """From entry dicts in the bank's integer codes."""
+        """Entries as a load leaves them, from entry dicts in the bank's integer codes."""
         residual = np.array([[entry[f"m{j}"] / 64.0 for entry in entries] for j in range(3)])
         taps = np.array([[entry[f"w{i}"] / 128.0 for entry in entries] for i in (1, 2)])
-        ivar = np.array([entry["ivar"] / 8.0 for entry in entries])
+        ivar = np.array([entry["ivar"] / 8.0 + IVAR_LOAD_FRACTION for entry in entries])
         return cls(residual, taps, ivar)
 
 
@@ -83,6 +89,11 @@ def effective_means(target, est, residual):
     return ideal + residual
 
 
+def neutral_entries():
+    """A bank of neutral entries (zero means and taps, ivar 1.0) as loaded."""
+    return Entries.from_codes([ddnp.default_entry() for _ in range(PATTERNS)])
+
+
 def metric_table(target, est, entries):
     means = effective_means(target, est, entries.residual)
     return sova_float.DdnpTable(means, entries.taps, entries.ivar, LOG_VARIANCE_OFFSET - np.log(entries.ivar))
@@ -91,38 +102,56 @@ def metric_table(target, est, entries):
 # ADAPTATION
 
 
-def _clip(value, bounds):
-    return min(max(value, bounds[0]), bounds[1])
-
-
 def _sign(value):
     return (value > 0) - (value < 0)
 
 
-def adapt_word(entries, means, bits, y, k, control, lfsr):
-    """One adapted bit k with the sign-sign steps of the unit, in floating point.
-
-    bits and y are indexed by data bit; means are the effective means in force.
-    """
-    pattern = int(bits[k]) | int(bits[k - 1]) << 1 | int(bits[k - 2]) << 2 | int(bits[k - 3]) << 3 \
+def pattern_of(bits, k):
+    return int(bits[k]) | int(bits[k - 1]) << 1 | int(bits[k - 2]) << 2 | int(bits[k - 3]) << 3 \
         | int(bits[k - 4]) << 4
+
+
+def whitened(entries, means, bits, y, k):
+    """Pattern, noise n[j] of y[k-j] and whitened error of bit k."""
+    pattern = pattern_of(bits, k)
     noise = [float(y[k - j] - means[j, pattern]) for j in range(3)]
-    w1, w2 = float(entries.taps[0, pattern]), float(entries.taps[1, pattern])
-    error = noise[0] - w1 * noise[1] - w2 * noise[2]
+    error = noise[0] - entries.taps[0, pattern] * noise[1] - entries.taps[1, pattern] * noise[2]
+    return pattern, noise, float(error)
+
+
+def adapt_word(entries, means, bits, y, usable, word, control, lfsr, every_bit=True):
+    """Steps of one data word in floating point, by the sign rules of the unit.
+
+    Means and predictors step on lane word mod 8 under the mean gate. Every usable
+    bit of the word votes on the inverse variance of its own pattern, and the votes
+    of a pattern are summed and added under the variance gate, so every input is
+    read before any step of the word lands. bits, y and usable are indexed by data
+    bit, and means are the effective means in force.
+    """
     mean_gate = lfsr.low_zero(control.mean_shift)
     var_gate = lfsr.low_zero(control.var_shift, 16)
-    if control.mean_en and mean_gate:
-        for j in range(3):
-            entries.residual[j, pattern] = _clip(entries.residual[j, pattern] + MEAN_STEP * _sign(noise[j]),
-                                                 MEAN_RANGE)
-    if control.pred_en and mean_gate:
-        for i in range(2):
-            entries.taps[i, pattern] = _clip(entries.taps[i, pattern]
-                                             + TAP_STEP * _sign(error) * _sign(noise[i + 1]), TAP_RANGE)
+    mean_bit = 8 * word + word % 8
+    votes = np.zeros(PATTERNS)
+    residual_step = np.zeros((3, PATTERNS))
+    tap_step = np.zeros((2, PATTERNS))
+    for k in range(8 * word, 8 * word + 8) if every_bit else (mean_bit,):
+        if not usable(k):
+            continue
+        pattern, noise, error = whitened(entries, means, bits, y, k)
+        energy = error * error * entries.ivar[pattern]
+        votes[pattern] += int(energy < IVAR_MEDIAN) - int(energy > IVAR_MEDIAN)
+        if k == mean_bit and mean_gate:
+            for j in range(3):
+                residual_step[j, pattern] = MEAN_STEP * _sign(noise[j])
+            for i in range(2):
+                tap_step[i, pattern] = TAP_STEP * _sign(error) * _sign(noise[i + 1])
+
+    if control.mean_en:
+        entries.residual[:] = np.clip(entries.residual + residual_step, *MEAN_RANGE)
+    if control.pred_en:
+        entries.taps[:] = np.clip(entries.taps + tap_step, *TAP_RANGE)
     if control.var_en and var_gate:
-        energy = error * error * float(entries.ivar[pattern])
-        change = int(energy < IVAR_MEDIAN) - int(energy > IVAR_MEDIAN)
-        entries.ivar[pattern] = _clip(entries.ivar[pattern] + IVAR_STEP * change, IVAR_RANGE)
+        entries.ivar[:] = np.clip(entries.ivar + IVAR_STEP * votes, *IVAR_RANGE)
 
 
 # TRANSITION-SHIFT LOOP
@@ -193,13 +222,13 @@ class DdnpReader:
     it, which stands in for the decisions still inside the detector.
     """
 
-    def __init__(self, flt_config, control=None, entries=None, est=None, lfsr_state=1, every_bit=False):
+    def __init__(self, flt_config, control=None, entries=None, est=None, lfsr_state=1, every_bit=True):
         self.flt_config = flt_config
         self.control = control or Control()
-        self.entries = entries.copy() if entries is not None else Entries()
+        self.entries = entries.copy() if entries is not None else neutral_entries()
         self.est = np.zeros(CLASSES) if est is None else np.array(est, float)
         self.lfsr = ddnp.Lfsr(lfsr_state)
-        self.every_bit = every_bit   # adapt all eight bits of a word, for studies only
+        self.every_bit = every_bit   # False: variance votes on the mean lane only, for studies
 
     def snapshot(self):
         return self.entries.copy(), self.est.copy()
@@ -259,11 +288,9 @@ class DdnpReader:
 
             # adaptation on the group's data words, with the newest table
             means = tables[-1].means
+            usable = lambda k: k >= 4 and reliable[k] and reliable[k - 1] and reliable[k - 2]  # noqa: E731
             while 8 * word + 8 <= last_bit:
-                for lane in range(8) if self.every_bit else (word % 8,):
-                    k = 8 * word + lane
-                    if k >= 4 and reliable[k] and reliable[k - 1] and reliable[k - 2]:
-                        adapt_word(self.entries, means, hard, y, k, control, self.lfsr)
+                adapt_word(self.entries, means, hard, y, usable, word, control, self.lfsr, self.every_bit)
                 self.lfsr.step()
                 word += 1
 

@@ -36,7 +36,7 @@ FROZEN = df.Control(mean_en=False, pred_en=False, var_en=False, lts_en=False)
 def test_frozen_neutral_reader_is_the_euclidean_sova():
     rng = np.random.default_rng(1)
     bits, y, start = sector(rng, 2048, 0.35)
-    reader = df.DdnpReader(None, FROZEN)
+    reader = df.DdnpReader(None, FROZEN, entries=df.Entries())
     hard, soft = reader.detect(y, len(bits), start, TARGET)
     want_hard, want_soft = sova_float.sova_sector(y, sova_float.DdnpTable.euclidean(TARGET), len(bits), start)
     assert np.array_equal(hard, want_hard)
@@ -83,6 +83,33 @@ def test_adaptation_beats_the_euclidean_metric_on_coloured_noise():
     plain, _ = sova_float.sova_sector(y, sova_float.DdnpTable.euclidean(TARGET), len(bits), start)
     adapted, euclidean = np.count_nonzero(hard != bits), np.count_nonzero(plain != bits)
     assert adapted < 0.5 * euclidean, f"{adapted} errors adapted, {euclidean} Euclidean"
+
+
+def test_variance_votes_of_a_word_are_summed():
+    bits = np.ones(16, np.int64)
+    means = np.tile(np.array([[2.4], [2.4], [2.4]]), (1, df.PATTERNS))
+    y = np.full(16, 2.4)
+    usable = lambda k: k >= 4  # noqa: E731
+    for var_shift, moved in ((0, 8), (16, 0)):
+        entries = df.neutral_entries()
+        lfsr = ddnp.Lfsr(1 << 16)
+        control = df.Control(mean_en=False, pred_en=False, var_shift=var_shift)
+        df.adapt_word(entries, means, bits, y, usable, 1, control, lfsr)
+        assert entries.ivar[31] == pytest.approx(1.0 + 4 / 64 + moved / 64)
+        assert np.all(np.delete(entries.ivar, 31) == 1.0 + 4 / 64)
+        assert not entries.residual.any() and not entries.taps.any()
+
+
+def test_variances_alone_settle_and_hold_the_means():
+    rng = np.random.default_rng(9)
+    reader = df.DdnpReader(None, df.Control(mean_en=False, pred_en=False, lts_en=False))
+    for _ in range(5):
+        bits, y, start = sector(rng, 40960, 0.3)
+        reader.detect(y, len(bits), start, TARGET)
+    ivar = reader.entries.ivar
+    assert abs(np.median(ivar) * 0.3**2 - 1.0) < 0.04, f"ivar median {np.median(ivar):.2f}"
+    assert np.max(np.abs(ivar * 0.3**2 - 1.0)) < 0.2, f"ivar {np.round(ivar, 2)}"
+    assert not reader.entries.residual.any() and not reader.entries.taps.any()
 
 
 def test_means_learn_an_offset():
