@@ -1,4 +1,6 @@
+import os
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -17,6 +19,12 @@ BER_AT_OPERATING_POINT = 1.0e-3
 BER_LIMIT = 1.3 * BER_AT_OPERATING_POINT
 ACCURACY_BITS = 200000
 SECTOR_BITS = 40960
+
+
+def record(name, **figures):
+    """Record a figure set; the suite of the reduced build keeps its own names."""
+    module = os.environ.get("COCOTB_TEST_MODULES", "").split(",")[0]
+    results.record(f"{name}_reduced" if module.endswith("_reduced") else name, **figures)
 
 
 # ACCURACY
@@ -62,10 +70,10 @@ def measure(dut, name, port, plans):
     flt_per_sector = [int(flt.detect(flt.FloatChain(flt_config).run(p.readback), p.readback)[2]) for p in plans]
     flt_ber = sum(flt_per_sector) / bits
 
-    results.record(name, snr_db=test_top.ACCURACY_SNR_DB, bits=bits, errors=errors, ber=ber, limit=BER_LIMIT,
-                   ratio_to_operating_ber=ber / BER_AT_OPERATING_POINT, float_ber_same_sectors=flt_ber,
-                   errors_per_sector=per_sector, float_errors_per_sector=flt_per_sector,
-                   beats_and_status=closes)
+    record(name, snr_db=test_top.ACCURACY_SNR_DB, bits=bits, errors=errors, ber=ber, limit=BER_LIMIT,
+           ratio_to_operating_ber=ber / BER_AT_OPERATING_POINT, float_ber_same_sectors=flt_ber,
+           errors_per_sector=per_sector, float_errors_per_sector=flt_per_sector,
+           beats_and_status=closes)
     dut._log.info(f"{name}: RTL BER {ber:.3e} ({errors} in {bits}), {ber / BER_AT_OPERATING_POINT:.2f} x 1e-3, "
                   f"floating-point BER on the same sectors {flt_ber:.3e}, per sector {per_sector}")
     assert ber <= BER_LIMIT, f"BER {ber:.3e} above {BER_LIMIT:.2e} ({errors} errors in {bits} bits)"
@@ -107,12 +115,12 @@ async def test_accuracy_first_sector_after_switch(dut):
 
 
 # DDNP AND LTS RUNNING
-# The banks start from a neutral table (zero predictors and residuals, unit
-# variance) with every adaptation on at the fastest gate rate, and from zero
-# class estimates with the LTS loop on. The first SETTLE_SECTORS sectors of a
-# head are not measured.
+# The banks start from a neutral table (zero predictors and residual means, ivar
+# 1.0) in the shipped configuration: the inverse variances adapt at the fastest
+# gate rate, the means and predictors are held, and the LTS loop runs from zero
+# class estimates. The first SETTLE_SECTORS sectors of a head are not measured.
 
-DDNP_CONTROL = ddnp_float.Control(llr_shift=ddnp_point.LLR_SHIFT)
+DDNP_CONTROL = replace(ddnp_float.SHIPPED, llr_shift=ddnp_point.LLR_SHIFT)
 LTS_SHIFT = DDNP_CONTROL.lts_shift
 DDNP_BITS = ddnp_point.MEASURED_SECTORS * ddnp_point.SECTOR_BITS
 SNAP_WORDS = 74
@@ -136,7 +144,8 @@ def ddnp_bank(head, entries=None, lts_est=(0,) * 8):
     bank["fe"].update(gain_en=1, base_en=1)
     bank["eq"].update(lms_en=1)
     bank["itr"]["sync_max_err"] = 2
-    bank["ddnp"]["ctl"].update(mean_en=1, pred_en=1, var_en=1, mean_shift=DDNP_CONTROL.mean_shift,
+    bank["ddnp"]["ctl"].update(mean_en=int(DDNP_CONTROL.mean_en), pred_en=int(DDNP_CONTROL.pred_en),
+                               var_en=int(DDNP_CONTROL.var_en), mean_shift=DDNP_CONTROL.mean_shift,
                                var_shift=DDNP_CONTROL.var_shift)
     bank["lts"].update(en=1, shift=LTS_SHIFT)
     return bank
@@ -150,10 +159,16 @@ def ddnp_plans(heads, seed):
 
 
 def float_reads(plans):
-    """Floating-point DDNP and plain Viterbi reads of every sector, one DDNP reader per head."""
+    """Floating-point DDNP and plain Viterbi reads of every sector, one DDNP reader per head.
+
+    Each reader starts from the entries that the head's first bank is programmed with.
+    """
     readers, ddnp_reads, plain_reads = {}, [], []
+    start = ddnp_float.Entries.from_codes(topenv.plain_entries())
     for plan in plans:
-        reader = readers.setdefault(plan.head, ddnp_float.DdnpReader(DDNP_SETTINGS, DDNP_CONTROL))
+        if plan.head not in readers:
+            readers[plan.head] = ddnp_float.DdnpReader(DDNP_SETTINGS, DDNP_CONTROL, entries=start)
+        reader = readers[plan.head]
         result = reader.front_end(plan.readback)
         ddnp_reads.append(reader.read(plan.readback, result))
         plain_reads.append(ddnp_float.plain_read(result, plan.readback))
@@ -178,15 +193,15 @@ def ddnp_measure(dut, name, port, plans, measured):
     ber = errors / bits
     float_ddnp = sum(ddnp_reads[i].errors for i in measured) / bits
     float_plain = sum(plain_reads[i].errors for i in measured) / bits
-    results.record(name, snr_db=ddnp_point.SNR_DB, bits=bits, errors=errors, ber=ber, limit=BER_LIMIT,
-                   ratio_to_operating_ber=ber / BER_AT_OPERATING_POINT,
-                   float_ddnp_ber_same_sectors=float_ddnp, float_plain_ber_same_sectors=float_plain,
-                   float_ddnp_ber_at_point=ddnp_point.FLOAT_DDNP_BER,
-                   float_plain_ber_at_point=ddnp_point.FLOAT_PLAIN_BER, settle_sectors=ddnp_point.SETTLE_SECTORS,
-                   errors_per_sector=per_sector,
-                   float_errors_per_sector=[ddnp_reads[i].errors for i in measured],
-                   unmeasured_errors=[port_errors(port[i], plans[i].readback.data_bits)
-                                      for i in range(len(plans)) if i not in measured])
+    record(name, snr_db=ddnp_point.SNR_DB, bits=bits, errors=errors, ber=ber, limit=BER_LIMIT,
+           ratio_to_operating_ber=ber / BER_AT_OPERATING_POINT,
+           float_ddnp_ber_same_sectors=float_ddnp, float_plain_ber_same_sectors=float_plain,
+           float_ddnp_ber_at_point=ddnp_point.FLOAT_DDNP_BER,
+           float_plain_ber_at_point=ddnp_point.FLOAT_PLAIN_BER, settle_sectors=ddnp_point.SETTLE_SECTORS,
+           errors_per_sector=per_sector,
+           float_errors_per_sector=[ddnp_reads[i].errors for i in measured],
+           unmeasured_errors=[port_errors(port[i], plans[i].readback.data_bits)
+                              for i in range(len(plans)) if i not in measured])
     dut._log.info(f"{name}: RTL BER {ber:.3e} ({errors} in {bits}), {ber / BER_AT_OPERATING_POINT:.2f} x 1e-3; "
                   f"floating-point DDNP {float_ddnp:.3e} and plain Viterbi {float_plain:.3e} on the same sectors; "
                   f"per sector {per_sector}")
@@ -207,7 +222,8 @@ async def ddnp_one_bank(dut, seed):
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def test_accuracy_ddnp(dut):
-    """BER with DDNP adaptation and the LTS loop on, after the settling sectors, at the DDNP operating point."""
+    """BER in the shipped DDNP configuration with the LTS loop on, after the settling sectors, at the DDNP
+    operating point."""
     env, port, plans = await ddnp_one_bank(dut, 201)
     measured = list(range(ddnp_point.SETTLE_SECTORS, len(plans)))
     ddnp_measure(dut, "accuracy_ddnp", port, plans, measured)
@@ -264,15 +280,16 @@ async def test_accuracy_ddnp_first_sector_after_switch(dut):
         await env.wait_dones(index + 1)
         snapshots[head] = await read_snapshot(env, index)
 
-    # the snapshots show that the adaptation ran from the neutral start
+    # the snapshots show the variances adapted from the neutral start, and the means and taps held
     adapted = {}
     for head, (entries, est) in snapshots.items():
         ivar = sorted(entry["ivar"] for entry in entries)
-        taps = [wrap(entry["w1"], 8) for entry in entries]
-        adapted[head] = dict(ivar_min=ivar[0], ivar_median=ivar[16], ivar_max=ivar[-1], w1_min=min(taps),
-                             w1_max=max(taps), lts_est=[wrap(v, 8) for v in est])
-        assert 3 * 8 <= ivar[16] <= 32 * 8 and max(taps) != min(taps), f"head {head}: table not adapted {adapted}"
-    results.record("ddnp_snapshots", **{f"head_{head}": figures for head, figures in adapted.items()})
+        held = sorted({wrap(entry[name], 8) for entry in entries for name in ("m0", "m1", "m2", "w1", "w2")})
+        adapted[head] = dict(ivar_min=ivar[0], ivar_median=ivar[16], ivar_max=ivar[-1], held_values=held,
+                             lts_est=[wrap(v, 8) for v in est])
+        assert 3 * 8 <= ivar[16] <= 32 * 8 and ivar[0] != ivar[-1], f"head {head}: variances not adapted {adapted}"
+        assert held == [0], f"head {head}: means or taps moved with their adaptation off {adapted}"
+    record("ddnp_snapshots", **{f"head_{head}": figures for head, figures in adapted.items()})
 
     port, _ = port_sectors(env.beats)
     assert [beats[0].seq for beats in port] == list(range(len(plans)))
@@ -326,8 +343,8 @@ async def test_llr_quality(dut):
     float_llr = np.concatenate([ddnp_float.quantize(ddnp_reads[i].soft, DDNP_CONTROL.llr_shift)
                                 for i in measured])
     figures, problems = llr_quality(bits, rtl_llr, float_llr)
-    results.record("llr_quality", snr_db=ddnp_point.SNR_DB, bits=len(bits), llr_shift=DDNP_CONTROL.llr_shift,
-                   **figures)
+    record("llr_quality", snr_db=ddnp_point.SNR_DB, bits=len(bits), llr_shift=DDNP_CONTROL.llr_shift,
+           **figures)
     dut._log.info(f"LLR quality: RTL bins {figures['rtl_bins']}, floating point {figures['float_bins']}, "
                   f"mutual information {figures['rtl_mutual_information']:.5f} against "
                   f"{figures['float_mutual_information']:.5f}")
