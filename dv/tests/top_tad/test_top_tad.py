@@ -23,6 +23,7 @@ IRQ_TAD_EVENT = 1 << 9
 SECTOR_BITS = 4096
 SNR_DB = 22.0
 PPM = 300.0
+JITTER_RMS = 0.02  # the sectors around an event must decode error-free, so less jitter than the default channel
 RECOVERY_BEFORE = 8
 RECOVERY_AFTER = 32
 
@@ -50,7 +51,7 @@ def tad_banks(words=SECTOR_BITS // 8, **tad_fields):
 
 
 def written(seed, bits=SECTOR_BITS, snr=SNR_DB, ppm=PPM, phase=0.3):
-    config = channel.ChannelConfig(snr_db=snr, ppm=ppm, phase=phase)
+    config = channel.ChannelConfig(snr_db=snr, ppm=ppm, phase=phase, jitter_rms=JITTER_RMS)
     return channel.readback(None, config, np.random.default_rng(seed), data_len=bits)
 
 
