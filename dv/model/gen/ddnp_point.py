@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Find the SNR at which the floating-point DDNP SOVA reads the default channel at a BER of 1e-3.
 
-Writes dv/model/swr_model/ddnp_point.py, which the top-level accuracy tests read.
+The reader runs the shipped configuration from the neutral bank that the accuracy
+tests program. Writes dv/model/swr_model/ddnp_point.py, which those tests read.
 """
 
 import argparse
 import sys
+from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 import numpy as np
@@ -16,7 +18,9 @@ sys.path.insert(0, str(MODEL))
 from swr_model import channel, ddnp_float, flt  # noqa: E402
 
 SECTOR_BITS = 40960
-SETTLE_SECTORS = 2
+# From the neutral bank the median inverse variance needs three sectors to come within
+# 2 % of where it settles (--settling 20.6: 6.8, 8.2, 8.8, then 8.8 to 9.3).
+SETTLE_SECTORS = 3
 MEASURED_SECTORS = 5
 SEED = 31
 LLR_SHIFT = 5
@@ -24,18 +28,60 @@ TARGET_BER = 1e-3
 ALLOWED_RATIO = 1.3
 
 
-def measure(snr_db):
-    configs = ddnp_float.sector_configs(snr_db, SETTLE_SECTORS + MEASURED_SECTORS, SEED)
+def sectors(snr_db, count):
+    configs = ddnp_float.sector_configs(snr_db, count, SEED)
     rng = np.random.default_rng(SEED + 1)
     readbacks = [channel.readback(None, config, rng, data_len=SECTOR_BITS) for config in configs]
-    settings = flt.calibrate(channel.ChannelConfig(snr_db=snr_db))
-    run, _ = ddnp_float.run_sectors(readbacks, settings, settle=SETTLE_SECTORS)
+    return readbacks, flt.calibrate(channel.ChannelConfig(snr_db=snr_db))
+
+
+def shipped_reader(settings):
+    return ddnp_float.DdnpReader(settings, ddnp_float.SHIPPED, entries=ddnp_float.neutral_entries())
+
+
+def measure(snr_db):
+    """BER and information of the measured sectors whose timing loop did not slip.
+
+    A slip is a timing-recovery failure that costs half of the rest of its sector
+    whatever the detector does, so such a sector is counted and left out. The
+    adaptation still runs through it, as it would in the unit.
+    """
+    readbacks, settings = sectors(snr_db, SETTLE_SECTORS + MEASURED_SECTORS)
+    run, _ = ddnp_float.run_sectors(readbacks, settings, settle=SETTLE_SECTORS, reader=shipped_reader(settings))
+    slipped = [index for index, read in enumerate(run.ddnp) if read.slips]
+    for index in reversed(slipped):
+        del run.bits[index], run.ddnp[index], run.plain[index]
     bits, llr = run.llrs("ddnp", LLR_SHIFT)
     point = dict(snr_db=snr_db, ddnp_ber=run.ber("ddnp"), plain_ber=run.ber("plain"),
-                 mutual_information=ddnp_float.mutual_information(bits, llr))
+                 mutual_information=ddnp_float.mutual_information(bits, llr), slipped=len(slipped))
     print(f"{snr_db:.4f} dB: DDNP {point['ddnp_ber']:.3e}, plain Viterbi {point['plain_ber']:.3e}, "
-          f"MI {point['mutual_information']:.5f}", flush=True)
+          f"MI {point['mutual_information']:.5f}, sectors that slipped {point['slipped']}", flush=True)
     return point
+
+
+def measure_all(snrs, jobs):
+    with ProcessPoolExecutor(jobs) as pool:
+        return list(pool.map(measure, snrs))
+
+
+def settling(snr_db, count):
+    """Inverse variances and errors sector by sector from the neutral bank, for choosing SETTLE_SECTORS."""
+    readbacks, settings = sectors(snr_db, count)
+    reader = shipped_reader(settings)
+    tables = []
+    for index, readback in enumerate(readbacks):
+        result = reader.front_end(readback)
+        read = reader.read(readback, result)
+        plain = ddnp_float.plain_read(result, readback)
+        tables.append(reader.entries.ivar.copy())
+        change = np.max(np.abs(tables[-1] / tables[-2] - 1.0)) if index else float("nan")
+        print(f"sector {index}: DDNP {read.errors} errors, plain Viterbi {plain.errors}, ivar median "
+              f"{np.median(tables[-1]):.3f}, range {tables[-1].min():.3f} to {tables[-1].max():.3f}, "
+              f"largest change {change:.3f}", flush=True)
+    final = np.mean(tables[-2:], axis=0)
+    for index, table in enumerate(tables):
+        print(f"after sector {index}: largest ivar distance from the mean of the last two "
+              f"{np.max(np.abs(table / final - 1.0)):.3f}, median {np.median(np.abs(table / final - 1.0)):.3f}")
 
 
 def crossing(points, ber):
@@ -50,27 +96,24 @@ def crossing(points, ber):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--low", type=float, default=18.3)
-    parser.add_argument("--high", type=float, default=19.5)
-    parser.add_argument("--steps", type=int, default=6)
+    parser.add_argument("--grid", type=float, nargs="+", default=[20.2, 20.4, 20.6, 20.8, 21.0, 21.2],
+                        help="SNRs in dB that bracket the point")
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", type=Path, default=MODEL / "swr_model" / "ddnp_point.py")
+    parser.add_argument("--settling", type=float, metavar="SNR_DB",
+                        help="print the variance settling sector by sector at this SNR instead")
+    parser.add_argument("--sectors", type=int, default=8, help="sectors of the settling run")
     args = parser.parse_args()
+    if args.settling is not None:
+        settling(args.settling, args.sectors)
+        return
 
-    points = []
-    low, high = args.low, args.high
-    for _ in range(args.steps):
-        middle = 0.5 * (low + high)
-        points.append(measure(middle))
-        if points[-1]["ddnp_ber"] > TARGET_BER:
-            low = middle
-        else:
-            high = middle
-    snr_db = round(0.5 * (low + high), 3)
-    operating = measure(snr_db)
-
-    # the SNR at which the floating-point BER is the allowed 1.3 x sets the allowed loss of information
-    allowed_snr = round(crossing(points + [operating], ALLOWED_RATIO * TARGET_BER), 3)
-    allowed = measure(allowed_snr)
+    # the crossing of 1e-3 is the operating point, and the SNR at which the BER is the allowed
+    # 1.3 x sets the allowed loss of information
+    points = measure_all(args.grid, args.jobs)
+    snr_db = round(crossing(points, TARGET_BER), 2)
+    allowed_snr = round(crossing(points, ALLOWED_RATIO * TARGET_BER), 2)
+    operating, allowed = measure_all([snr_db, allowed_snr], args.jobs)
 
     lines = [
         "# Generated by dv/model/gen/ddnp_point.py; rerun it rather than editing this file.",
@@ -88,12 +131,12 @@ def main():
         f"FLOAT_MI_AT_ALLOWED = {allowed['mutual_information']:.6f}",
         f"MI_ALLOWED_LOSS = {max(0.0, operating['mutual_information'] - allowed['mutual_information']):.6f}",
         "",
-        "# snr_db, DDNP BER, plain Viterbi BER, mutual information",
+        "# snr_db, DDNP BER, plain Viterbi BER, mutual information, measured sectors that slipped and were left out",
         "SEARCH = (",
     ]
     for point in sorted(points + [operating, allowed], key=lambda p: p["snr_db"]):
         lines.append(f"    ({point['snr_db']:.4f}, {point['ddnp_ber']:.4e}, {point['plain_ber']:.4e}, "
-                     f"{point['mutual_information']:.6f}),")
+                     f"{point['mutual_information']:.6f}, {point['slipped']}),")
     lines.append(")")
     args.out.write_text("\n".join(lines) + "\n")
     print(f"wrote {args.out}")
