@@ -225,8 +225,11 @@ async def test_monitor_no_sync_sector(dut):
     banks = monitor_banks(words=128)
     await env.commit(0, banks[0])
     good = [plan_on(0, 440, 20.0, bits=1024, lead=2, gap=8), plan_on(0, 442, 20.0, bits=1024, lead=2)]
-    config = channel.ChannelConfig(snr_db=20.0, sync_pattern=0x1C3B, phase=0.4)
-    lost = SectorPlan(channel.readback(None, config, np.random.default_rng(441), data_len=1024),
+    # The written mark and the data keep at least 7 bits from the bank's mark at every position, so no
+    # decision error can make a match. 0x1C3B with random data came within 3 bits, and the sector found a
+    # mark once the channel's jitter and taps changed.
+    config = channel.ChannelConfig(snr_db=20.0, sync_pattern=0xD980, phase=0.4)
+    lost = SectorPlan(channel.readback(channel.preamble_bits(1024), config, np.random.default_rng(441)),
                       head=BANK_IDS[0][0], zone=BANK_IDS[0][1], lead=2, gap=8)
     reads = []
     for index, plan in enumerate((good[0], lost, good[1])):
