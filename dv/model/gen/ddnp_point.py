@@ -18,8 +18,9 @@ sys.path.insert(0, str(MODEL))
 from swr_model import channel, ddnp_float, flt  # noqa: E402
 
 SECTOR_BITS = 40960
-# From the neutral bank the median inverse variance needs three sectors to come within
-# 2 % of where it settles (--settling 20.6: 6.8, 8.2, 8.8, then 8.8 to 9.3).
+# From the neutral bank the median inverse variance reads 6.9, 8.4 and 8.8 after the first
+# three sectors and then wanders between 8.8 and 9.4 (--settling 20.6 and 20.75). Three
+# sectors reach that band, and two leave it about 8 % low.
 SETTLE_SECTORS = 3
 MEASURED_SECTORS = 5
 SEED = 31
