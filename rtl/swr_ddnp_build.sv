@@ -25,8 +25,8 @@ module swr_ddnp_build
   localparam int unsigned PER_GROUP = SWR_PATTERNS / DDNP_GROUPS;
   localparam int unsigned SHIFT_W = 13;  // signed shift of one transition, 1/2048 T
   localparam int unsigned V_W = 14;  // shifted NRZ level, 1/2048
-  localparam int unsigned GV_W = 24;
   localparam int unsigned X_W = 26;
+  localparam int unsigned TAP_DIGITS = 5;  // radix-4 digits of a target tap
   localparam int unsigned WM_W = 18;
   localparam int unsigned C_SUM_W = 20;
 
@@ -37,7 +37,21 @@ module swr_ddnp_build
 
   typedef logic signed [V_W-1:0] level_t;
   typedef logic signed [SWR_TGT_W-1:0] tap_t;
+  typedef logic signed [X_W-1:0] x_t;
   typedef logic [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_t;
+
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } digit_t;
+
+  typedef digit_t [TAP_DIGITS-1:0] digits_t;
+
+  typedef struct packed {
+    x_t sum;
+    x_t carry;
+  } x_cs_t;
 
   // Signed shift of the transition into bit k-q, averaged over the run classes
   // that the pattern cannot tell apart.
@@ -76,6 +90,43 @@ module swr_ddnp_build
       sum += SHIFT_W'($signed({1'b0, weight[r]})) * SHIFT_W'($signed(est[base+3'(r)]));
     end
     return pat[q] ? sum : -sum;
+  endfunction
+
+  // Radix-4 digits of a signed tap, each -2 to 2 as sign and one or two times
+  function automatic digits_t tap_digits(input tap_t tap);
+    digits_t digits;
+    logic [SWR_TGT_W:0] bits;
+    bits = {tap, 1'b0};
+    for (int k = 0; k < TAP_DIGITS; k++) begin
+      digits[k].neg = bits[2*k+2];
+      digits[k].one = bits[2*k+1] ^ bits[2*k];
+      digits[k].two = (bits[2*k+2] && !bits[2*k+1] && !bits[2*k])
+                   || (!bits[2*k+2] && bits[2*k+1] && bits[2*k]);
+    end
+    return digits;
+  endfunction
+
+  // A negative digit gives the complement, and its +1 goes into a row of its own.
+  function automatic x_t digit_row(input digit_t digit, input level_t level, input int k);
+    x_t magnitude;
+    magnitude = digit.one ? x_t'(level) : (digit.two ? x_t'(level) <<< 1 : '0);
+    return (digit.neg ? ~magnitude : magnitude) << (2 * k);
+  endfunction
+
+  function automatic x_t digit_ones(input digits_t digits);
+    x_t ones;
+    ones = '0;
+    for (int k = 0; k < TAP_DIGITS; k++) begin
+      ones[2*k] = digits[k].neg;
+    end
+    return ones;
+  endfunction
+
+  function automatic x_cs_t compress(input x_t a, input x_t b, input x_t c);
+    x_cs_t out;
+    out.sum   = a ^ b ^ c;
+    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return out;
   endfunction
 
   // SEQUENCE
@@ -123,8 +174,8 @@ module swr_ddnp_build
 
   logic                                              valid_b1;
   logic            [DDNP_GROUP_W-1:0]                group_b1;
-  tap_t                                              g1_b1;
-  tap_t                                              g2_b1;
+  digits_t                                           g1_b1;
+  digits_t                                           g2_b1;
   level_t                                            level_b1  [PER_GROUP][5];
   logic signed     [  DDNP_RES_W-1:0]                res_b1    [PER_GROUP][3];
 
@@ -183,8 +234,8 @@ module swr_ddnp_build
   always_ff @(posedge clk) begin
     if (issue) begin
       group_b1 <= group_b0;
-      g1_b1    <= tap_t'(tgt_b0[0]);
-      g2_b1    <= tap_t'(tgt_b0[1]);
+      g1_b1    <= tap_digits(tap_t'(tgt_b0[0]));
+      g2_b1    <= tap_digits(tap_t'(tgt_b0[1]));
       level_b1 <= level_d;
       for (int j = 0; j < PER_GROUP; j++) begin
         res_b1[j][0] <= entry_b0[PER_GROUP*group_b0+j].m0;
@@ -207,11 +258,45 @@ module swr_ddnp_build
   end
 
   // B1: TARGET PRODUCTS
+  // The level's own term and both target products of a mean leave the stage as
+  // one carry-save pair with the rounding constant added in, so the carry chain
+  // is taken in B2 together with the residual.
+  x_cs_t                          x_d      [PER_GROUP][3];
+
   logic                           valid_b2;
   logic        [DDNP_GROUP_W-1:0] group_b2;
-  level_t                         level_b2 [PER_GROUP][3];
-  logic signed [        GV_W-1:0] gv_b2    [PER_GROUP][3] [2];
+  x_cs_t                          x_b2     [PER_GROUP][3];
   logic signed [  DDNP_RES_W-1:0] res_b2   [PER_GROUP][3];
+
+  always_comb begin
+    x_t rows[13];
+    x_cs_t first[4];
+    x_cs_t second[3];
+    x_cs_t third[2];
+    x_cs_t fourth;
+    for (int j = 0; j < PER_GROUP; j++) begin
+      for (int m = 0; m < 3; m++) begin
+        rows[0] = x_t'(level_b1[j][m]) <<< 8;
+        for (int k = 0; k < TAP_DIGITS; k++) begin
+          rows[1+k] = digit_row(g1_b1[k], level_b1[j][m+1], k);
+          rows[1+TAP_DIGITS+k] = digit_row(g2_b1[k], level_b1[j][m+2], k);
+        end
+        rows[11]    = digit_ones(g1_b1) | x_t'(4096);
+        rows[12]    = digit_ones(g2_b1);
+        first[0]    = compress(rows[0], rows[1], rows[2]);
+        first[1]    = compress(rows[3], rows[4], rows[5]);
+        first[2]    = compress(rows[6], rows[7], rows[8]);
+        first[3]    = compress(rows[9], rows[10], rows[11]);
+        second[0]   = compress(first[0].sum, first[0].carry, first[1].sum);
+        second[1]   = compress(first[1].carry, first[2].sum, first[2].carry);
+        second[2]   = compress(first[3].sum, first[3].carry, rows[12]);
+        third[0]    = compress(second[0].sum, second[0].carry, second[1].sum);
+        third[1]    = compress(second[1].carry, second[2].sum, second[2].carry);
+        fourth      = compress(third[0].sum, third[0].carry, third[1].sum);
+        x_d[j][m]   = compress(fourth.sum, fourth.carry, third[1].carry);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,17 +310,13 @@ module swr_ddnp_build
     if (valid_b1) begin
       group_b2 <= group_b1;
       res_b2   <= res_b1;
-      for (int j = 0; j < PER_GROUP; j++) begin
-        for (int m = 0; m < 3; m++) begin
-          level_b2[j][m] <= level_b1[j][m];
-          gv_b2[j][m][0] <= GV_W'(g1_b1) * GV_W'(level_b1[j][m+1]);
-          gv_b2[j][m][1] <= GV_W'(g2_b1) * GV_W'(level_b1[j][m+2]);
-        end
-      end
+      x_b2     <= x_d;
     end
   end
 
   // B2: EFFECTIVE MEANS
+  // The sum is exact modulo 2^26, because every mean before the shift lies
+  // well inside that range.
   ddnp_mean_t                    mean_d   [PER_GROUP][3];
 
   logic                          valid_b3;
@@ -243,12 +324,12 @@ module swr_ddnp_build
   ddnp_mean_t                    mean_b3  [PER_GROUP][3];
 
   always_comb begin
-    logic signed [ X_W-1:0] sum;
-    logic signed [X_W-13:0] rounded;
+    x_t                     sum;
+    logic signed [X_W-14:0] rounded;
     for (int j = 0; j < PER_GROUP; j++) begin
       for (int m = 0; m < 3; m++) begin
-        sum     = (X_W'(level_b2[j][m]) <<< 8) + X_W'(gv_b2[j][m][0]) + X_W'(gv_b2[j][m][1]);
-        rounded = (X_W - 12)'((sum + X_W'(4096)) >>> 13) + (X_W - 12)'(res_b2[j][m]);
+        sum     = x_b2[j][m].sum + x_b2[j][m].carry + (x_t'(res_b2[j][m]) <<< 13);
+        rounded = (X_W - 13)'(sum >>> 13);
         if (rounded > 511) begin
           mean_d[j][m] = 10'sd511;
         end else if (rounded < -512) begin

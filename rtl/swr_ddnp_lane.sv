@@ -11,11 +11,13 @@ module swr_ddnp_lane
 );
 
   localparam int unsigned E_W = 19;
+  localparam int unsigned PROD_LOW_W = 7;  // product bits below the metric's LSB
 
   typedef logic signed [DDNP_PP_W-1:0] pp_t;
   typedef logic [DDNP_MAG_W-1:0] mag_t;
   typedef logic [DDNP_SQ_W-1:0] sq_t;
   typedef logic [DDNP_PROD_W-1:0] prod_t;
+  typedef logic [DDNP_PROD_W-PROD_LOW_W-1:0] high_t;
 
   typedef ddnp_c_t [SWR_PATTERNS-1:0] cs_t;
   typedef logic [SWR_PATTERNS-1:0][7:0] bytes_t;
@@ -170,18 +172,60 @@ module swr_ddnp_lane
   end
 
   // STAGE 4: INVERSE VARIANCE
-  bytes_t       lvar_d;
-  logic         valid_s4;
-  logic   [1:0] zero_s4;
-  prod_t        prod_s4  [DDNP_TERMS];
-  bytes_t       lvar_s4;
+  // The product leaves the stage in carry-save form with the rounding constant
+  // added in, so the stage ends after the row compression and the carry chain
+  // moves into stage 5. Of the seven bits that the rounding drops, only their
+  // carry out is kept.
+  typedef struct packed {
+    prod_t sum;
+    prod_t carry;
+  } prod_cs_t;
+
+  function automatic prod_cs_t compress(input prod_t a, input prod_t b, input prod_t c);
+    prod_cs_t out;
+    out.sum   = a ^ b ^ c;
+    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return out;
+  endfunction
+
+  bytes_t        lvar_d;
+  logic          low_d     [DDNP_TERMS];
+  prod_cs_t      prod_d    [DDNP_TERMS];
+
+  logic          valid_s4;
+  logic   [ 1:0] zero_s4;
+  high_t         sum_s4    [DDNP_TERMS];
+  high_t         carry_s4  [DDNP_TERMS];
+  logic          low_s4    [DDNP_TERMS];
+  bytes_t        lvar_s4;
 
   always_comb begin
+    prod_t rows[9];
+    prod_cs_t first[3];
+    prod_cs_t second[2];
+    prod_cs_t third;
+    logic [PROD_LOW_W:0] low;
     case (bank_s3)
       2'd1: lvar_d = work[1].lvar;
       2'd2: lvar_d = work[2].lvar;
       default: lvar_d = work[0].lvar;
     endcase
+    for (int t = 0; t < DDNP_TERMS; t++) begin
+      for (int i = 0; i < 8; i++) begin
+        rows[i] = ivar_s3[t%SWR_PATTERNS][i] ? (DDNP_PROD_W'(sq_s3[t]) << i) : '0;
+      end
+      rows[8]   = DDNP_PROD_W'(64);
+      first[0]  = compress(rows[0], rows[1], rows[2]);
+      first[1]  = compress(rows[3], rows[4], rows[5]);
+      first[2]  = compress(rows[6], rows[7], rows[8]);
+      second[0] = compress(first[0].sum, first[0].carry, first[1].sum);
+      second[1] = compress(first[1].carry, first[2].sum, first[2].carry);
+      third     = compress(second[0].sum, second[0].carry, second[1].sum);
+      prod_d[t] = compress(third.sum, third.carry, second[1].carry);
+      low       = (PROD_LOW_W + 1)'(prod_d[t].sum[PROD_LOW_W-1:0])
+                + (PROD_LOW_W + 1)'(prod_d[t].carry[PROD_LOW_W-1:0]);
+      low_d[t]  = low[PROD_LOW_W];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,23 +241,25 @@ module swr_ddnp_lane
       zero_s4 <= zero_s3;
       lvar_s4 <= lvar_d;
       for (int t = 0; t < DDNP_TERMS; t++) begin
-        prod_s4[t] <= DDNP_PROD_W'(sq_s3[t]) * DDNP_PROD_W'(ivar_s3[t%SWR_PATTERNS]);
+        sum_s4[t]   <= prod_d[t].sum[DDNP_PROD_W-1:PROD_LOW_W];
+        carry_s4[t] <= prod_d[t].carry[DDNP_PROD_W-1:PROD_LOW_W];
+        low_s4[t]   <= low_d[t];
       end
     end
   end
 
   // STAGE 5: LOG-VARIANCE AND RADIX-4 SUM
+  // The sums are taken modulo the high part's width, which holds every metric
+  // before saturation.
   logic        [SWR_BM_W-1:0] bm2_d [DDNP_TERMS];
   swr_bm_set_t                bm4_d;
 
   always_comb begin
-    logic [DDNP_PROD_W-7:0] scaled;
-    logic [DDNP_PROD_W-6:0] total;
-    logic [  SWR_BM4_W-1:0] older;
-    logic [  SWR_BM4_W-1:0] newer;
+    high_t                  total;
+    logic [SWR_BM4_W-1:0] older;
+    logic [SWR_BM4_W-1:0] newer;
     for (int t = 0; t < DDNP_TERMS; t++) begin
-      scaled   = (DDNP_PROD_W-6)'((prod_s4[t] + DDNP_PROD_W'(64)) >> 7);
-      total    = (DDNP_PROD_W-5)'(scaled) + (DDNP_PROD_W-5)'(lvar_s4[t%SWR_PATTERNS]);
+      total    = sum_s4[t] + carry_s4[t] + high_t'(lvar_s4[t%SWR_PATTERNS]) + high_t'(low_s4[t]);
       bm2_d[t] = (32'(total) > DDNP_BM_MAX) ? SWR_BM_W'(DDNP_BM_MAX) : SWR_BM_W'(total);
     end
     for (int i = 0; i < 64; i++) begin

@@ -540,11 +540,12 @@ Every multiply is registered on its own. The lane pipeline is:
      - ``e^2`` on the 7-bit magnitude
      - ``ivar``, registered for stage 4
    * - 4
-     - ``e^2 ivar``, 14 by 8 bits
+     - ``e^2 ivar``, 14 by 8 bits, with the rounding constant, left as a
+       carry-save pair
      - ``lvar``, registered for stage 5
    * - 5
-     - rounding, ``lvar``, saturation and the radix-4 sum, into the output
-       register
+     - sum of the pair and ``lvar``, saturation and the radix-4 sum, into the
+       output register
      -
 
 A lane has 64 radix-2 terms, 32 patterns for bit ``k`` and 32 for bit ``k+1``. We
