@@ -49,8 +49,8 @@ module swr_ddnp_build
   typedef digit_t [TAP_DIGITS-1:0] digits_t;
 
   typedef struct packed {
-    x_t sum;
-    x_t carry;
+    x_t sum_bits;
+    x_t carry_bits;
   } x_cs_t;
 
   // Signed shift of the transition into bit k-q, averaged over the run classes
@@ -124,8 +124,8 @@ module swr_ddnp_build
 
   function automatic x_cs_t compress(input x_t a, input x_t b, input x_t c);
     x_cs_t out;
-    out.sum   = a ^ b ^ c;
-    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    out.sum_bits   = a ^ b ^ c;
+    out.carry_bits = ((a & b) | (a & c) | (b & c)) << 1;
     return out;
   endfunction
 
@@ -281,19 +281,19 @@ module swr_ddnp_build
           rows[1+k] = digit_row(g1_b1[k], level_b1[j][m+1], k);
           rows[1+TAP_DIGITS+k] = digit_row(g2_b1[k], level_b1[j][m+2], k);
         end
-        rows[11]    = digit_ones(g1_b1) | x_t'(4096);
-        rows[12]    = digit_ones(g2_b1);
-        first[0]    = compress(rows[0], rows[1], rows[2]);
-        first[1]    = compress(rows[3], rows[4], rows[5]);
-        first[2]    = compress(rows[6], rows[7], rows[8]);
-        first[3]    = compress(rows[9], rows[10], rows[11]);
-        second[0]   = compress(first[0].sum, first[0].carry, first[1].sum);
-        second[1]   = compress(first[1].carry, first[2].sum, first[2].carry);
-        second[2]   = compress(first[3].sum, first[3].carry, rows[12]);
-        third[0]    = compress(second[0].sum, second[0].carry, second[1].sum);
-        third[1]    = compress(second[1].carry, second[2].sum, second[2].carry);
-        fourth      = compress(third[0].sum, third[0].carry, third[1].sum);
-        x_d[j][m]   = compress(fourth.sum, fourth.carry, third[1].carry);
+        rows[11]  = digit_ones(g1_b1) | x_t'(4096);
+        rows[12]  = digit_ones(g2_b1);
+        first[0]  = compress(rows[0], rows[1], rows[2]);
+        first[1]  = compress(rows[3], rows[4], rows[5]);
+        first[2]  = compress(rows[6], rows[7], rows[8]);
+        first[3]  = compress(rows[9], rows[10], rows[11]);
+        second[0] = compress(first[0].sum_bits, first[0].carry_bits, first[1].sum_bits);
+        second[1] = compress(first[1].carry_bits, first[2].sum_bits, first[2].carry_bits);
+        second[2] = compress(first[3].sum_bits, first[3].carry_bits, rows[12]);
+        third[0]  = compress(second[0].sum_bits, second[0].carry_bits, second[1].sum_bits);
+        third[1]  = compress(second[1].carry_bits, second[2].sum_bits, second[2].carry_bits);
+        fourth    = compress(third[0].sum_bits, third[0].carry_bits, third[1].sum_bits);
+        x_d[j][m] = compress(fourth.sum_bits, fourth.carry_bits, third[1].carry_bits);
       end
     end
   end
@@ -328,7 +328,7 @@ module swr_ddnp_build
     logic signed [X_W-14:0] rounded;
     for (int j = 0; j < PER_GROUP; j++) begin
       for (int m = 0; m < 3; m++) begin
-        sum     = x_b2[j][m].sum + x_b2[j][m].carry + (x_t'(res_b2[j][m]) <<< 13);
+        sum     = x_b2[j][m].sum_bits + x_b2[j][m].carry_bits + (x_t'(res_b2[j][m]) <<< 13);
         rounded = (X_W - 13)'(sum >>> 13);
         if (rounded > 511) begin
           mean_d[j][m] = 10'sd511;
