@@ -133,6 +133,7 @@ module swr_ddnp_build
   logic                    running;
   logic [             4:0] count;
   logic [  SWR_BANK_W-1:0] bank;
+  logic [   SWR_BANKS-1:0] bank_hot;  // the same bank, one-hot for the copy selects
   logic                    issue;
   logic [DDNP_GROUP_W-1:0] group_b0;
 
@@ -149,13 +150,17 @@ module swr_ddnp_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running <= 1'b0;
-      count   <= '0;
-      bank    <= '0;
+      running  <= 1'b0;
+      count    <= '0;
+      bank     <= '0;
+      bank_hot <= SWR_BANKS'(1);
     end else if (start && ready) begin
-      running <= 1'b1;
-      count   <= '0;
-      bank    <= start_bank;
+      running     <= 1'b1;
+      count       <= '0;
+      bank        <= start_bank;
+      bank_hot[0] <= start_bank != 2'd1 && start_bank != 2'd2;
+      bank_hot[1] <= start_bank == 2'd1;
+      bank_hot[2] <= start_bank == 2'd2;
     end else if (running) begin
       running <= count != CNT_LVAR;
       count   <= count + 5'd1;
@@ -170,34 +175,30 @@ module swr_ddnp_build
   est_t                                              est_first;
   est_t                                              est_kept;
   est_t                                              est_b0;
-  level_t                                            level_d   [PER_GROUP][5];
+  level_t                                            level_d   [PER_GROUP] [5];
 
   logic                                              valid_b1;
   logic            [DDNP_GROUP_W-1:0]                group_b1;
   digits_t                                           g1_b1;
   digits_t                                           g2_b1;
-  level_t                                            level_b1  [PER_GROUP][5];
-  logic signed     [  DDNP_RES_W-1:0]                res_b1    [PER_GROUP][3];
+  level_t                                            level_b1  [PER_GROUP] [5];
+  logic signed     [  DDNP_RES_W-1:0]                res_b1    [PER_GROUP] [3];
+  ddnp_taps_t                                        taps_b1   [PER_GROUP];
 
   // shift[q+1] is the shift of the transition into bit k-q, zero outside the pattern
   always_comb begin
     logic [4:0] pat;
     logic signed [SHIFT_W-1:0] shift[6];
-    case (bank)
-      2'd1: entry_b0 = copies[1].entry;
-      2'd2: entry_b0 = copies[2].entry;
-      default: entry_b0 = copies[0].entry;
-    endcase
-    case (bank)
-      2'd1: tgt_first = copies[1].tgt;
-      2'd2: tgt_first = copies[2].tgt;
-      default: tgt_first = copies[0].tgt;
-    endcase
-    case (bank)
-      2'd1: est_first = copies[1].est;
-      2'd2: est_first = copies[2].est;
-      default: est_first = copies[0].est;
-    endcase
+    entry_b0  = '0;
+    tgt_first = '0;
+    est_first = '0;
+    for (int b = 0; b < SWR_BANKS; b++) begin
+      if (bank_hot[b]) begin
+        entry_b0  = entry_b0 | copies[b].entry;
+        tgt_first = tgt_first | copies[b].tgt;
+        est_first = est_first | copies[b].est;
+      end
+    end
     tgt_b0 = (count == '0) ? tgt_first : tgt_kept;
     est_b0 = (count == '0) ? est_first : est_kept;
     for (int j = 0; j < PER_GROUP; j++) begin
@@ -238,9 +239,11 @@ module swr_ddnp_build
       g2_b1    <= tap_digits(tap_t'(tgt_b0[1]));
       level_b1 <= level_d;
       for (int j = 0; j < PER_GROUP; j++) begin
-        res_b1[j][0] <= entry_b0[PER_GROUP*group_b0+j].m0;
-        res_b1[j][1] <= entry_b0[PER_GROUP*group_b0+j].m1;
-        res_b1[j][2] <= entry_b0[PER_GROUP*group_b0+j].m2;
+        res_b1[j][0]  <= entry_b0[PER_GROUP*group_b0+j].m0;
+        res_b1[j][1]  <= entry_b0[PER_GROUP*group_b0+j].m1;
+        res_b1[j][2]  <= entry_b0[PER_GROUP*group_b0+j].m2;
+        taps_b1[j].w1 <= entry_b0[PER_GROUP*group_b0+j].w1;
+        taps_b1[j].w2 <= entry_b0[PER_GROUP*group_b0+j].w2;
       end
     end
   end
@@ -261,12 +264,13 @@ module swr_ddnp_build
   // The level's own term and both target products of a mean leave the stage as
   // one carry-save pair with the rounding constant added in, so the carry chain
   // is taken in B2 together with the residual.
-  x_cs_t                          x_d      [PER_GROUP][3];
+  x_cs_t                          x_d      [PER_GROUP] [3];
 
   logic                           valid_b2;
   logic        [DDNP_GROUP_W-1:0] group_b2;
-  x_cs_t                          x_b2     [PER_GROUP][3];
-  logic signed [  DDNP_RES_W-1:0] res_b2   [PER_GROUP][3];
+  x_cs_t                          x_b2     [PER_GROUP] [3];
+  logic signed [  DDNP_RES_W-1:0] res_b2   [PER_GROUP] [3];
+  ddnp_taps_t                     taps_b2  [PER_GROUP];
 
   always_comb begin
     x_t rows[13];
@@ -310,6 +314,7 @@ module swr_ddnp_build
     if (valid_b1) begin
       group_b2 <= group_b1;
       res_b2   <= res_b1;
+      taps_b2  <= taps_b1;
       x_b2     <= x_d;
     end
   end
@@ -317,11 +322,12 @@ module swr_ddnp_build
   // B2: EFFECTIVE MEANS
   // The sum is exact modulo 2^26, because every mean before the shift lies
   // well inside that range.
-  ddnp_mean_t                    mean_d   [PER_GROUP][3];
+  ddnp_mean_t                    mean_d   [PER_GROUP] [3];
 
   logic                          valid_b3;
   logic       [DDNP_GROUP_W-1:0] group_b3;
-  ddnp_mean_t                    mean_b3  [PER_GROUP][3];
+  ddnp_mean_t                    mean_b3  [PER_GROUP] [3];
+  ddnp_taps_t                    taps_b3  [PER_GROUP];
 
   always_comb begin
     x_t                     sum;
@@ -353,6 +359,7 @@ module swr_ddnp_build
     if (valid_b2) begin
       group_b3 <= group_b2;
       mean_b3  <= mean_d;
+      taps_b3  <= taps_b2;
       for (int j = 0; j < PER_GROUP; j++) begin
         for (int m = 0; m < 3; m++) begin
           shadow.mean[PER_GROUP*group_b2+j][m] <= mean_d[j][m];
@@ -362,6 +369,8 @@ module swr_ddnp_build
   end
 
   // B3: PREDICTOR PRODUCTS
+  // The taps come down the pipeline with their group, so the products do not
+  // wait for a select of the shadow table by group.
   logic                           valid_b4;
   logic        [DDNP_GROUP_W-1:0] group_b4;
   ddnp_mean_t                     mean0_b4 [PER_GROUP];
@@ -380,8 +389,8 @@ module swr_ddnp_build
       group_b4 <= group_b3;
       for (int j = 0; j < PER_GROUP; j++) begin
         mean0_b4[j] <= mean_b3[j][0];
-        wm_b4[j][0] <= WM_W'(shadow.taps[PER_GROUP*group_b3+j].w1) * WM_W'(mean_b3[j][1]);
-        wm_b4[j][1] <= WM_W'(shadow.taps[PER_GROUP*group_b3+j].w2) * WM_W'(mean_b3[j][2]);
+        wm_b4[j][0] <= WM_W'(taps_b3[j].w1) * WM_W'(mean_b3[j][1]);
+        wm_b4[j][1] <= WM_W'(taps_b3[j].w2) * WM_W'(mean_b3[j][2]);
       end
     end
   end
