@@ -53,7 +53,7 @@ Units
      - 5
    * - ``swr_det``
      - framer, scheduler, six SOVA engines, in-order merge, sample delay
-     - 2 + 7 + 192 + 85 + 4, with a warm-up lead of -4
+     - 2 + 8 + 192 + 85 + 4, with a warm-up lead of -4
    * - ``swr_ddnp``
      - DDNP table copies, six branch-metric lanes, adaptation
      - inside the detector's line
@@ -75,5 +75,5 @@ Units
      - off the main path
 
 The input and output port registers add one cycle each. The budget from the ADC
-word that holds a bit's sample to the first beat that carries its LLR totals 306
+word that holds a bit's sample to the first beat that carries its LLR totals 307
 cycles against the requirement of at most 320.

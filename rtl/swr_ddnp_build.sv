@@ -30,10 +30,13 @@ module swr_ddnp_build
   localparam int unsigned WM_W = 18;
   localparam int unsigned C_SUM_W = 20;
 
+  // The swaps follow the lane's reads: taps and c in its stage 2, ivar and
+  // lvar in its stage 4. The build still ends a cycle after the last swap.
   localparam logic [4:0] CNT_TAPS = 5'd12;
-  localparam logic [4:0] CNT_C = 5'd13;
+  localparam logic [4:0] CNT_C = 5'd12;
   localparam logic [4:0] CNT_IVAR = 5'd14;
-  localparam logic [4:0] CNT_LVAR = 5'd15;
+  localparam logic [4:0] CNT_LVAR = 5'd14;
+  localparam logic [4:0] CNT_LAST = 5'd15;
 
   typedef logic signed [V_W-1:0] level_t;
   typedef logic signed [SWR_TGT_W-1:0] tap_t;
@@ -137,7 +140,7 @@ module swr_ddnp_build
   logic                    issue;
   logic [DDNP_GROUP_W-1:0] group_b0;
 
-  assign ready     = !running || count < CNT_TAPS || count == CNT_LVAR;
+  assign ready     = !running || count < CNT_TAPS || count == CNT_LAST;
   assign idle      = !running;
   assign lost      = start && running && count < CNT_TAPS;
   assign issue     = running && count < 5'(DDNP_GROUPS);
@@ -162,7 +165,7 @@ module swr_ddnp_build
       bank_hot[1] <= start_bank == 2'd1;
       bank_hot[2] <= start_bank == 2'd2;
     end else if (running) begin
-      running <= count != CNT_LVAR;
+      running <= count != CNT_LAST;
       count   <= count + 5'd1;
     end
   end

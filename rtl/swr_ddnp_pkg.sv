@@ -12,7 +12,6 @@ package swr_ddnp_pkg;
   localparam int unsigned DDNP_MAG_W = 7;  // magnitude of the whitened error
   localparam int unsigned DDNP_SQ_W = 14;
   localparam int unsigned DDNP_PROD_W = 22;
-  localparam int unsigned DDNP_PP_W = 16;  // tap times sample
   localparam int unsigned DDNP_MULT_W = 12;  // small multiple of a sample
   localparam int unsigned DDNP_TERMS = 2 * SWR_PATTERNS;
   localparam int unsigned DDNP_GROUPS = 8;  // builder issues four patterns a cycle
@@ -119,19 +118,28 @@ package swr_ddnp_pkg;
     return n;
   endfunction
 
-  function automatic logic signed [DDNP_PP_W-1:0] ddnp_digit(
-      input ddnp_pick_t p, input ddnp_mults_t m, input ddnp_mults_t n);
+  function automatic ddnp_mult_t ddnp_digit(input ddnp_pick_t p, input ddnp_mults_t m,
+                                            input ddnp_mults_t n);
     ddnp_mult_t value;
     value = '0;
     for (int k = 0; k < 9; k++) begin
       if (p.mag == 4'(k)) value = p.neg ? n[k] : m[k];
     end
-    return DDNP_PP_W'(value);
+    return value;
   endfunction
 
-  function automatic logic signed [DDNP_PP_W-1:0] ddnp_tap_mul(
-      input ddnp_tap_pick_t t, input ddnp_mults_t m, input ddnp_mults_t n);
-    return (ddnp_digit(t.high, m, n) <<< 4) + ddnp_digit(t.low, m, n);
+  // Tap times sample as its two digit products, 16 high plus low
+  typedef struct packed {
+    ddnp_mult_t high;
+    ddnp_mult_t low;
+  } ddnp_digits_t;
+
+  function automatic ddnp_digits_t ddnp_tap_digits(input ddnp_tap_pick_t t, input ddnp_mults_t m,
+                                                   input ddnp_mults_t n);
+    ddnp_digits_t digits;
+    digits.high = ddnp_digit(t.high, m, n);
+    digits.low  = ddnp_digit(t.low, m, n);
+    return digits;
   endfunction
 
 endpackage

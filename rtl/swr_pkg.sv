@@ -41,7 +41,7 @@ package swr_pkg;
   localparam int unsigned SWR_TAIL_BITS   = 32;
   localparam int unsigned SWR_PATTERNS    = 32;
   localparam int unsigned SWR_DATA_WORDS_W = 13; // data length in 8-bit words, at most 5,120
-  localparam int unsigned SWR_BM_LAT      = 5;  // branch-metric lane, request to metric set
+  localparam int unsigned SWR_BM_LAT      = 6;  // branch-metric lane, request to metric set
 
   // SECTOR STATUS
   typedef struct packed {

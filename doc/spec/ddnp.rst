@@ -4,7 +4,7 @@ DDNP branch metrics
 ``swr_ddnp`` computes the detector's branch metrics from a data-dependent
 noise-predictive table. Each of the six detector engines has its own lane, which
 takes one radix-4 step per cycle and returns its 64 metrics exactly
-``SWR_BM_LAT`` = 5 cycles later. The lanes read the table from flops. There is one
+``SWR_BM_LAT`` = 6 cycles later. The lanes read the table from flops. There is one
 working copy of the table for each bank, and every request reads the copy named
 by its own bank tag. The unit also adapts the residual means, the predictors and
 the inverse variances from the detector's final decisions, and writes the table
@@ -43,7 +43,7 @@ Ports
    * - ``ddnp_det_bm[e]``
      - out
      - ``swr_bm_set_t``
-     - its 64 metrics, 5 cycles after the request
+     - its 64 metrics, 6 cycles after the request
    * - ``det_dec_word``
      - in
      - ``swr_dec_word_t``
@@ -70,9 +70,9 @@ Ports
      - a close has passed the adaptation, with its bank, for the register
        block's open-sector count (see the register chapter)
 
-The request must come straight from a register in the detector, because the lane
-uses it in the cycle it arrives. The metric set is defined only in the cycle 5
-cycles after a request with ``valid`` set.
+The lane registers the request as it arrives and starts on it in the next
+cycle. The metric set is defined only in the cycle 6 cycles after a request with
+``valid`` set.
 
 Formats
 -------
@@ -265,9 +265,9 @@ entries of four patterns are read in that cycle and in each of the next seven,
 as they stand at the start of the cycle. A boundary during a build therefore
 never gives a table built from two sets of estimates. It changes only the copy's
 inputs, and the copy is built again. Twelve cycles after the build
-starts, the shadow replaces the working table in a staggered way that follows the
-lane pipeline: ``w1``, ``w2`` and the means first, then ``c``, ``ivar`` and ``lvar``
-one cycle apart. A request issued 13 or more cycles after the build started sees
+starts, the shadow replaces the working table in two steps that follow the lane
+pipeline: ``w1``, ``w2``, the means and ``c`` first, and ``ivar`` and ``lvar`` two
+cycles later. A request issued 12 or more cycles after the build started sees
 the new table in every field, and an earlier request sees the old table in every
 field. A request never sees a mix. The builder is free again 16 cycles after a
 start, so the next build starts 17 cycles after the one before it at the
@@ -284,8 +284,8 @@ estimates from ``cfg_banks[tag].lts.est``. Updates still pending for that bank a
 dropped. The build of the copy starts in the next cycle and aborts any build that
 has not reached its swap, which is queued again. A swap under way is finished
 first, which delays the start by up to 3 cycles. Requests on that bank therefore
-see the loaded table when they are issued 14 or more cycles after the load word,
-and always from 17 cycles. The first data window of the sector cannot start
+see the loaded table when they are issued 13 or more cycles after the load word,
+and always from 16 cycles. The first data window of the sector cannot start
 earlier, because the preamble alone puts 24 words between the load word and data
 bit 0.
 
@@ -531,21 +531,25 @@ Every multiply is registered on its own. The lane pipeline is:
      - work
      - read from the working copy
    * - 1
-     - products ``w1 y1`` and ``w2 y2`` for all 64 terms
-     - ``w1``, ``w2``
+     - request register
+     -
    * - 2
-     - four-operand sum, rounding and clamp to ``e``
-     - ``c``
+     - digit products of ``w1 y1`` and ``w2 y2`` for all 64 terms, two for
+       each product
+     - ``w1``, ``w2``, and ``c`` registered for stage 3
    * - 3
-     - ``e^2`` on the 7-bit magnitude
-     - ``ivar``, registered for stage 4
+     - six-operand sum, rounding and clamp to ``e``
+     -
    * - 4
-     - ``e^2 ivar``, 14 by 8 bits, with the rounding constant, left as a
-       carry-save pair
-     - ``lvar``, registered for stage 5
+     - ``e^2`` on the 7-bit magnitude
+     - ``ivar`` and ``lvar``, registered for stage 5
    * - 5
-     - sum of the pair and ``lvar``, saturation and the radix-4 sum, into the
-       output register
+     - ``e^2 ivar``, 14 by 8 bits, with ``lvar`` and the rounding constant
+       added in, left as a carry-save pair
+     -
+   * - 6
+     - sum of the pair, saturation and the radix-4 sum, into the output
+       register
      -
 
 A lane has 64 radix-2 terms, 32 patterns for bit ``k`` and 32 for bit ``k+1``. We
@@ -556,9 +560,9 @@ share what does not depend on the pattern or the bit:
 * The products with ``y`` use radix-16 recoding of the 8-bit tap. The multiples
   1 to 8 of ``y[0]``, ``y[1]`` and ``y[2]`` and their negations are formed once
   per step and shared by the 32 patterns and by both bits, so each product is
-  two multiple selects and one add. The digits are decoded into sign and
-  magnitude from the table of every bank, and the request's bank selects the
-  decoded digits, so nothing but the selects and the add follows the request.
+  two multiple selects, whose add is left to the error sum of stage 3. The
+  digits are decoded into sign and magnitude from the table of every bank, and
+  the registered bank, also held one-hot, selects the decoded digits.
 * The table fields are read once per copy for all six lanes.
 
 The multiplies that remain per term are the 7-bit square and the 14 by 8 product

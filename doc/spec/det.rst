@@ -52,7 +52,7 @@ Ports
    * - ``ddnp_det_bm[e]``
      - in
      - ``swr_bm_set_t``
-     - its 64 metrics, ``SWR_BM_LAT`` = 5 cycles after the request
+     - its 64 metrics, ``SWR_BM_LAT`` = 6 cycles after the request
    * - ``det_dec_word``
      - out
      - ``swr_dec_word_t``
@@ -67,8 +67,8 @@ Ports
      - reliabilities of the bits on ``det_dec_word``, for the monitor
 
 A request on ``det_ddnp_bm_req[e]`` in cycle ``t`` has its metric set on
-``ddnp_det_bm[e]`` in cycle ``t + 5``. The detector has no other flow control. It
-never stalls its input, and its output has no ready.
+``ddnp_det_bm[e]`` in cycle ``t + SWR_BM_LAT``. The detector has no other flow
+control. It never stalls its input, and its output has no ready.
 
 Parameters
 ----------
@@ -368,18 +368,23 @@ Cycle ``c`` is the cycle in which a word is on ``eq_det_word``.
   parity flop, cleared by reset and toggled every cycle, is 0, and slot B when it
   is 1.
 * A step issued in cycle ``t`` has its request on the port in ``t + 1``, its
-  metrics in ``t + 6``, its add in ``t + 6`` and its compare-select in ``t + 7``.
-  Step 95 of a window issued in cycle ``t95`` ends the forward pass at the end of
-  ``t95 + 7``. The slot is free for a launch from ``t95 + 1``, so the next window
-  on the slot can issue its first step in ``t95 + 2``. A window's start metrics
-  enter at its first add, behind the previous window's last steps.
-* The best end state is found in ``t95 + 8`` and ``t95 + 9``. Row 95 is read in
-  ``t95 + 10`` and each later row one cycle after the one before, so the row of
-  step 18 is processed in ``t95 + 88``. The reliabilities of data bits 0 and 1
-  are written to the reorder buffer at the end of ``t95 + 89``.
+  metrics and its add in ``t + 1 + SWR_BM_LAT`` (``t + 7``) and its
+  compare-select in ``t + 8``. Step 95 of a window issued in cycle ``t95`` ends
+  the forward pass at the end of ``t95 + 8``. The slot is free for a launch
+  from ``t95 + 1``, so the next window on the slot can issue its first step in
+  ``t95 + 2``. A window's start metrics enter at its first add, behind the
+  previous window's last steps.
+* The add and the compare-select take the slot, and so the path metrics, from
+  the step's tag, which follows the step down the branch-metric delay. They do
+  not use the parity flop, because with ``SWR_BM_LAT`` = 6 the adds of slot A
+  fall on odd cycles.
+* The best end state is found in ``t95 + 9`` and ``t95 + 10``. Row 95 is read
+  in ``t95 + 11`` and each later row one cycle after the one before, so the row
+  of step 18 is processed in ``t95 + 89``. The reliabilities of data bits 0 and
+  1 are written to the reorder buffer at the end of ``t95 + 90``.
 * The merge starts a window in the cycle after its reorder buffer is complete,
   if it has finished the previous window by then, and word ``j`` of the window
-  is on ``det_dec_word`` in ``t95 + 92 + j``. A close with no window ahead of it
+  is on ``det_dec_word`` in ``t95 + 93 + j``. A close with no window ahead of it
   is on ``det_dec_word`` 5 cycles after its word was on ``eq_det_word``.
 * The merge takes one item per cycle. Every data word and every close word takes
   one cycle, and a window without data words also takes one, in which nothing is
@@ -394,8 +399,8 @@ parity, so ``t95`` is 190 cycles after the first issue. Window 0 issues its step
 16 on the first cycle of its parity from two cycles after the later of the sync
 cycle and the word holding data bit 1, and ``t95`` follows 158 cycles later. The
 latency from the ``eq_det_word`` cycle that carries data bit ``128 w`` of a
-window with a warm-up to the ``det_dec_word`` cycle that carries it is then 280
-to 282 cycles, set by the slot parity and by the lane of the window's position
+window with a warm-up to the ``det_dec_word`` cycle that carries it is then 281
+to 283 cycles, set by the slot parity and by the lane of the window's position
 0, when the merge is free. The merge sends one word per cycle, so a window whose
 words are ready while the previous window is still being sent waits for it.
 Bubbles add the cycles that a step waits for its samples.
@@ -404,7 +409,7 @@ A sync position that arrives after data bit 94 delays window 1, which then
 opens from the history one cycle after the sync. With no slack in the merge, the
 later windows of the sector follow window 1 at 16 cycles each. With the sync
 position on the cycle of word ``W + 13`` and lane 3, the bring-up suite measures
-284 cycles for bit 0 of every window from window 1 on, within the budget of 286
+285 cycles for bit 0 of every window from window 1 on, within the budget of 287
 that the architecture's lines give this unit.
 
 These figures fit the architecture's budget lines:
@@ -422,8 +427,8 @@ These figures fit the architecture's budget lines:
      - -4
      - -4
    * - parity wait and branch-metric pipeline
-     - 7
-     - 6 or 7
+     - 8
+     - 7 or 8
    * - forward pass
      - 192
      - 192

@@ -60,15 +60,20 @@ module swr_ddnp_chk
     metrics_known :
     assert property (@(posedge clk) disable iff (!rst_n)
       det_ddnp_bm_req[e].valid && built_q[det_ddnp_bm_req[e].bank]
-      |-> ##5 !$isunknown(
+      |-> ##SWR_BM_LAT !$isunknown(
         ddnp_det_bm[e]
     ));
   end
 
   // STAGGERED SWAP
+  // The lane reads taps and c in one stage and ivar and lvar two stages later.
   swap_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    swap_taps |-> ##1 swap_c ##1 swap_ivar ##1 swap_lvar);
+    swap_taps |-> swap_c ##2 (swap_ivar && swap_lvar));
+
+  swap_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (swap_taps == swap_c) && (swap_ivar == swap_lvar));
 
   swap_bank_steady :
   assert property (@(posedge clk) disable iff (!rst_n) swap_taps |-> ##1 $stable(swap_bank) [* 3]);
