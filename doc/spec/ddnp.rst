@@ -567,12 +567,13 @@ share what does not depend on the pattern or the bit:
 
 The multiplies that remain per term are the 7-bit square and the 14 by 8 product
 with ``ivar``. For the six lanes that is 384 squarers, 384 multipliers of 14 by 8
-bits and 768 recoded products, with about 80 pipeline flops per term. The three
+bits and 768 recoded products, with about 115 pipeline flops per term. The three
 working copies, their inputs and the shadow table hold about 15,000 flops. The
-builder has 32 multipliers of 10 by 14 and 8 by 10 bits.
+builder forms 24 products of 10 by 14 bits as radix-4 digit rows and 8 products
+of 8 by 10 bits.
 
-We synthesized the unit alone at the slow corner, with 120 ps of input delay on
-the requests:
+We synthesized the unit alone at the slow corner with ``make synth
+SYNTH_TOP=swr_ddnp``, which puts the top-level port delays on its ports:
 
 .. list-table::
    :header-rows: 1
@@ -581,25 +582,27 @@ the requests:
      - cells
      - area (um2)
    * - six lanes
-     - 377,550
-     - 50,518
+     - 490,434
+     - 64,013.6
    * - table builder
-     - 15,542
-     - 2,453
+     - 21,996
+     - 3,402.2
    * - adaptation
-     - 4,889
-     - 688
+     - 5,038
+     - 724.6
    * - copies, schedule and snapshot
-     - 53,000
-     - 7,886
-   * - whole unit (52,655 registers)
-     - 450,856
-     - 61,545
+     - 53,147
+     - 7,887.8
+   * - whole unit (67,714 registers)
+     - 570,615
+     - 76,028.2
 
-The layout estimate meets the 2,083 ps clock with 10 ps to spare. The tightest
-paths are the tap products from the request port and the product with ``ivar``,
-so the request must leave a register in the detector with little logic after
-it.
+With ideal clocks the lanes meet the 2,083 ps clock by 130.0 ps (the radix-4
+sum of stage 6) and the builder by 182.2 ps (the shifted levels of B0). By the
+layout estimate the latest lane path, from the registered samples to the digit
+products, meets it by 88.3 ps. In the same run the unit as a whole missed it in
+the adaptation (-142.1 ps with ideal clocks, -120 ps by the estimate) and in the
+adaptation's write into the copies (-31.5 ps with ideal clocks).
 
 Settling
 --------
