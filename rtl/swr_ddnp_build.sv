@@ -39,6 +39,8 @@ module swr_ddnp_build
   localparam logic [4:0] CNT_LAST = 5'd15;
 
   typedef logic signed [V_W-1:0] level_t;
+  typedef logic signed [SHIFT_W-1:0] shift_t;
+  typedef shift_t [6:0] sums_t;
   typedef logic signed [SWR_TGT_W-1:0] tap_t;
   typedef logic signed [X_W-1:0] x_t;
   typedef logic [SWR_LTS_CLASSES-1:0][SWR_LTS_W-1:0] est_t;
@@ -56,17 +58,28 @@ module swr_ddnp_build
     x_t carry_bits;
   } x_cs_t;
 
-  // Signed shift of the transition into bit k-q, averaged over the run classes
-  // that the pattern cannot tell apart.
-  function automatic logic signed [SHIFT_W-1:0] edge_shift(input logic [4:0] pat, input int q,
-                                                           input est_t est);
-    int run;
+  // Weighted sums of one polarity's class estimates that a transition can take:
+  // one class alone (0 to 3), or the classes that a run reaching the pattern's
+  // oldest bit cannot tell apart, for a run of 1, 2 and 3 (4 to 6).
+  function automatic sums_t shift_sums(input est_t est, input logic [2:0] base);
+    sums_t sums;
+    shift_t e[4];
+    for (int r = 0; r < 4; r++) begin
+      e[r] = shift_t'($signed(est[base+3'(r)]));
+      sums[r] = e[r] <<< 3;
+    end
+    sums[4] = (e[0] <<< 2) + (e[1] <<< 1) + e[2] + e[3];
+    sums[5] = (e[1] <<< 2) + (e[2] <<< 1) + (e[3] <<< 1);
+    sums[6] = (e[2] <<< 2) + (e[3] <<< 2);
+    return sums;
+  endfunction
+
+  // The sum that the transition into bit k-q of a pattern takes, 7 for none
+  function automatic logic [2:0] shift_case(input logic [4:0] pat, input int q);
+    int   run;
     logic ended;
-    logic [3:0][3:0] weight;
-    logic [2:0] base;
-    logic signed [SHIFT_W-1:0] sum;
     if (pat[q+1] == pat[q]) begin
-      return '0;
+      return 3'd7;
     end
     run   = 1;
     ended = 1'b0;
@@ -77,22 +90,22 @@ module swr_ddnp_build
         ended = 1'b1;
       end
     end
-    weight = '0;
     if (ended || run >= 4) begin
-      weight[(run>=4)?3 : run-1] = 4'd8;
-    end else if (run == 1) begin
-      weight = {4'd1, 4'd1, 4'd2, 4'd4};
-    end else if (run == 2) begin
-      weight = {4'd2, 4'd2, 4'd4, 4'd0};
-    end else begin
-      weight = {4'd4, 4'd4, 4'd0, 4'd0};
+      return (run >= 4) ? 3'd3 : 3'(run - 1);
     end
-    base = pat[q] ? 3'd0 : 3'd4;
-    sum  = '0;
-    for (int r = 0; r < 4; r++) begin
-      sum += SHIFT_W'($signed({1'b0, weight[r]})) * SHIFT_W'($signed(est[base+3'(r)]));
+    return 3'(run + 3);
+  endfunction
+
+  // Signed shift of the transition into bit k-q: the rising sums as they are,
+  // the falling sums negated
+  function automatic shift_t edge_shift(input logic [4:0] pat, input int q, input sums_t rise,
+                                        input sums_t fall_neg);
+    logic [2:0] which;
+    which = shift_case(pat, q);
+    if (which == 3'd7) begin
+      return '0;
     end
-    return pat[q] ? sum : -sum;
+    return pat[q] ? rise[which] : fall_neg[which];
   endfunction
 
   // Radix-4 digits of a signed tap, each -2 to 2 as sign and one or two times
@@ -137,6 +150,7 @@ module swr_ddnp_build
   logic [             4:0] count;
   logic [  SWR_BANK_W-1:0] bank;
   logic [   SWR_BANKS-1:0] bank_hot;  // the same bank, one-hot for the copy selects
+  logic [ DDNP_GROUPS-1:0] group_hot;  // count[2:0], one-hot for the pattern selects
   logic                    issue;
   logic [DDNP_GROUP_W-1:0] group_b0;
 
@@ -153,20 +167,23 @@ module swr_ddnp_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running  <= 1'b0;
-      count    <= '0;
-      bank     <= '0;
-      bank_hot <= SWR_BANKS'(1);
+      running   <= 1'b0;
+      count     <= '0;
+      bank      <= '0;
+      bank_hot  <= SWR_BANKS'(1);
+      group_hot <= DDNP_GROUPS'(1);
     end else if (start && ready) begin
       running     <= 1'b1;
       count       <= '0;
+      group_hot   <= DDNP_GROUPS'(1);
       bank        <= start_bank;
       bank_hot[0] <= start_bank != 2'd1 && start_bank != 2'd2;
       bank_hot[1] <= start_bank == 2'd1;
       bank_hot[2] <= start_bank == 2'd2;
     end else if (running) begin
-      running <= count != CNT_LAST;
-      count   <= count + 5'd1;
+      running   <= count != CNT_LAST;
+      count     <= count + 5'd1;
+      group_hot <= {group_hot[DDNP_GROUPS-2:0], group_hot[DDNP_GROUPS-1]};
     end
   end
 
@@ -188,10 +205,16 @@ module swr_ddnp_build
   logic signed     [  DDNP_RES_W-1:0]                res_b1    [PER_GROUP] [3];
   ddnp_taps_t                                        taps_b1   [PER_GROUP];
 
-  // shift[q+1] is the shift of the transition into bit k-q, zero outside the pattern
+  // The sums come from the estimates alone, and the group only picks among
+  // them. shift[q+1] is the shift of the transition into bit k-q, zero outside
+  // the pattern.
   always_comb begin
     logic [4:0] pat;
-    logic signed [SHIFT_W-1:0] shift[6];
+    logic [4:0] bits;
+    sums_t rise;
+    sums_t fall;
+    sums_t fall_neg;
+    shift_t shift[6];
     entry_b0  = '0;
     tgt_first = '0;
     est_first = '0;
@@ -204,15 +227,27 @@ module swr_ddnp_build
     end
     tgt_b0 = (count == '0) ? tgt_first : tgt_kept;
     est_b0 = (count == '0) ? est_first : est_kept;
+    rise   = shift_sums(est_b0, 3'd0);
+    fall   = shift_sums(est_b0, 3'd4);
+    for (int k = 0; k < 7; k++) begin
+      fall_neg[k] = -fall[k];
+    end
     for (int j = 0; j < PER_GROUP; j++) begin
-      pat      = 5'(PER_GROUP * group_b0 + j);
-      shift[0] = '0;
-      shift[5] = '0;
-      for (int q = 0; q < 4; q++) begin
-        shift[q+1] = edge_shift(pat, q, est_b0);
+      bits = '0;
+      for (int q = 0; q < 6; q++) begin
+        shift[q] = '0;
+      end
+      for (int g = 0; g < DDNP_GROUPS; g++) begin
+        pat = 5'(PER_GROUP * g + j);
+        if (group_hot[g]) begin
+          bits = bits | pat;
+          for (int q = 0; q < 4; q++) begin
+            shift[q+1] = shift[q+1] | edge_shift(pat, q, rise, fall_neg);
+          end
+        end
       end
       for (int q = 0; q < 5; q++) begin
-        level_d[j][q] = (pat[q] ? V_W'(2048) : -V_W'(2048)) - V_W'(shift[q+1]) - V_W'(shift[q]);
+        level_d[j][q] = (bits[q] ? V_W'(2048) : -V_W'(2048)) - V_W'(shift[q+1]) - V_W'(shift[q]);
       end
     end
   end
