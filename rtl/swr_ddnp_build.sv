@@ -151,6 +151,7 @@ module swr_ddnp_build
   logic [  SWR_BANK_W-1:0] bank;
   logic [   SWR_BANKS-1:0] bank_hot;  // the same bank, one-hot for the copy selects
   logic [ DDNP_GROUPS-1:0] group_hot;  // count[2:0], one-hot for the pattern selects
+  logic                    count_zero;  // count is 0, for the target and estimate selects
   logic                    issue;
   logic [DDNP_GROUP_W-1:0] group_b0;
 
@@ -167,23 +168,26 @@ module swr_ddnp_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running   <= 1'b0;
-      count     <= '0;
-      bank      <= '0;
-      bank_hot  <= SWR_BANKS'(1);
-      group_hot <= DDNP_GROUPS'(1);
+      running    <= 1'b0;
+      count      <= '0;
+      bank       <= '0;
+      bank_hot   <= SWR_BANKS'(1);
+      group_hot  <= DDNP_GROUPS'(1);
+      count_zero <= 1'b1;
     end else if (start && ready) begin
       running     <= 1'b1;
       count       <= '0;
       group_hot   <= DDNP_GROUPS'(1);
+      count_zero  <= 1'b1;
       bank        <= start_bank;
       bank_hot[0] <= start_bank != 2'd1 && start_bank != 2'd2;
       bank_hot[1] <= start_bank == 2'd1;
       bank_hot[2] <= start_bank == 2'd2;
     end else if (running) begin
-      running   <= count != CNT_LAST;
-      count     <= count + 5'd1;
-      group_hot <= {group_hot[DDNP_GROUPS-2:0], group_hot[DDNP_GROUPS-1]};
+      running    <= count != CNT_LAST;
+      count      <= count + 5'd1;
+      group_hot  <= {group_hot[DDNP_GROUPS-2:0], group_hot[DDNP_GROUPS-1]};
+      count_zero <= 1'b0;
     end
   end
 
@@ -225,8 +229,8 @@ module swr_ddnp_build
         est_first = est_first | copies[b].est;
       end
     end
-    tgt_b0 = (count == '0) ? tgt_first : tgt_kept;
-    est_b0 = (count == '0) ? est_first : est_kept;
+    tgt_b0 = count_zero ? tgt_first : tgt_kept;
+    est_b0 = count_zero ? est_first : est_kept;
     rise   = shift_sums(est_b0, 3'd0);
     fall   = shift_sums(est_b0, 3'd4);
     for (int k = 0; k < 7; k++) begin
@@ -264,7 +268,7 @@ module swr_ddnp_build
   // others. A boundary during the issue would otherwise leave a table built from
   // two sets of estimates.
   always_ff @(posedge clk) begin
-    if (issue && count == '0) begin
+    if (issue && count_zero) begin
       tgt_kept <= tgt_first;
       est_kept <= est_first;
     end
