@@ -585,24 +585,25 @@ SYNTH_TOP=swr_ddnp``, which puts the top-level port delays on its ports:
      - 490,434
      - 64,013.6
    * - table builder
-     - 21,996
-     - 3,402.2
+     - 23,198
+     - 3,504.4
    * - adaptation
-     - 5,038
-     - 724.6
+     - 4,861
+     - 704.0
    * - copies, schedule and snapshot
-     - 53,147
-     - 7,887.8
-   * - whole unit (67,714 registers)
-     - 570,615
-     - 76,028.2
+     - 52,124
+     - 7,850.7
+   * - whole unit (67,729 registers)
+     - 570,617
+     - 76,072.6
 
 With ideal clocks the lanes meet the 2,083 ps clock by 130.0 ps (the radix-4
-sum of stage 6) and the builder by 182.2 ps (the shifted levels of B0). By the
+sum of stage 6) and the builder by 34.5 ps (the shifted levels of B0). By the
 layout estimate the latest lane path, from the registered samples to the digit
-products, meets it by 88.3 ps. In the same run the unit as a whole missed it in
-the adaptation (-142.1 ps with ideal clocks, -120 ps by the estimate) and in the
-adaptation's write into the copies (-31.5 ps with ideal clocks).
+products, meets it by 88.3 ps, and the builder's shifted levels by 2.1 ps. In
+the same run the unit as a whole missed it in the adaptation (-163.8 ps with
+ideal clocks, -122 ps by the estimate) and in the adaptation's write into the
+copies (-73.2 ps with ideal clocks).
 
 Settling
 --------
