@@ -4,7 +4,7 @@ DDNP branch metrics
 ``swr_ddnp`` computes the detector's branch metrics from a data-dependent
 noise-predictive table. Each of the six detector engines has its own lane, which
 takes one radix-4 step per cycle and returns its 64 metrics exactly
-``SWR_BM_LAT`` = 5 cycles later. The lanes read the table from flops. There is one
+``SWR_BM_LAT`` = 6 cycles later. The lanes read the table from flops. There is one
 working copy of the table for each bank, and every request reads the copy named
 by its own bank tag. The unit also adapts the residual means, the predictors and
 the inverse variances from the detector's final decisions, and writes the table
@@ -43,7 +43,7 @@ Ports
    * - ``ddnp_det_bm[e]``
      - out
      - ``swr_bm_set_t``
-     - its 64 metrics, 5 cycles after the request
+     - its 64 metrics, 6 cycles after the request
    * - ``det_dec_word``
      - in
      - ``swr_dec_word_t``
@@ -70,9 +70,9 @@ Ports
      - a close has passed the adaptation, with its bank, for the register
        block's open-sector count (see the register chapter)
 
-The request must come straight from a register in the detector, because the lane
-uses it in the cycle it arrives. The metric set is defined only in the cycle 5
-cycles after a request with ``valid`` set.
+The lane registers the request as it arrives and starts on it in the next
+cycle. The metric set is defined only in the cycle 6 cycles after a request with
+``valid`` set.
 
 Formats
 -------
@@ -267,9 +267,9 @@ entries of four patterns are read in that cycle and in each of the next seven,
 as they stand at the start of the cycle. A boundary during a build therefore
 never gives a table built from two sets of estimates. It changes only the copy's
 inputs, and the copy is built again. Twelve cycles after the build
-starts, the shadow replaces the working table in a staggered way that follows the
-lane pipeline: ``w1``, ``w2`` and the means first, then ``c``, ``ivar`` and ``lvar``
-one cycle apart. A request issued 13 or more cycles after the build started sees
+starts, the shadow replaces the working table in two steps that follow the lane
+pipeline: ``w1``, ``w2``, the means and ``c`` first, and ``ivar`` and ``lvar`` two
+cycles later. A request issued 12 or more cycles after the build started sees
 the new table in every field, and an earlier request sees the old table in every
 field. A request never sees a mix. The builder is free again 16 cycles after a
 start, so the next build starts 17 cycles after the one before it at the
@@ -289,8 +289,8 @@ steps of the bank's decision words in cycles ``L-6`` to ``L``, which would land
 at the end of cycles ``L`` to ``L+6``. The build of the copy starts in the next
 cycle and aborts any build that has not reached its swap, which is queued again. A swap under way is finished
 first, which delays the start by up to 3 cycles. Requests on that bank therefore
-see the loaded table when they are issued 14 or more cycles after the load word,
-and always from 17 cycles. The first data window of the sector cannot start
+see the loaded table when they are issued 13 or more cycles after the load word,
+and always from 16 cycles. The first data window of the sector cannot start
 earlier, because the preamble alone puts 24 words between the load word and data
 bit 0.
 
@@ -624,19 +624,24 @@ Every multiply is registered on its own. The lane pipeline is:
      - work
      - read from the working copy
    * - 1
-     - products ``w1 y1`` and ``w2 y2`` for all 64 terms
-     - ``w1``, ``w2``
+     - request register
+     -
    * - 2
-     - four-operand sum, rounding and clamp to ``e``
-     - ``c``
+     - digit products of ``w1 y1`` and ``w2 y2`` for all 64 terms, two for
+       each product
+     - ``w1``, ``w2``, and ``c`` registered for stage 3
    * - 3
-     - ``e^2`` on the 7-bit magnitude
-     - ``ivar``, registered for stage 4
+     - six-operand sum, rounding and clamp to ``e``
+     -
    * - 4
-     - ``e^2 ivar``, 14 by 8 bits
-     - ``lvar``, registered for stage 5
+     - ``e^2`` on the 7-bit magnitude
+     - ``ivar`` and ``lvar``, registered for stage 5
    * - 5
-     - rounding, ``lvar``, saturation and the radix-4 sum, into the output
+     - ``e^2 ivar``, 14 by 8 bits, with ``lvar`` and the rounding constant
+       added in, left as a carry-save pair
+     -
+   * - 6
+     - sum of the pair, saturation and the radix-4 sum, into the output
        register
      -
 
@@ -648,19 +653,20 @@ share what does not depend on the pattern or the bit:
 * The products with ``y`` use radix-16 recoding of the 8-bit tap. The multiples
   1 to 8 of ``y[0]``, ``y[1]`` and ``y[2]`` and their negations are formed once
   per step and shared by the 32 patterns and by both bits, so each product is
-  two multiple selects and one add. The digits are decoded into sign and
-  magnitude from the table of every bank, and the request's bank selects the
-  decoded digits, so nothing but the selects and the add follows the request.
+  two multiple selects, whose add is left to the error sum of stage 3. The
+  digits are decoded into sign and magnitude from the table of every bank, and
+  the registered bank, also held one-hot, selects the decoded digits.
 * The table fields are read once per copy for all six lanes.
 
 The multiplies that remain per term are the 7-bit square and the 14 by 8 product
 with ``ivar``. For the six lanes that is 384 squarers, 384 multipliers of 14 by 8
-bits and 768 recoded products, with about 80 pipeline flops per term. The three
+bits and 768 recoded products, with about 115 pipeline flops per term. The three
 working copies, their inputs and the shadow table hold about 15,000 flops. The
-builder has 32 multipliers of 10 by 14 and 8 by 10 bits.
+builder forms 24 products of 10 by 14 bits as radix-4 digit rows and 8 products
+of 8 by 10 bits.
 
-We synthesized the unit alone at the slow corner, with 120 ps of input delay on
-the requests:
+We synthesized the unit alone at the slow corner with ``make synth
+SYNTH_TOP=swr_ddnp``, which puts the top-level port delays on its ports:
 
 .. list-table::
    :header-rows: 1
@@ -669,25 +675,28 @@ the requests:
      - cells
      - area (um2)
    * - six lanes
-     - 377,550
-     - 50,518
+     - 490,434
+     - 64,013.6
    * - table builder
-     - 15,542
-     - 2,453
+     - 23,198
+     - 3,504.4
    * - adaptation
-     - 4,889
-     - 688
+     - 4,861
+     - 704.0
    * - copies, schedule and snapshot
-     - 53,000
-     - 7,886
-   * - whole unit (52,655 registers)
-     - 450,856
-     - 61,545
+     - 52,124
+     - 7,850.7
+   * - whole unit (67,729 registers)
+     - 570,617
+     - 76,072.6
 
-The layout estimate meets the 2,083 ps clock with 10 ps to spare. The tightest
-paths are the tap products from the request port and the product with ``ivar``,
-so the request must leave a register in the detector with little logic after
-it.
+With ideal clocks the lanes meet the 2,083 ps clock by 130.0 ps (the radix-4
+sum of stage 6) and the builder by 34.5 ps (the shifted levels of B0). By the
+layout estimate the latest lane path, from the registered samples to the digit
+products, meets it by 88.3 ps, and the builder's shifted levels by 2.1 ps. In
+the same run the unit as a whole missed it in the adaptation (-163.8 ps with
+ideal clocks, -122 ps by the estimate) and in the adaptation's write into the
+copies (-73.2 ps with ideal clocks).
 
 Settling
 --------
