@@ -149,23 +149,30 @@ def frozen_check(banks, plan, record, context):
                   if p])
 
 
-def acquisition_build(ppm, seed, sectors=16):
+# The channel that the acquisition tests first passed on, before the default
+# channel took 0.08 T of jitter. They keep it, and the default channel runs beside.
+EARLIER_CHANNEL = dict(snr_db=18.5, jitter_rms=0.02)
+DEFAULT_CHANNEL = dict(snr_db=chain.ACCURACY_SNR_DB)
+
+
+def acquisition_build(ppm, seed, sectors=16, setting=EARLIER_CHANNEL):
     fir, target = TAPS
     banks = [chain.make_bank(fir, target, data_words=16)] * 3
-    config = channel.ChannelConfig(snr_db=chain.ACCURACY_SNR_DB, ppm=ppm)
+    config = channel.ChannelConfig(ppm=ppm, **setting)
     plan, readbacks = [], []
     for index in range(sectors):
         readback, part = make_sector(config, seed + index, 128, chain.sector_fields(seq=index + 1), lead=3)
         readbacks.append(readback)
         plan += part
-    return banks, plan, dict(readbacks=readbacks, label=f"{ppm:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB")
+    return banks, plan, dict(readbacks=readbacks,
+                             label=f"{ppm:+.0f} ppm at {config.snr_db} dB, jitter {config.jitter_rms} T")
 
 
-def gain_step_build(ppm, gain, seed, sectors=16, step_word=10):
+def gain_step_build(ppm, gain, seed, sectors=16, step_word=10, setting=EARLIER_CHANNEL):
     """The analog gain changes by a factor before the ADC from word step_word on, between the blocks."""
     fir, target = TAPS
     banks = [chain.make_bank(fir, target, data_words=16)] * 3
-    config = channel.ChannelConfig(snr_db=chain.ACCURACY_SNR_DB, ppm=ppm, quantize=False)
+    config = channel.ChannelConfig(ppm=ppm, quantize=False, **setting)
     plan, readbacks = [], []
     for index in range(sectors):
         rng = np.random.default_rng(seed + index)
@@ -176,7 +183,8 @@ def gain_step_build(ppm, gain, seed, sectors=16, step_word=10):
         readbacks.append(readback)
         plan += chain.sector_plan(words, chain.sector_fields(seq=index + 1), lead=3)
     return banks, plan, dict(readbacks=readbacks,
-                             label=f"{ppm:+.0f} ppm at {chain.ACCURACY_SNR_DB} dB, gain {gain} from word {step_word}")
+                             label=f"{ppm:+.0f} ppm at {config.snr_db} dB, jitter {config.jitter_rms} T, "
+                                   f"gain {gain} from word {step_word}")
 
 
 def zone_build(seed=300, sectors=6):
@@ -490,6 +498,30 @@ async def test_acquisition_gain_step_plus_1000_ppm(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_acquisition_gain_step_minus_1000_ppm(dut):
     banks, plan, record, context = await run(dut, gain_step_build(-1000.0, 1.2, 600))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_plus_1000_ppm_default_channel(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(1000.0, 100, setting=DEFAULT_CHANNEL))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_minus_1000_ppm_default_channel(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 200, setting=DEFAULT_CHANNEL))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_gain_step_plus_1000_ppm_default_channel(dut):
+    banks, plan, record, context = await run(dut, gain_step_build(1000.0, 0.8, 500, setting=DEFAULT_CHANNEL))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_gain_step_minus_1000_ppm_default_channel(dut):
+    banks, plan, record, context = await run(dut, gain_step_build(-1000.0, 1.2, 600, setting=DEFAULT_CHANNEL))
     acquisition_check(banks, plan, record, context, log=dut._log.info)
 
 
