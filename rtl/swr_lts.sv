@@ -232,7 +232,7 @@ module swr_lts
   swr_lts_errs_t                      err_corr_err_l3;
   logic            [SWR_LTS_ERRS-1:0] err_corr_live_l3;
   swr_lts_edges_t                     err_corr_edges_l3;
-  swr_lts_kernel_t                    err_corr_h_l3;
+  swr_lts_kernel_t [   SWR_LANES-1:0] err_corr_tap_l3;
   logic                               corr_int_marked_u1;
   swr_lts_marker_t                    corr_int_mark_u1;
   swr_lts_sums_t                      corr_int_total_u1;
@@ -256,7 +256,7 @@ module swr_lts
       .err_corr_err_l3  (err_corr_err_l3),
       .err_corr_live_l3 (err_corr_live_l3),
       .err_corr_edges_l3(err_corr_edges_l3),
-      .err_corr_h_l3    (err_corr_h_l3)
+      .err_corr_tap_l3  (err_corr_tap_l3)
   );
 
   swr_lts_corr u_corr (
@@ -267,7 +267,7 @@ module swr_lts
       .err_corr_err_l3   (err_corr_err_l3),
       .err_corr_live_l3  (err_corr_live_l3),
       .err_corr_edges_l3 (err_corr_edges_l3),
-      .err_corr_h_l3     (err_corr_h_l3),
+      .err_corr_tap_l3   (err_corr_tap_l3),
       .corr_int_marked_u1(corr_int_marked_u1),
       .corr_int_mark_u1  (corr_int_mark_u1),
       .corr_int_total_u1 (corr_int_total_u1)

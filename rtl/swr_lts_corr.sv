@@ -10,7 +10,7 @@ module swr_lts_corr
     input  swr_lts_errs_t                      err_corr_err_l3,
     input  logic            [SWR_LTS_ERRS-1:0] err_corr_live_l3,
     input  swr_lts_edges_t                     err_corr_edges_l3,
-    input  swr_lts_kernel_t                    err_corr_h_l3,
+    input  swr_lts_kernel_t [   SWR_LANES-1:0] err_corr_tap_l3,
     output logic                               corr_int_marked_u1,
     output swr_lts_marker_t                    corr_int_mark_u1,
     output swr_lts_sums_t                      corr_int_total_u1
@@ -23,11 +23,13 @@ module swr_lts_corr
 
   // L3: KERNEL PRODUCTS
   // Lane l's transition is into error entry l+1, so its kernel spans entries l to l+3.
+  // Each lane multiplies by its own copy of the kernel, which carries the sign of
+  // its transition, so the gradient stage needs no negation. The kernel taps lie
+  // within +-1152, so their negations fit the same width.
   logic valid_l4;
   swr_lts_marker_t mark_l4;
   logic signed [HeW-1:0] he_l4[SWR_LANES][SWR_LTS_TAPS];
   logic [SWR_LANES-1:0] used_l4;
-  logic [SWR_LANES-1:0] rising_l4;
   logic [SWR_LANES-1:0][SWR_LTS_CLASSES-1:0] class_l4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,13 +42,12 @@ module swr_lts_corr
 
   always_ff @(posedge clk) begin
     if (err_corr_valid_l3) begin
-      mark_l4   <= err_corr_mark_l3;
-      rising_l4 <= err_corr_edges_l3.rising;
+      mark_l4 <= err_corr_mark_l3;
       for (int l = 0; l < SWR_LANES; l++) begin
         used_l4[l]  <= err_corr_edges_l3.used[l] && (err_corr_live_l3[l+:SWR_LTS_TAPS] == '1);
         class_l4[l] <= SWR_LTS_CLASSES'(1) << err_corr_edges_l3.klass[l];
         for (int n = 0; n < SWR_LTS_TAPS; n++) begin
-          he_l4[l][n] <= HeW'($signed(err_corr_h_l3[n])) * HeW'($signed(err_corr_err_l3[l+n]));
+          he_l4[l][n] <= HeW'($signed(err_corr_tap_l3[l][n])) * HeW'($signed(err_corr_err_l3[l+n]));
         end
       end
     end
@@ -67,29 +68,56 @@ module swr_lts_corr
   end
 
   always_ff @(posedge clk) begin
-    logic signed [ZW-1:0] z;
     if (valid_l4) begin
       mark_l5  <= mark_l4;
       class_l5 <= class_l4;
       for (int l = 0; l < SWR_LANES; l++) begin
-        z = (ZW'(he_l4[l][0]) + ZW'(he_l4[l][1])) + (ZW'(he_l4[l][2]) + ZW'(he_l4[l][3]));
         if (!used_l4[l]) begin
           grad_l5[l] <= '0;
-        end else if (rising_l4[l]) begin
-          grad_l5[l] <= -z;
         end else begin
-          grad_l5[l] <= z;
+          grad_l5[l] <= (ZW'(he_l4[l][0]) + ZW'(he_l4[l][1])) + (ZW'(he_l4[l][2]) + ZW'(he_l4[l][3]));
         end
       end
     end
   end
 
   // L5: PARTIAL SUMS PER CLASS
-  // Each lane's gradient is masked by its one-hot class, and the four masked values of
-  // a half are added as a balanced pair of pairs.
+  // Each lane's gradient is masked by its one-hot class, and the four masked values
+  // of a half are reduced to two words. Their carry chain is cut in halves, the
+  // upper one formed for both carries in. The halves are kept apart, because
+  // synthesis would otherwise fold the select back into one chain of PsumW bits.
+  localparam int unsigned PsumLowW = PsumW / 2;
+  localparam int unsigned PsumHighW = PsumW - PsumLowW;
+
   logic valid_l6;
   swr_lts_marker_t mark_l6;
   logic signed [PsumW-1:0] psum_l6[SWR_LTS_CLASSES][2];
+  (* keep *) logic [PsumLowW:0] psum_low[SWR_LTS_CLASSES][2];
+  (* keep *) logic [PsumHighW-1:0] psum_high[SWR_LTS_CLASSES][2][2];
+
+  always_comb begin
+    logic [PsumW-1:0] masked  [4];
+    logic [PsumW-1:0] sum_a;
+    logic [PsumW-1:0] carry_a;
+    logic [PsumW-1:0] sum_b;
+    logic [PsumW-1:0] carry_b;
+    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int l = 0; l < 4; l++) begin
+          masked[l] = class_l5[4*h+l][c] ? PsumW'(grad_l5[4*h+l]) : '0;
+        end
+        sum_a = masked[0] ^ masked[1] ^ masked[2];
+        carry_a = ((masked[0] & masked[1]) | (masked[0] & masked[2]) |
+                   (masked[1] & masked[2])) << 1;
+        sum_b = sum_a ^ carry_a ^ masked[3];
+        carry_b = ((sum_a & carry_a) | (sum_a & masked[3]) | (carry_a & masked[3])) << 1;
+        psum_low[c][h] = (PsumLowW + 1)'(sum_b[PsumLowW-1:0]) +
+            (PsumLowW + 1)'(carry_b[PsumLowW-1:0]);
+        psum_high[c][h][0] = sum_b[PsumW-1:PsumLowW] + carry_b[PsumW-1:PsumLowW];
+        psum_high[c][h][1] = sum_b[PsumW-1:PsumLowW] + carry_b[PsumW-1:PsumLowW] + PsumHighW'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,27 +128,42 @@ module swr_lts_corr
   end
 
   always_ff @(posedge clk) begin
-    logic signed [PsumW-1:0] masked[4];
     if (valid_l5) begin
       mark_l6 <= mark_l5;
       for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
         for (int h = 0; h < 2; h++) begin
-          for (int l = 0; l < 4; l++) begin
-            masked[l] = class_l5[4*h+l][c] ? PsumW'(grad_l5[4*h+l]) : '0;
-          end
-          psum_l6[c][h] <= (masked[0] + masked[1]) + (masked[2] + masked[3]);
+          psum_l6[c][h] <= {
+            psum_high[c][h][psum_low[c][h][PsumLowW]], psum_low[c][h][PsumLowW-1:0]
+          };
         end
       end
     end
   end
 
   // L6: WINDOW SUMS
+  // The three terms are reduced to two and added in halves as in L5.
+  localparam int unsigned SumLowW = SW / 2;
+  localparam int unsigned SumHighW = SW - SumLowW;
+
   logic signed [SW-1:0] window_sum[SWR_LTS_CLASSES];
   logic signed [SW-1:0] total_d[SWR_LTS_CLASSES];
+  (* keep *) logic [SumLowW:0] total_low[SWR_LTS_CLASSES];
+  (* keep *) logic [SumHighW-1:0] total_high[SWR_LTS_CLASSES][2];
 
   always_comb begin
+    logic [SW-1:0] first;
+    logic [SW-1:0] second;
+    logic [SW-1:0] sum;
+    logic [SW-1:0] carry;
     for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-      total_d[c] = window_sum[c] + SW'(psum_l6[c][0]) + SW'(psum_l6[c][1]);
+      first = SW'(psum_l6[c][0]);
+      second = SW'(psum_l6[c][1]);
+      sum = window_sum[c] ^ first ^ second;
+      carry = ((window_sum[c] & first) | (window_sum[c] & second) | (first & second)) << 1;
+      total_low[c] = (SumLowW + 1)'(sum[SumLowW-1:0]) + (SumLowW + 1)'(carry[SumLowW-1:0]);
+      total_high[c][0] = sum[SW-1:SumLowW] + carry[SW-1:SumLowW];
+      total_high[c][1] = sum[SW-1:SumLowW] + carry[SW-1:SumLowW] + SumHighW'(1);
+      total_d[c] = {total_high[c][total_low[c][SumLowW]], total_low[c][SumLowW-1:0]};
     end
   end
 
@@ -148,5 +191,9 @@ module swr_lts_corr
       end
     end
   end
+
+  // The signs of the transitions come with the kernel copies.
+  logic unused_rising;
+  assign unused_rising = ^err_corr_edges_l3.rising;
 
 endmodule

@@ -22,7 +22,8 @@ module swr_lts_err
     output swr_lts_errs_t                                            err_corr_err_l3,
     output logic            [SWR_LTS_ERRS-1:0]                       err_corr_live_l3,
     output swr_lts_edges_t                                           err_corr_edges_l3,
-    output swr_lts_kernel_t                                          err_corr_h_l3
+    // kernel of each lane with the sign of its transition
+    output swr_lts_kernel_t [   SWR_LANES-1:0]                       err_corr_tap_l3
 );
 
   localparam int unsigned FirstE = SWR_LTS_FIRST_E;
@@ -124,18 +125,23 @@ module swr_lts_err
 
   // L1: TARGET PRODUCTS AND KERNEL TERMS
   // The table holds the kernel corrections times the estimates that classified this
-  // word one cycle earlier, so the kernel terms need no multiply here.
-  logic signed [KW-1:0] kernel_d[FirstErr:LastErr];
+  // word one cycle earlier, so the kernel terms need no multiply here. A falling
+  // term is inverted and its one is added in the pair sum. The two pair sums are
+  // added in L2, inside the sum of the expected level.
+  logic signed [KW-1:0] kernel_d[FirstErr:LastErr][2];
 
   always_comb begin
     logic signed [KW-1:0] term[SWR_LTS_TAPS];
+    logic [SWR_LTS_TAPS-1:0] fall;
     for (int j = FirstErr; j <= LastErr; j++) begin
       for (int n = 0; n < SWR_LTS_TAPS; n++) begin
         term[n] = KW'($signed(lts_err_table[n][class_l1[j+1-n]]));
+        fall[n] = edge_l1[j+1-n] && fall_l1[j+1-n];
         if (!edge_l1[j+1-n]) term[n] = '0;
-        else if (fall_l1[j+1-n]) term[n] = -term[n];
+        else if (fall_l1[j+1-n]) term[n] = ~term[n];
       end
-      kernel_d[j] = term[0] + term[1] + term[2] + term[3];
+      kernel_d[j][0] = term[0] + term[1] + KW'(fall[0]) + KW'(fall[1]);
+      kernel_d[j][1] = term[2] + term[3] + KW'(fall[2]) + KW'(fall[3]);
     end
   end
 
@@ -144,7 +150,7 @@ module swr_lts_err
   swr_lts_kernel_t h_l2;
   logic signed [VW-1:0] level_l2[FirstErr:LastErr];
   logic signed [GvW-1:0] gv_l2[FirstErr:LastErr][2];
-  logic signed [KW-1:0] kernel_l2[FirstErr:LastErr];
+  logic signed [KW-1:0] kernel_l2[FirstErr:LastErr][2];
   logic [SWR_LTS_ERRS-1:0][SWR_Y_W-1:0] y_l2;
   logic [SWR_LTS_ERRS-1:0] live_l2;
   swr_lts_edges_t edges_l2;
@@ -185,13 +191,17 @@ module swr_lts_err
   always_ff @(posedge clk) begin
     logic signed [XW-1:0] expected;
     if (valid_l2) begin
-      err_corr_mark_l3  <= mark_l2;
-      err_corr_h_l3     <= h_l2;
+      err_corr_mark_l3 <= mark_l2;
+      for (int l = 0; l < SWR_LANES; l++) begin
+        for (int n = 0; n < SWR_LTS_TAPS; n++) begin
+          err_corr_tap_l3[l][n] <= edges_l2.rising[l] ? -h_l2[n] : h_l2[n];
+        end
+      end
       err_corr_live_l3  <= live_l2;
       err_corr_edges_l3 <= edges_l2;
       for (int j = FirstErr; j <= LastErr; j++) begin
         expected = (XW'(level_l2[j]) <<< 8) + XW'(gv_l2[j][0]) + XW'(gv_l2[j][1]) -
-            (XW'(kernel_l2[j]) <<< 2);
+            (XW'(kernel_l2[j][0]) <<< 2) - (XW'(kernel_l2[j][1]) <<< 2);
         err_corr_err_l3[j-FirstErr] <= (ErrW'($signed(
             y_l2[j-FirstErr]
         )) <<< 2) - ErrW'((expected + XW'(512)) >>> 10);

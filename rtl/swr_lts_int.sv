@@ -25,6 +25,13 @@ module swr_lts_int
 
   typedef logic signed [AccW-1:0] acc_t;
 
+  typedef enum logic [1:0] {
+    HighZero,
+    HighMinusOne,
+    HighAbove,
+    HighBelow
+  } step_high_t;
+
   function automatic acc_t sat_acc(input logic signed [SumW-1:0] value);
     if (value > SumW'(2 ** (AccW - 1) - 1)) begin
       return acc_t'(2 ** (AccW - 1) - 1);
@@ -54,9 +61,12 @@ module swr_lts_int
   logic snap_u2;
   logic [SWR_SEQ_W-1:0] seq_u2;
   logic [SWR_BANK_W-1:0] bank_u2;
-  // The step is not saturated here. The accumulator saturates the sum, which gives the
-  // same value because the accumulator is narrower than any step that would saturate.
-  logic signed [StepW-1:0] step_u2_value[SWR_LTS_CLASSES];
+  // The step is kept as its low AccW bits and the class of the bits above them
+  // (zero, minus one, positive, below minus one). With the accumulator in its
+  // range, that class decides whether the sum saturates, so U2 needs no carry
+  // above AccW bits.
+  logic [AccW-1:0] step_low_u2[SWR_LTS_CLASSES];
+  step_high_t step_high_u2[SWR_LTS_CLASSES];
   acc_t loaded_u2[SWR_LTS_CLASSES];
 
   // A load word brings no transitions, so its step is zero whatever the gain, and
@@ -102,8 +112,74 @@ module swr_lts_int
     end
   end
 
+  // The sum is reduced to two words, and its carry chain is cut in four segments
+  // whose upper three are formed for both carries in. The two lowest segments
+  // hold the low AccW bits of the step, the two upper ones its high class. The
+  // segment bounds are bits 0, 13, 25 (AccW + 1) and 35 of the doubled step.
+  localparam int unsigned Seg1 = 13;
+  localparam int unsigned Seg2 = AccW + 1;
+  localparam int unsigned Seg3 = 35;
+
+  logic [SWR_LTS_CLASSES-1:0][AccW-1:0] step_low_d;
+  step_high_t [SWR_LTS_CLASSES-1:0] step_high_d;
+  // kept apart, or synthesis folds the selects back into one chain
+  (* keep *) logic [Seg1:1] part0[SWR_LTS_CLASSES];  // bit 0 is dropped by the halving
+  (* keep *) logic [Seg2-Seg1:0] part1[SWR_LTS_CLASSES][2];
+  (* keep *) logic [Seg3-Seg2:0] part2[SWR_LTS_CLASSES][2];
+  (* keep *) logic [SumW-Seg3:0] part3[SWR_LTS_CLASSES][2];
+
+  always_comb begin
+    logic [SumW-1:0] doubled;
+    logic [SumW-1:0] first;
+    logic [SumW-1:0] second;
+    logic [SumW-1:1] sum;
+    logic [SumW-1:1] carry;
+    logic [Seg2-Seg1:0] mid;
+    logic [Seg3-Seg2:0] upper;
+    logic [SumW-Seg3:0] top;
+    logic zero2[2];
+    logic ones2[2];
+    logic zero3[2];
+    logic ones3[2];
+    logic high_zero;
+    logic high_ones;
+    for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      // 2 D[c] + ~D[1] + ~D[5] + 2 + (1 - p), with 1 - p in the free low bit. Bit 0
+      // of the sum is dropped by the halving, and the 2 enters as one at bit 1.
+      doubled = (SumW'(delta_d[c]) << 1) | SumW'(!round_up);
+      first = ~SumW'(delta_d[1]);
+      second = ~SumW'(delta_d[5]);
+      sum = doubled[SumW-1:1] ^ first[SumW-1:1] ^ second[SumW-1:1];
+      carry   = (doubled[SumW-2:0] & first[SumW-2:0]) | (doubled[SumW-2:0] & second[SumW-2:0]) |
+          (first[SumW-2:0] & second[SumW-2:0]);
+      part0[c] = Seg1'(sum[Seg1-1:1]) + Seg1'(carry[Seg1-1:1]) + Seg1'(1);
+      for (int k = 0; k < 2; k++) begin
+        part1[c][k] = (Seg2 - Seg1 + 1)'(sum[Seg2-1:Seg1]) + (Seg2 - Seg1 + 1)'(carry[Seg2-1:Seg1]) +
+            (Seg2 - Seg1 + 1)'(k);
+        part2[c][k] = (Seg3 - Seg2 + 1)'(sum[Seg3-1:Seg2]) + (Seg3 - Seg2 + 1)'(carry[Seg3-1:Seg2]) +
+            (Seg3 - Seg2 + 1)'(k);
+        part3[c][k] = (SumW - Seg3 + 1)'(sum[SumW-1:Seg3]) + (SumW - Seg3 + 1)'(carry[SumW-1:Seg3]) +
+            (SumW - Seg3 + 1)'(k);
+        zero2[k] = part2[c][k][Seg3-Seg2-1:0] == '0;
+        ones2[k] = part2[c][k][Seg3-Seg2-1:0] == '1;
+        zero3[k] = part3[c][k][SumW-Seg3-1:0] == '0;
+        ones3[k] = part3[c][k][SumW-Seg3-1:0] == '1;
+      end
+      mid           = part1[c][part0[c][Seg1]];
+      upper         = part2[c][mid[Seg2-Seg1]];
+      top           = part3[c][upper[Seg3-Seg2]];
+      high_zero     = zero2[mid[Seg2-Seg1]] && zero3[upper[Seg3-Seg2]];
+      high_ones     = ones2[mid[Seg2-Seg1]] && ones3[upper[Seg3-Seg2]];
+      step_low_d[c] = {mid[Seg2-Seg1-1:0], part0[c][Seg1-1:1]};
+      if (!loop_en || high_zero) step_high_d[c] = HighZero;
+      else if (high_ones) step_high_d[c] = HighMinusOne;
+      else if (!top[SumW-Seg3-1]) step_high_d[c] = HighAbove;
+      else step_high_d[c] = HighBelow;
+      if (!loop_en) step_low_d[c] = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    logic signed [SumW-1:0] twice;
     if (step_u1 || load_u1) begin
       close_u2  <= corr_int_mark_u1.close;
       snap_u2   <= corr_int_mark_u1.snap_en;
@@ -111,26 +187,49 @@ module swr_lts_int
       bank_u2   <= corr_int_mark_u1.bank;
       loaded_u2 <= loaded_d;
       for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-        twice = (SumW'(delta_d[c]) <<< 1) - SumW'(delta_d[1]) - SumW'(delta_d[5]) +
-            (round_up ? SumW'(0) : SumW'(1));
-        step_u2_value[c] <= loop_en ? StepW'(twice >>> 1) : '0;
+        step_low_u2[c]  <= step_low_d[c];
+        step_high_u2[c] <= step_high_d[c];
       end
     end
   end
 
   // U2: ACCUMULATE
-  acc_t         acc      [SWR_LTS_CLASSES];
-  acc_t         acc_next [SWR_LTS_CLASSES];
-  swr_lts_est_t next_est;
+  // For a high class of zero or minus one, the sum of the accumulator and the low
+  // bits is at least 2^(AccW-1) exactly when their carry out beats the
+  // accumulator's sign, or ties it with the top bit of the sum set.
+  localparam int unsigned AccLowW = AccW / 2;
+  localparam acc_t AccMax = acc_t'(2 ** (AccW - 1) - 1);
+  localparam acc_t AccMin = acc_t'(-(2 ** (AccW - 1)));
+
+  acc_t                          acc      [SWR_LTS_CLASSES];
+  acc_t                          acc_next [SWR_LTS_CLASSES];
+  swr_lts_est_t                  next_est;
+  (* keep *)logic         [     AccLowW:0] acc_low  [SWR_LTS_CLASSES];
+  (* keep *)logic         [AccW-AccLowW:0] acc_high [SWR_LTS_CLASSES] [2];
 
   always_comb begin
+    logic [AccW:0] total;
+    logic above;
     for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+      acc_low[c] = (AccLowW + 1)'(acc[c][AccLowW-1:0]) +
+          (AccLowW + 1)'(step_low_u2[c][AccLowW-1:0]);
+      acc_high[c][0] = (AccW - AccLowW + 1)'(acc[c][AccW-1:AccLowW]) +
+          (AccW - AccLowW + 1)'(step_low_u2[c][AccW-1:AccLowW]);
+      acc_high[c][1] = (AccW - AccLowW + 1)'(acc[c][AccW-1:AccLowW]) +
+          (AccW - AccLowW + 1)'(step_low_u2[c][AccW-1:AccLowW]) + (AccW - AccLowW + 1)'(1);
+      total = {acc_high[c][acc_low[c][AccLowW]], acc_low[c][AccLowW-1:0]};
+      above = (total[AccW] && !acc[c][AccW-1]) || (total[AccW] == acc[c][AccW-1] && total[AccW-1]);
       if (load_u2) begin
         acc_next[c] = loaded_u2[c];
-      end else if (step_u2) begin
-        acc_next[c] = sat_acc(SumW'(acc[c]) + SumW'(step_u2_value[c]));
-      end else begin
+      end else if (!step_u2) begin
         acc_next[c] = acc[c];
+      end else begin
+        case (step_high_u2[c])
+          HighZero: acc_next[c] = above ? AccMax : acc_t'(total[AccW-1:0]);
+          HighMinusOne: acc_next[c] = above ? acc_t'(total[AccW-1:0]) : AccMin;
+          HighAbove: acc_next[c] = AccMax;
+          default: acc_next[c] = AccMin;
+        endcase
       end
       next_est[c] = SWR_LTS_W'(acc_next[c] >>> 16);
     end
