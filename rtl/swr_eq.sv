@@ -29,6 +29,7 @@ module swr_eq
   localparam int unsigned PartW = SWR_TGT_W - TgtLowW + LevelW + 1;
   localparam int unsigned KernelW = SWR_EQ_KE_W + 2;
   localparam int unsigned Edges = SWR_LANES + 3;  // transitions into bits -2 to 8 of a word
+  localparam int unsigned LmsCopies = 4;  // one per pair of adapted taps
 
   typedef logic signed [SWR_FIR_W-1:0] coef_t;
   typedef logic signed [SWR_TGT_W-1:0] tgt_t;
@@ -52,6 +53,16 @@ module swr_eq
     logic       fall;
     logic [2:0] klass;
   } edge_t;
+
+  // Lane n's tap j reads window entry n + 9 - j, a look-ahead sample from entry 14 on.
+  function automatic logic ahead_pair(int n, int j);
+    return n + 9 - j >= History + SWR_LANES;
+  endfunction
+
+  function automatic fir_prod_t product(fir_prod_t [SWR_LANES-1:0][SWR_FIR_TAPS-1:0] all, int n,
+                                        int j);
+    return ahead_pair(n, j) ? '0 : all[n][j];
+  endfunction
 
   // Tag 3 names no bank, and the case keeps every read inside the arrays.
   function automatic target_t target_of(target_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
@@ -89,7 +100,8 @@ module swr_eq
   swr_ctl_t fb_ctl;
   logic [SWR_LANES-1:0] fb_ahat;
   swr_e_t [SWR_LANES-1:0] fb_err;
-  window_t fb_window;
+  swr_e_t [LmsCopies-1:0][SWR_LANES-1:0] lms_err;
+  window_t [LmsCopies-1:0] lms_window;
   logic [1:0] fb_history;
 
   // FIRST HOLDING REGISTER
@@ -115,10 +127,13 @@ module swr_eq
 
   // EMIT: WINDOW AND PRODUCTS
   swr_z_t [History-1:0] fir_hist_q;
+  swr_z_t [History-1:0] fir_hist_next;
+  swr_z_t [History-1:0] fir_hist_use_q;
+  logic sos_next;
   window_t window_c;
 
   always_comb begin
-    for (int k = 0; k < History; k++) window_c[k] = emit_ctl.sos ? '0 : fir_hist_q[k];
+    for (int k = 0; k < History; k++) window_c[k] = fir_hist_use_q[k];
     for (int k = 0; k < SWR_LANES; k++) window_c[History+k] = hold_smp[k];
     for (int k = 0; k < Ahead; k++) begin
       window_c[History+SWR_LANES+k] = ahead_ok ? itr_eq_word.smp[k] : '0;
@@ -158,15 +173,30 @@ module swr_eq
     end
   end
 
+  // The history that the next emit reads is also cleared a cycle ahead, from the
+  // start flag of the word that will be held then, so the flag gates no product.
+  assign sos_next = itr_eq_word.ctl.valid ? itr_eq_word.ctl.sos : emit_ctl.sos;
+
+  always_comb begin
+    fir_hist_next = fir_hist_q;
+    if (emit && !emit_ctl.empty) fir_hist_next = hold_smp[SWR_LANES-1-:History];
+    else if (emit && emit_ctl.sos) fir_hist_next = '0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fir_hist_q <= '0;
-    else if (emit && !emit_ctl.empty) fir_hist_q <= hold_smp[SWR_LANES-1-:History];
-    else if (emit && emit_ctl.sos) fir_hist_q <= '0;
+    if (!rst_n) begin
+      fir_hist_q     <= '0;
+      fir_hist_use_q <= '0;
+    end else begin
+      fir_hist_q     <= fir_hist_next;
+      fir_hist_use_q <= sos_next ? '0 : fir_hist_next;
+    end
   end
 
   swr_ctl_t ctl_p;
-  fir_prod_t [SWR_LANES-1:0][SWR_FIR_TAPS-1:0] prod_p;
+  fir_prod_t [SWR_LANES-1:0][SWR_FIR_TAPS-1:0] prod_p;  // look-ahead pairs unused
   window_t window_p;
+  coef_t [Ahead-1:0] coef_ahead_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctl_p <= '0;
@@ -174,21 +204,17 @@ module swr_eq
     else ctl_p.valid <= 1'b0;
   end
 
-  // Products of the look-ahead samples are cleared after the multiply, because
-  // ahead_ok comes from the arriving word and would otherwise gate every input.
+  // The look-ahead samples come with the arriving word, so their products are
+  // formed a stage later from the registered window and taps, and join the sum
+  // in the output stage. The products, window and taps load in every cycle, so
+  // the emit, which also comes from the arriving word, drives no enable. The
+  // next stage reads them only after an emit.
   always_ff @(posedge clk) begin
-    if (emit) begin
-      window_p <= window_c;
-      for (int n = 0; n < SWR_LANES; n++) begin
-        for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-          if (n + 9 - j < History + SWR_LANES) begin
-            prod_p[n][j] <= coef_use_q[j] * window_c[n+9-j];
-          end else if (ahead_ok) begin
-            prod_p[n][j] <= coef_use_q[j] * swr_z_t'(itr_eq_word.smp[n+9-j-History-SWR_LANES]);
-          end else begin
-            prod_p[n][j] <= '0;
-          end
-        end
+    window_p     <= window_c;
+    coef_ahead_p <= coef_use_q[Ahead-1:0];
+    for (int n = 0; n < SWR_LANES; n++) begin
+      for (int j = 0; j < SWR_FIR_TAPS; j++) begin
+        if (!ahead_pair(n, j)) prod_p[n][j] <= coef_use_q[j] * window_c[n+9-j];
       end
     end
   end
@@ -196,6 +222,7 @@ module swr_eq
   // PARTIAL SUMS
   swr_ctl_t ctl_a;
   fir_part_t [SWR_LANES-1:0][2:0] part_a;
+  fir_prod_t [SWR_LANES-1:0][Ahead-1:0] ahead_a;  // look-ahead products by tap
   window_t window_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,11 +235,20 @@ module swr_eq
     if (ctl_p.valid) begin
       window_a <= window_p;
       for (int n = 0; n < SWR_LANES; n++) begin
-        part_a[n][0] <= FirPartW'(prod_p[n][0]) + FirPartW'(prod_p[n][1]) +
-                        FirPartW'(prod_p[n][2]) + FirPartW'(prod_p[n][3]);
+        part_a[n][0] <= FirPartW'(product(
+            prod_p, n, 0
+        )) + FirPartW'(product(
+            prod_p, n, 1
+        )) + FirPartW'(product(
+            prod_p, n, 2
+        )) + FirPartW'(prod_p[n][3]);
         part_a[n][1] <= FirPartW'(prod_p[n][4]) + FirPartW'(prod_p[n][5]) +
                         FirPartW'(prod_p[n][6]) + FirPartW'(prod_p[n][7]);
         part_a[n][2] <= FirPartW'(prod_p[n][8]) + FirPartW'(prod_p[n][9]);
+        for (int j = 0; j < Ahead; j++) begin
+          if (ahead_pair(n, j)) ahead_a[n][j] <= coef_ahead_p[j] * window_p[n+9-j];
+          else ahead_a[n][j] <= '0;
+        end
       end
     end
   end
@@ -232,7 +268,8 @@ module swr_eq
     for (int n = 0; n < SWR_LANES; n++) begin
       logic signed [FirSumW-1:0] sum;
       logic signed [FirSumW-9:0] rounded;
-      sum = FirSumW'(part_a[n][0]) + FirSumW'(part_a[n][1]) + FirSumW'(part_a[n][2]);
+      sum = FirSumW'(part_a[n][0]) + FirSumW'(part_a[n][1]) + FirSumW'(part_a[n][2]) +
+          FirSumW'(ahead_a[n][0]) + FirSumW'(ahead_a[n][1]) + FirSumW'(ahead_a[n][2]);
       rounded = (FirSumW - 8)'((sum + FirSumW'(128)) >>> 8);
       if (ctl_a.empty) y_c[n] = '0;
       else if (rounded > 127) y_c[n] = 8'sd127;
@@ -411,6 +448,10 @@ module swr_eq
   target_t target_x;
   logic [1:0] history_x;
   edge_t [Edges-1:0] edges_x;  // entry e is the transition into bit e-2
+  edge_t [Edges-1:0] edges_rel;
+  logic [Edges-1:0][SWR_LTS_CLASSES-1:0] class_sel_x;  // one-hot class of a present transition
+
+  assign edges_rel = {edge_c, release_ctl.sos ? (2 * $bits(edge_t))'(0) : edge_hist_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctl_x <= '0;
@@ -426,7 +467,10 @@ module swr_eq
       levels_x  <= {level_c, release_ctl.sos ? {-level_t'(256), -level_t'(256)} : level_hist_q};
       target_x  <= target_of(target, release_ctl.bank);
       history_x <= bits[3:2];
-      edges_x   <= {edge_c, release_ctl.sos ? (2 * $bits(edge_t))'(0) : edge_hist_q};
+      edges_x   <= edges_rel;
+      for (int e = 0; e < Edges; e++) begin
+        class_sel_x[e] <= edges_rel[e].present ? SWR_LTS_CLASSES'(1) << edges_rel[e].klass : '0;
+      end
     end
   end
 
@@ -441,24 +485,38 @@ module swr_eq
   // behind the fan-out of the target registers. Index 1 is the upper half.
   part_t [SWR_LANES-1:0][1:0] first_t;
   part_t [SWR_LANES-1:0][1:0] second_t;
-  kernel_t [SWR_LANES-1:0] kernel_t_q;
+  kernel_t [SWR_LANES-1:0][1:0] kernel_t_q;
   logic [1:0] history_t;
   table_t table_x;
-  kernel_t [SWR_LANES-1:0] kernel_c;
+  kernel_t [SWR_LANES-1:0][1:0] kernel_c;
 
   // The bank's table holds the products of the estimates that formed this word's levels.
   assign table_x = table_of(kernel_table, ctl_x.bank);
 
+  // The terms are picked by one-hot classes, registered with the transitions, so
+  // no class is decoded here. A falling term is inverted and its one is added in
+  // the pair sum. The two pair sums are added in the error stage, inside the sum
+  // of the expected sample.
   always_comb begin
     for (int n = 0; n < SWR_LANES; n++) begin
-      kernel_c[n] = '0;
-      for (int j = 0; j < SWR_LTS_TAPS; j++) begin
-        edge_t e;
-        e = edges_x[n+3-j];
-        if (e.present) begin
-          if (e.fall) kernel_c[n] -= KernelW'($signed(table_x[j][e.klass]));
-          else kernel_c[n] += KernelW'($signed(table_x[j][e.klass]));
+      for (int h = 0; h < 2; h++) begin
+        logic [1:0] falls;
+        kernel_c[n][h] = '0;
+        falls = '0;
+        for (int j = 2 * h; j < 2 * h + 2; j++) begin
+          logic [SWR_EQ_KE_W-1:0] term;
+          term = '0;
+          for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+            if (class_sel_x[n+3-j][c]) term = term | table_x[j][c];
+          end
+          if (edges_x[n+3-j].present && edges_x[n+3-j].fall) begin
+            kernel_c[n][h] += ~KernelW'($signed(term));
+            falls = falls + 2'd1;
+          end else begin
+            kernel_c[n][h] += KernelW'($signed(term));
+          end
         end
+        kernel_c[n][h] += KernelW'(falls);
       end
     end
   end
@@ -481,7 +539,7 @@ module swr_eq
         first_t[n][0]  <= signed'({1'b0, target_x[0][TgtLowW-1:0]}) * levels_x[n+1];
         second_t[n][1] <= signed'(target_x[1][SWR_TGT_W-1:TgtLowW]) * levels_x[n];
         second_t[n][0] <= signed'({1'b0, target_x[1][TgtLowW-1:0]}) * levels_x[n];
-        kernel_t_q[n]   <= kernel_c[n];
+        kernel_t_q[n]  <= kernel_c[n];
       end
     end
   end
@@ -496,7 +554,8 @@ module swr_eq
       logic signed [ExpectW-12:0] diff;
       expect_sum = (ExpectW'(level_t_q[n]) <<< 8) + (ExpectW'(first_t[n][1]) <<< TgtLowW) +
           ExpectW'(first_t[n][0]) + (ExpectW'(second_t[n][1]) <<< TgtLowW) +
-          ExpectW'(second_t[n][0]) - (ExpectW'(kernel_t_q[n]) <<< 2);
+          ExpectW'(second_t[n][0]) - (ExpectW'(kernel_t_q[n][0]) <<< 2) -
+          (ExpectW'(kernel_t_q[n][1]) <<< 2);
       expected = (ExpectW - 12)'((expect_sum + ExpectW'(2048)) >>> 12);
       diff = (ExpectW - 11)'(y_t[n]) - (ExpectW - 11)'(expected);
       if (ctl_t.empty) err_c[n] = '0;
@@ -514,13 +573,23 @@ module swr_eq
 
   y_lanes_t fb_y;
 
+  // The gradient products read copies of the error and window, one for each
+  // pair of adapted taps. They are kept apart from the output registers to
+  // split the fan-out of every bit over the tap multipliers.
+  (* keep *) swr_e_t [LmsCopies-1:0][SWR_LANES-1:0] lms_err_q;
+  (* keep *) window_t [LmsCopies-1:0] lms_window_q;
+
+  assign lms_err    = lms_err_q;
+  assign lms_window = lms_window_q;
+
   always_ff @(posedge clk) begin
     if (ctl_t.valid) begin
-      fb_y       <= y_t;
-      fb_ahat    <= ahat_t;
-      fb_err     <= err_c;
-      fb_window  <= window_t_q;
-      fb_history <= history_t;
+      fb_y         <= y_t;
+      fb_ahat      <= ahat_t;
+      fb_err       <= err_c;
+      lms_err_q    <= {LmsCopies{err_c}};
+      lms_window_q <= {LmsCopies{window_t_q}};
+      fb_history   <= history_t;
     end
   end
 
@@ -540,7 +609,8 @@ module swr_eq
       .fb_ctl             (fb_ctl),
       .fb_ahat            (fb_ahat),
       .fb_err             (fb_err),
-      .fb_window          (fb_window),
+      .lms_err            (lms_err),
+      .lms_window         (lms_window),
       .fb_history         (fb_history),
       .state_coef_next    (coef_next),
       .state_target       (target),

@@ -11,7 +11,9 @@ module swr_eq_state
     input swr_ctl_t fb_ctl,
     input logic [SWR_LANES-1:0] fb_ahat,
     input swr_e_t [SWR_LANES-1:0] fb_err,
-    input swr_z_t [SWR_LANES+8:0] fb_window,
+    // copies of the error and window for the gradient products, one per tap pair
+    input swr_e_t [3:0][SWR_LANES-1:0] lms_err,
+    input logic [3:0][SWR_LANES+8:0][SWR_Z_W-1:0] lms_window,
     input logic [1:0] fb_history,
     output logic [SWR_FIR_TAPS-1:0][SWR_FIR_W-1:0] state_coef_next,
     output logic [SWR_BANKS-1:0][SWR_TGT_TAPS-1:0][SWR_TGT_W-1:0] state_target,
@@ -46,6 +48,11 @@ module swr_eq_state
 
   function automatic logic adapted(int tap);
     return tap != MainTap && tap != FixedTap;
+  endfunction
+
+  // copy of the error and window read by each tap: 0 and 1, 2 and 5, 6 and 7, 8 and 9
+  function automatic int copy_of(int tap);
+    return tap < 2 ? 0 : tap < 6 ? 1 : tap < 8 ? 2 : 3;
   endfunction
 
   // LOADS FROM THE BANK
@@ -112,14 +119,22 @@ module swr_eq_state
     end
   end
 
+  // The gradient products load in every cycle, because the half sums read them
+  // only after a used word, and an enable would reach every product register.
   always_ff @(posedge clk) begin
-    if (fb_use) begin
-      for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-        for (int n = 0; n < SWR_LANES; n++) begin
-          if (adapted(j)) lms_g1[j][n] <= fb_err[n] * fb_window[n+9-j];
-          else lms_g1[j][n] <= '0;
+    for (int j = 0; j < SWR_FIR_TAPS; j++) begin
+      for (int n = 0; n < SWR_LANES; n++) begin
+        if (adapted(j)) begin
+          lms_g1[j][n] <= lms_err[copy_of(j)][n] * $signed(lms_window[copy_of(j)][n+9-j]);
+        end else begin
+          lms_g1[j][n] <= '0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fb_use) begin
       for (int i = 0; i < SWR_TGT_TAPS; i++) begin
         for (int n = 0; n < SWR_LANES; n++) begin
           tgt_g1[i][n] <= levels[n+1-i] ? SignedErrW'(fb_err[n]) : -SignedErrW'(fb_err[n]);
