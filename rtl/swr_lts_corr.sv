@@ -16,7 +16,6 @@ module swr_lts_corr
     output swr_lts_sums_t                      corr_int_total_u1
 );
 
-  localparam int unsigned HeW = SWR_LTS_HE_W;
   localparam int unsigned ZW = SWR_LTS_Z_W;
   localparam int unsigned PsumW = SWR_LTS_PSUM_W;
   localparam int unsigned SW = SWR_LTS_S_W;
@@ -25,10 +24,17 @@ module swr_lts_corr
   // Lane l's transition is into error entry l+1, so its kernel spans entries l to l+3.
   // Each lane multiplies by its own copy of the kernel, which carries the sign of
   // its transition, so the gradient stage needs no negation. The kernel taps lie
-  // within +-1152, so their negations fit the same width.
+  // within +-1152, so their negations fit the same width. The errors are split in
+  // halves, whose products are registered apart and added in L4, so each
+  // multiply is short.
+  localparam int unsigned ErrLowW = SWR_LTS_ERR_W / 2;
+  localparam int unsigned HighProdW = SWR_LTS_H_W + SWR_LTS_ERR_W - ErrLowW;
+  localparam int unsigned LowProdW = SWR_LTS_H_W + ErrLowW + 1;
+
   logic valid_l4;
   swr_lts_marker_t mark_l4;
-  logic signed [HeW-1:0] he_l4[SWR_LANES][SWR_LTS_TAPS];
+  logic signed [HighProdW-1:0] he_high_l4[SWR_LANES][SWR_LTS_TAPS];
+  logic signed [LowProdW-1:0] he_low_l4[SWR_LANES][SWR_LTS_TAPS];
   logic [SWR_LANES-1:0] used_l4;
   logic [SWR_LANES-1:0][SWR_LTS_CLASSES-1:0] class_l4;
 
@@ -41,23 +47,73 @@ module swr_lts_corr
   end
 
   always_ff @(posedge clk) begin
+    logic [SWR_LTS_ERR_W-1:0] err;
     if (err_corr_valid_l3) begin
       mark_l4 <= err_corr_mark_l3;
       for (int l = 0; l < SWR_LANES; l++) begin
         used_l4[l]  <= err_corr_edges_l3.used[l] && (err_corr_live_l3[l+:SWR_LTS_TAPS] == '1);
         class_l4[l] <= SWR_LTS_CLASSES'(1) << err_corr_edges_l3.klass[l];
         for (int n = 0; n < SWR_LTS_TAPS; n++) begin
-          he_l4[l][n] <= HeW'($signed(err_corr_tap_l3[l][n])) * HeW'($signed(err_corr_err_l3[l+n]));
+          err = err_corr_err_l3[l+n];
+          he_high_l4[l][n] <= HighProdW'($signed(
+              err_corr_tap_l3[l][n]
+          )) * HighProdW'($signed(
+              err[SWR_LTS_ERR_W-1:ErrLowW]
+          ));
+          he_low_l4[l][n] <= LowProdW'($signed(
+              err_corr_tap_l3[l][n]
+          )) * LowProdW'($signed(
+              {1'b0, err[ErrLowW-1:0]}
+          ));
         end
       end
     end
   end
 
   // L4: GRADIENT OF EACH TRANSITION
+  // The eight products of a lane are reduced to two words and added in halves,
+  // the upper one formed for both carries in and kept apart as in L5.
+  localparam int unsigned GradLowW = ZW / 2;
+  localparam int unsigned GradHighW = ZW - GradLowW;
+
+  typedef logic [ZW-1:0] word_t;
+
+  // Carry-save step: the sum and the shifted carry of three words
+  function automatic logic [1:0][ZW-1:0] reduce(word_t a, word_t b, word_t c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
   logic valid_l5;
   swr_lts_marker_t mark_l5;
   logic signed [ZW-1:0] grad_l5[SWR_LANES];
   logic [SWR_LANES-1:0][SWR_LTS_CLASSES-1:0] class_l5;
+  (* keep *) logic [GradLowW:0] grad_low[SWR_LANES];
+  (* keep *) logic [GradHighW-1:0] grad_high[SWR_LANES][2];
+
+  always_comb begin
+    word_t term[8];
+    logic [1:0][ZW-1:0] first;
+    logic [1:0][ZW-1:0] second;
+    logic [1:0][ZW-1:0] third;
+    logic [1:0][ZW-1:0] fourth;
+    logic [1:0][ZW-1:0] fifth;
+    logic [1:0][ZW-1:0] last;
+    for (int l = 0; l < SWR_LANES; l++) begin
+      for (int n = 0; n < SWR_LTS_TAPS; n++) begin
+        term[2*n]   = ZW'(he_high_l4[l][n]) <<< ErrLowW;
+        term[2*n+1] = ZW'(he_low_l4[l][n]);
+      end
+      first = reduce(term[0], term[1], term[2]);
+      second = reduce(term[3], term[4], term[5]);
+      third = reduce(first[0], first[1], second[0]);
+      fourth = reduce(second[1], term[6], term[7]);
+      fifth = reduce(third[0], third[1], fourth[0]);
+      last = reduce(fifth[0], fifth[1], fourth[1]);
+      grad_low[l] = (GradLowW + 1)'(last[0][GradLowW-1:0]) + (GradLowW + 1)'(last[1][GradLowW-1:0]);
+      grad_high[l][0] = last[0][ZW-1:GradLowW] + last[1][ZW-1:GradLowW];
+      grad_high[l][1] = last[0][ZW-1:GradLowW] + last[1][ZW-1:GradLowW] + GradHighW'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +131,7 @@ module swr_lts_corr
         if (!used_l4[l]) begin
           grad_l5[l] <= '0;
         end else begin
-          grad_l5[l] <= (ZW'(he_l4[l][0]) + ZW'(he_l4[l][1])) + (ZW'(he_l4[l][2]) + ZW'(he_l4[l][3]));
+          grad_l5[l] <= {grad_high[l][grad_low[l][GradLowW]], grad_low[l][GradLowW-1:0]};
         end
       end
     end
@@ -183,11 +239,25 @@ module swr_lts_corr
     end
   end
 
+  // The totals leave scaled by the integrator's gain, 2^(10 - shift), so U1 has
+  // no shifter. The shift in force when a word reaches U1 is followed here from
+  // the load markers that the integrator takes it from.
+  logic [3:0] gain_shift_q;
+  logic [3:0] gain_shift;
+
+  assign gain_shift = (corr_int_marked_u1 && corr_int_mark_u1.load) ?
+      corr_int_mark_u1.shift : gain_shift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gain_shift_q <= '0;
+    else gain_shift_q <= gain_shift;
+  end
+
   always_ff @(posedge clk) begin
     if (valid_l6) begin
       corr_int_mark_u1 <= mark_l6;
       for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-        corr_int_total_u1[c] <= total_d[c];
+        corr_int_total_u1[c] <= (SWR_LTS_D_W'(total_d[c]) <<< 10) >>> gain_shift;
       end
     end
   end

@@ -38,7 +38,11 @@ module swr_lts_err
   localparam int unsigned HW = SWR_LTS_H_W;
 
   // L0: CLASSES AND SHIFTED LEVELS
-  logic signed [SWR_LTS_W:0] shift_d[FirstE:LastE];
+  // A level subtracts the shifts of the transitions into and out of its bit. The
+  // negated shift of a rising transition is formed as the inverted estimate and
+  // a one, so the level needs a single carry chain.
+  logic [VW-1:0] neg_shift_d[FirstE:LastE];
+  logic [LastE:FirstE] neg_one_d;
   logic [LastE:FirstE] edge_d;
   logic [LastE:FirstE] fall_d;
   logic [2:0] span_class[FirstE:LastE];
@@ -64,12 +68,13 @@ module swr_lts_err
       span_class[j] = cls;
       edge_d[j] = lts_err_bits[j] != lts_err_bits[j-1];
       fall_d[j] = !lts_err_bits[j];
+      neg_one_d[j] = edge_d[j] && lts_err_bits[j];
       if (!edge_d[j]) begin
-        shift_d[j] = '0;
+        neg_shift_d[j] = '0;
       end else if (lts_err_bits[j]) begin
-        shift_d[j] = (SWR_LTS_W + 1)'($signed(lts_err_est[cls]));
+        neg_shift_d[j] = ~VW'($signed(lts_err_est[cls]));
       end else begin
-        shift_d[j] = -(SWR_LTS_W + 1)'($signed(lts_err_est[cls]));
+        neg_shift_d[j] = VW'($signed(lts_err_est[cls]));
       end
     end
     for (int l = 0; l < SWR_LANES; l++) begin
@@ -78,7 +83,8 @@ module swr_lts_err
       edges_d.used[l]   = lts_err_evaluate && edge_d[SWR_LANES+l];
     end
     for (int j = FirstE; j <= LastErr; j++) begin
-      level_d[j] = (lts_err_bits[j] ? VW'(256) : -VW'(256)) - VW'(shift_d[j]) - VW'(shift_d[j+1]);
+      level_d[j] = (lts_err_bits[j] ? VW'(256) : -VW'(256)) + neg_shift_d[j] + neg_shift_d[j+1] +
+          VW'(neg_one_d[j]) + VW'(neg_one_d[j+1]);
     end
     h_d[0] = HW'(256) + (HW'($signed(lts_err_kernel[0])) <<< 2);
     h_d[1] = HW'(256) + HW'(lts_err_g1) + (HW'($signed(lts_err_kernel[1])) <<< 2);
@@ -88,8 +94,11 @@ module swr_lts_err
 
   logic valid_l1;
   swr_lts_marker_t mark_l1;
-  swr_lts_tap_t g1_l1;
-  swr_lts_tap_t g2_l1;
+  // copies of the target taps for the error entries 7 to 10, 11 to 14 and 15 to
+  // 17, kept apart to split the fan-out of the products
+  localparam int unsigned TapCopies = 3;
+  (* keep *) swr_lts_tap_t [TapCopies-1:0] g1_l1;
+  (* keep *) swr_lts_tap_t [TapCopies-1:0] g2_l1;
   swr_lts_kernel_t h_l1;
   logic signed [VW-1:0] level_l1[FirstE:LastErr];
   logic [LastE:FirstE] edge_l1;
@@ -110,8 +119,8 @@ module swr_lts_err
   always_ff @(posedge clk) begin
     if (lts_err_valid) begin
       mark_l1  <= lts_err_mark;
-      g1_l1    <= lts_err_g1;
-      g2_l1    <= lts_err_g2;
+      g1_l1    <= {TapCopies{lts_err_g1}};
+      g2_l1    <= {TapCopies{lts_err_g2}};
       h_l1     <= h_d;
       level_l1 <= level_d;
       edge_l1  <= edge_d;
@@ -173,8 +182,8 @@ module swr_lts_err
       kernel_l2 <= kernel_d;
       for (int j = FirstErr; j <= LastErr; j++) begin
         level_l2[j] <= level_l1[j];
-        gv_l2[j][0] <= GvW'(g1_l1) * GvW'(level_l1[j-1]);
-        gv_l2[j][1] <= GvW'(g2_l1) * GvW'(level_l1[j-2]);
+        gv_l2[j][0] <= GvW'($signed(g1_l1[(j-FirstErr)/4])) * GvW'(level_l1[j-1]);
+        gv_l2[j][1] <= GvW'($signed(g2_l1[(j-FirstErr)/4])) * GvW'(level_l1[j-2]);
       end
     end
   end

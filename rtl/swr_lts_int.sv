@@ -19,7 +19,7 @@ module swr_lts_int
 );
 
   localparam int unsigned AccW = SWR_LTS_ACC_W;
-  localparam int unsigned DeltaW = SWR_LTS_S_W + 10;  // a window sum scaled by 1024
+  localparam int unsigned DeltaW = SWR_LTS_D_W;
   localparam int unsigned StepW = DeltaW + 1;
   localparam int unsigned SumW = StepW + 1;
 
@@ -48,7 +48,6 @@ module swr_lts_int
   // D[c] - floor((D[1] + D[5] + p) / 2) is formed as (2 D[c] - D[1] - D[5] + 1 - p) >>> 1,
   // which is one carry-save sum in place of two adds in series.
   logic loop_en;
-  logic [3:0] loop_shift;
   logic step_u1;
   logic load_u1;
   logic signed [DeltaW-1:0] delta_d[SWR_LTS_CLASSES];
@@ -77,7 +76,7 @@ module swr_lts_int
   always_comb begin
     logic signed [SWR_LTS_W:0] run2_sum;
     for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-      delta_d[c] = (DeltaW'($signed(corr_int_total_u1[c])) <<< 10) >>> loop_shift;
+      delta_d[c] = $signed(corr_int_total_u1[c]);
     end
     run2_odd = delta_d[1][0] ^ delta_d[5][0];
     run2_sum = (SWR_LTS_W + 1)'($signed(corr_int_mark_u1.est[1])) +
@@ -94,39 +93,42 @@ module swr_lts_int
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_en    <= 1'b0;
-      loop_shift <= '0;
-      round_up   <= 1'b0;
-      step_u2    <= 1'b0;
-      load_u2    <= 1'b0;
+      loop_en  <= 1'b0;
+      round_up <= 1'b0;
+      step_u2  <= 1'b0;
+      load_u2  <= 1'b0;
     end else begin
       step_u2 <= step_u1;
       load_u2 <= load_u1;
       if (load_u1) begin
-        loop_en    <= corr_int_mark_u1.en;
-        loop_shift <= corr_int_mark_u1.shift;
-        round_up   <= 1'b0;
+        loop_en  <= corr_int_mark_u1.en;
+        round_up <= 1'b0;
       end else if (step_u1 && loop_en && run2_odd) begin
         round_up <= !round_up;
       end
     end
   end
 
-  // The sum is reduced to two words, and its carry chain is cut in four segments
-  // whose upper three are formed for both carries in. The two lowest segments
-  // hold the low AccW bits of the step, the two upper ones its high class. The
-  // segment bounds are bits 0, 13, 25 (AccW + 1) and 35 of the doubled step.
-  localparam int unsigned Seg1 = 13;
-  localparam int unsigned Seg2 = AccW + 1;
-  localparam int unsigned Seg3 = 35;
+  // The sum is reduced to two words, and its carry chain is cut in six segments
+  // of six to eight bits, each above the first formed for both carries in. The
+  // three low segments hold the low AccW bits of the step, the three upper ones
+  // its high class, whose zero and all-ones tests are made on both forms. Bit 0
+  // of the sum is dropped by the halving.
+  localparam int unsigned Seg1 = 9;
+  localparam int unsigned Seg2 = 17;
+  localparam int unsigned Seg3 = AccW + 1;
+  localparam int unsigned Seg4 = 31;
+  localparam int unsigned Seg5 = 38;
 
   logic [SWR_LTS_CLASSES-1:0][AccW-1:0] step_low_d;
   step_high_t [SWR_LTS_CLASSES-1:0] step_high_d;
   // kept apart, or synthesis folds the selects back into one chain
-  (* keep *) logic [Seg1:1] part0[SWR_LTS_CLASSES];  // bit 0 is dropped by the halving
+  (* keep *) logic [Seg1-1:0] part0[SWR_LTS_CLASSES];
   (* keep *) logic [Seg2-Seg1:0] part1[SWR_LTS_CLASSES][2];
   (* keep *) logic [Seg3-Seg2:0] part2[SWR_LTS_CLASSES][2];
-  (* keep *) logic [SumW-Seg3:0] part3[SWR_LTS_CLASSES][2];
+  (* keep *) logic [Seg4-Seg3:0] part3[SWR_LTS_CLASSES][2];
+  (* keep *) logic [Seg5-Seg4:0] part4[SWR_LTS_CLASSES][2];
+  (* keep *) logic [SumW-Seg5:0] part5[SWR_LTS_CLASSES][2];
 
   always_comb begin
     logic [SumW-1:0] doubled;
@@ -134,47 +136,60 @@ module swr_lts_int
     logic [SumW-1:0] second;
     logic [SumW-1:1] sum;
     logic [SumW-1:1] carry;
-    logic [Seg2-Seg1:0] mid;
-    logic [Seg3-Seg2:0] upper;
-    logic [SumW-Seg3:0] top;
-    logic zero2[2];
-    logic ones2[2];
-    logic zero3[2];
-    logic ones3[2];
-    logic high_zero;
-    logic high_ones;
+    logic [4:0] carry_out;  // out of segments 0 to 4
+    logic [1:0] zero3;
+    logic [1:0] ones3;
+    logic [1:0] zero4;
+    logic [1:0] ones4;
+    logic [1:0] zero5;
+    logic [1:0] ones5;
     for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-      // 2 D[c] + ~D[1] + ~D[5] + 2 + (1 - p), with 1 - p in the free low bit. Bit 0
-      // of the sum is dropped by the halving, and the 2 enters as one at bit 1.
+      // 2 D[c] + ~D[1] + ~D[5] + 2 + (1 - p), with 1 - p in the free low bit, and
+      // the 2 entering as one at bit 1
       doubled = (SumW'(delta_d[c]) << 1) | SumW'(!round_up);
       first = ~SumW'(delta_d[1]);
       second = ~SumW'(delta_d[5]);
       sum = doubled[SumW-1:1] ^ first[SumW-1:1] ^ second[SumW-1:1];
-      carry   = (doubled[SumW-2:0] & first[SumW-2:0]) | (doubled[SumW-2:0] & second[SumW-2:0]) |
+      carry = (doubled[SumW-2:0] & first[SumW-2:0]) | (doubled[SumW-2:0] & second[SumW-2:0]) |
           (first[SumW-2:0] & second[SumW-2:0]);
       part0[c] = Seg1'(sum[Seg1-1:1]) + Seg1'(carry[Seg1-1:1]) + Seg1'(1);
       for (int k = 0; k < 2; k++) begin
-        part1[c][k] = (Seg2 - Seg1 + 1)'(sum[Seg2-1:Seg1]) + (Seg2 - Seg1 + 1)'(carry[Seg2-1:Seg1]) +
-            (Seg2 - Seg1 + 1)'(k);
-        part2[c][k] = (Seg3 - Seg2 + 1)'(sum[Seg3-1:Seg2]) + (Seg3 - Seg2 + 1)'(carry[Seg3-1:Seg2]) +
-            (Seg3 - Seg2 + 1)'(k);
-        part3[c][k] = (SumW - Seg3 + 1)'(sum[SumW-1:Seg3]) + (SumW - Seg3 + 1)'(carry[SumW-1:Seg3]) +
-            (SumW - Seg3 + 1)'(k);
-        zero2[k] = part2[c][k][Seg3-Seg2-1:0] == '0;
-        ones2[k] = part2[c][k][Seg3-Seg2-1:0] == '1;
-        zero3[k] = part3[c][k][SumW-Seg3-1:0] == '0;
-        ones3[k] = part3[c][k][SumW-Seg3-1:0] == '1;
+        part1[c][k] = (Seg2 - Seg1 + 1)'(sum[Seg2-1:Seg1]) +
+            (Seg2 - Seg1 + 1)'(carry[Seg2-1:Seg1]) + (Seg2 - Seg1 + 1)'(k);
+        part2[c][k] = (Seg3 - Seg2 + 1)'(sum[Seg3-1:Seg2]) +
+            (Seg3 - Seg2 + 1)'(carry[Seg3-1:Seg2]) + (Seg3 - Seg2 + 1)'(k);
+        part3[c][k] = (Seg4 - Seg3 + 1)'(sum[Seg4-1:Seg3]) +
+            (Seg4 - Seg3 + 1)'(carry[Seg4-1:Seg3]) + (Seg4 - Seg3 + 1)'(k);
+        part4[c][k] = (Seg5 - Seg4 + 1)'(sum[Seg5-1:Seg4]) +
+            (Seg5 - Seg4 + 1)'(carry[Seg5-1:Seg4]) + (Seg5 - Seg4 + 1)'(k);
+        part5[c][k] = (SumW - Seg5 + 1)'(sum[SumW-1:Seg5]) +
+            (SumW - Seg5 + 1)'(carry[SumW-1:Seg5]) + (SumW - Seg5 + 1)'(k);
+        zero3[k] = part3[c][k][Seg4-Seg3-1:0] == '0;
+        ones3[k] = part3[c][k][Seg4-Seg3-1:0] == '1;
+        zero4[k] = part4[c][k][Seg5-Seg4-1:0] == '0;
+        ones4[k] = part4[c][k][Seg5-Seg4-1:0] == '1;
+        zero5[k] = part5[c][k][SumW-Seg5-1:0] == '0;
+        ones5[k] = part5[c][k][SumW-Seg5-1:0] == '1;
       end
-      mid           = part1[c][part0[c][Seg1]];
-      upper         = part2[c][mid[Seg2-Seg1]];
-      top           = part3[c][upper[Seg3-Seg2]];
-      high_zero     = zero2[mid[Seg2-Seg1]] && zero3[upper[Seg3-Seg2]];
-      high_ones     = ones2[mid[Seg2-Seg1]] && ones3[upper[Seg3-Seg2]];
-      step_low_d[c] = {mid[Seg2-Seg1-1:0], part0[c][Seg1-1:1]};
-      if (!loop_en || high_zero) step_high_d[c] = HighZero;
-      else if (high_ones) step_high_d[c] = HighMinusOne;
-      else if (!top[SumW-Seg3-1]) step_high_d[c] = HighAbove;
-      else step_high_d[c] = HighBelow;
+      carry_out[0] = part0[c][Seg1-1];
+      carry_out[1] = part1[c][carry_out[0]][Seg2-Seg1];
+      carry_out[2] = part2[c][carry_out[1]][Seg3-Seg2];
+      carry_out[3] = part3[c][carry_out[2]][Seg4-Seg3];
+      carry_out[4] = part4[c][carry_out[3]][Seg5-Seg4];
+      step_low_d[c] = {
+        part2[c][carry_out[1]][Seg3-Seg2-1:0],
+        part1[c][carry_out[0]][Seg2-Seg1-1:0],
+        part0[c][Seg1-2:0]
+      };
+      if (!loop_en || (zero3[carry_out[2]] && zero4[carry_out[3]] && zero5[carry_out[4]])) begin
+        step_high_d[c] = HighZero;
+      end else if (ones3[carry_out[2]] && ones4[carry_out[3]] && ones5[carry_out[4]]) begin
+        step_high_d[c] = HighMinusOne;
+      end else if (!part5[c][carry_out[4]][SumW-Seg5-1]) begin
+        step_high_d[c] = HighAbove;
+      end else begin
+        step_high_d[c] = HighBelow;
+      end
       if (!loop_en) step_low_d[c] = '0;
     end
   end
@@ -294,5 +309,9 @@ module swr_lts_int
   assign lts_cfg_est.bank   = landed_bank;
   assign lts_cfg_est.est    = report_est;
   assign lts_cfg_snap.est   = snap_est;
+
+  // The totals arrive scaled by the gain shift, so its field is not read here.
+  logic unused_shift;
+  assign unused_shift = ^corr_int_mark_u1.shift;
 
 endmodule

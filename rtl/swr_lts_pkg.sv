@@ -17,10 +17,10 @@ package swr_lts_pkg;
   localparam int unsigned SWR_LTS_X_W = 23;
   localparam int unsigned SWR_LTS_ERR_W = 12;
   localparam int unsigned SWR_LTS_H_W = 12;
-  localparam int unsigned SWR_LTS_HE_W = 23;
   localparam int unsigned SWR_LTS_Z_W = 25;
   localparam int unsigned SWR_LTS_PSUM_W = 28;
   localparam int unsigned SWR_LTS_S_W = 32;
+  localparam int unsigned SWR_LTS_D_W = SWR_LTS_S_W + 10;  // a window sum scaled by 1024
   localparam int unsigned SWR_LTS_ACC_W = 24;
   localparam int unsigned SWR_LTS_ERRS = SWR_LTS_LAST_ERR - SWR_LTS_FIRST_ERR + 1;
 
@@ -29,7 +29,8 @@ package swr_lts_pkg;
   typedef logic [SWR_LTS_TAPS-1:0][SWR_LTS_H_W-1:0] swr_lts_kernel_t;  // tap 0 at bit i-1
   typedef logic [SWR_LTS_TAPS-1:0][SWR_LTS_CLASSES-1:0][SWR_LTS_KE_W-1:0] swr_lts_table_t;
   typedef logic [SWR_LTS_ERRS-1:0][SWR_LTS_ERR_W-1:0] swr_lts_errs_t;  // entry 0 is bit 7 of the span
-  typedef logic [SWR_LTS_CLASSES-1:0][SWR_LTS_S_W-1:0] swr_lts_sums_t;
+  // window sums times 2^(10 - shift), shift being the loop's gain shift
+  typedef logic [SWR_LTS_CLASSES-1:0][SWR_LTS_D_W-1:0] swr_lts_sums_t;
 
   // Markers that travel with a word to the integrator, so loads, window ends and
   // snapshots reach it in stream order.
