@@ -229,7 +229,7 @@ module swr_lts
   // STAGES
   logic                               err_corr_valid_l3;
   swr_lts_marker_t                    err_corr_mark_l3;
-  swr_lts_errs_t                      err_corr_err_l3;
+  swr_lts_errs_t   [SWR_LTS_TAPS-1:0] err_corr_err_l3;
   logic            [SWR_LTS_ERRS-1:0] err_corr_live_l3;
   swr_lts_edges_t                     err_corr_edges_l3;
   swr_lts_kernel_t [   SWR_LANES-1:0] err_corr_tap_l3;

@@ -7,7 +7,7 @@ module swr_lts_corr
     input  logic                               rst_n,
     input  logic                               err_corr_valid_l3,
     input  swr_lts_marker_t                    err_corr_mark_l3,
-    input  swr_lts_errs_t                      err_corr_err_l3,
+    input  swr_lts_errs_t   [SWR_LTS_TAPS-1:0] err_corr_err_l3,
     input  logic            [SWR_LTS_ERRS-1:0] err_corr_live_l3,
     input  swr_lts_edges_t                     err_corr_edges_l3,
     input  swr_lts_kernel_t [   SWR_LANES-1:0] err_corr_tap_l3,
@@ -54,7 +54,7 @@ module swr_lts_corr
         used_l4[l]  <= err_corr_edges_l3.used[l] && (err_corr_live_l3[l+:SWR_LTS_TAPS] == '1);
         class_l4[l] <= SWR_LTS_CLASSES'(1) << err_corr_edges_l3.klass[l];
         for (int n = 0; n < SWR_LTS_TAPS; n++) begin
-          err = err_corr_err_l3[l+n];
+          err = err_corr_err_l3[n][l+n];
           he_high_l4[l][n] <= HighProdW'($signed(
               err_corr_tap_l3[l][n]
           )) * HighProdW'($signed(

@@ -19,7 +19,8 @@ module swr_lts_err
     input  swr_lts_table_t                                           lts_err_table,
     output logic                                                     err_corr_valid_l3,
     output swr_lts_marker_t                                          err_corr_mark_l3,
-    output swr_lts_errs_t                                            err_corr_err_l3,
+    // one copy of the errors for each kernel tap
+    output swr_lts_errs_t   [SWR_LTS_TAPS-1:0]                       err_corr_err_l3,
     output logic            [SWR_LTS_ERRS-1:0]                       err_corr_live_l3,
     output swr_lts_edges_t                                           err_corr_edges_l3,
     // kernel of each lane with the sign of its transition
@@ -31,7 +32,9 @@ module swr_lts_err
   localparam int unsigned LastErr = SWR_LTS_LAST_ERR;
   localparam int unsigned LastE = LastErr + 1;
   localparam int unsigned VW = SWR_LTS_V_W;
-  localparam int unsigned GvW = SWR_LTS_GV_W;
+  localparam int unsigned TapLowW = SWR_TGT_W / 2;
+  localparam int unsigned GvHighW = SWR_TGT_W - TapLowW + VW;
+  localparam int unsigned GvLowW = TapLowW + 1 + VW;
   localparam int unsigned KW = SWR_LTS_K_W;
   localparam int unsigned XW = SWR_LTS_X_W;
   localparam int unsigned ErrW = SWR_LTS_ERR_W;
@@ -46,6 +49,7 @@ module swr_lts_err
   logic [LastE:FirstE] edge_d;
   logic [LastE:FirstE] fall_d;
   logic [2:0] span_class[FirstE:LastE];
+  logic [SWR_LTS_CLASSES-1:0] class_sel_d[FirstE:LastE];  // one-hot class of a transition
   logic signed [VW-1:0] level_d[FirstE:LastErr];
   swr_lts_edges_t edges_d;
   swr_lts_kernel_t h_d;
@@ -69,6 +73,7 @@ module swr_lts_err
       edge_d[j] = lts_err_bits[j] != lts_err_bits[j-1];
       fall_d[j] = !lts_err_bits[j];
       neg_one_d[j] = edge_d[j] && lts_err_bits[j];
+      class_sel_d[j] = edge_d[j] ? SWR_LTS_CLASSES'(1) << cls : '0;
       if (!edge_d[j]) begin
         neg_shift_d[j] = '0;
       end else if (lts_err_bits[j]) begin
@@ -103,7 +108,7 @@ module swr_lts_err
   logic signed [VW-1:0] level_l1[FirstE:LastErr];
   logic [LastE:FirstE] edge_l1;
   logic [LastE:FirstE] fall_l1;
-  logic [2:0] class_l1[FirstE:LastE];
+  logic [SWR_LTS_CLASSES-1:0] class_sel_l1[FirstE:LastE];
   logic [SWR_LTS_ERRS-1:0][SWR_Y_W-1:0] y_l1;
   logic [SWR_LTS_ERRS-1:0] live_l1;
   swr_lts_edges_t edges_l1;
@@ -118,36 +123,40 @@ module swr_lts_err
 
   always_ff @(posedge clk) begin
     if (lts_err_valid) begin
-      mark_l1  <= lts_err_mark;
-      g1_l1    <= {TapCopies{lts_err_g1}};
-      g2_l1    <= {TapCopies{lts_err_g2}};
-      h_l1     <= h_d;
-      level_l1 <= level_d;
-      edge_l1  <= edge_d;
-      fall_l1  <= fall_d;
-      class_l1 <= span_class;
-      y_l1     <= lts_err_y;
-      live_l1  <= lts_err_live;
-      edges_l1 <= edges_d;
+      mark_l1      <= lts_err_mark;
+      g1_l1        <= {TapCopies{lts_err_g1}};
+      g2_l1        <= {TapCopies{lts_err_g2}};
+      h_l1         <= h_d;
+      level_l1     <= level_d;
+      edge_l1      <= edge_d;
+      fall_l1      <= fall_d;
+      class_sel_l1 <= class_sel_d;
+      y_l1         <= lts_err_y;
+      live_l1      <= lts_err_live;
+      edges_l1     <= edges_d;
     end
   end
 
   // L1: TARGET PRODUCTS AND KERNEL TERMS
   // The table holds the kernel corrections times the estimates that classified this
-  // word one cycle earlier, so the kernel terms need no multiply here. A falling
-  // term is inverted and its one is added in the pair sum. The two pair sums are
-  // added in L2, inside the sum of the expected level.
+  // word one cycle earlier, so the kernel terms need no multiply here. The terms
+  // are picked by the one-hot classes of L0, so no class is decoded here. A
+  // falling term is inverted and its one is added in the pair sum. The two pair
+  // sums are added in L2, inside the sum of the expected level.
   logic signed [KW-1:0] kernel_d[FirstErr:LastErr][2];
 
   always_comb begin
     logic signed [KW-1:0] term[SWR_LTS_TAPS];
     logic [SWR_LTS_TAPS-1:0] fall;
+    logic [SWR_LTS_KE_W-1:0] picked;
     for (int j = FirstErr; j <= LastErr; j++) begin
       for (int n = 0; n < SWR_LTS_TAPS; n++) begin
-        term[n] = KW'($signed(lts_err_table[n][class_l1[j+1-n]]));
+        picked = '0;
+        for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
+          if (class_sel_l1[j+1-n][c]) picked = picked | lts_err_table[n][c];
+        end
         fall[n] = edge_l1[j+1-n] && fall_l1[j+1-n];
-        if (!edge_l1[j+1-n]) term[n] = '0;
-        else if (fall_l1[j+1-n]) term[n] = ~term[n];
+        term[n] = fall[n] ? ~KW'($signed(picked)) : KW'($signed(picked));
       end
       kernel_d[j][0] = term[0] + term[1] + KW'(fall[0]) + KW'(fall[1]);
       kernel_d[j][1] = term[2] + term[3] + KW'(fall[2]) + KW'(fall[3]);
@@ -158,7 +167,9 @@ module swr_lts_err
   swr_lts_marker_t mark_l2;
   swr_lts_kernel_t h_l2;
   logic signed [VW-1:0] level_l2[FirstErr:LastErr];
-  logic signed [GvW-1:0] gv_l2[FirstErr:LastErr][2];
+  // target products by tap, the upper half of the tap apart from the lower one
+  logic signed [GvHighW-1:0] gv_high_l2[FirstErr:LastErr][2];
+  logic signed [GvLowW-1:0] gv_low_l2[FirstErr:LastErr][2];
   logic signed [KW-1:0] kernel_l2[FirstErr:LastErr][2];
   logic [SWR_LTS_ERRS-1:0][SWR_Y_W-1:0] y_l2;
   logic [SWR_LTS_ERRS-1:0] live_l2;
@@ -173,6 +184,7 @@ module swr_lts_err
   end
 
   always_ff @(posedge clk) begin
+    logic [SWR_TGT_W-1:0] tap;
     if (valid_l1) begin
       mark_l2   <= mark_l1;
       h_l2      <= h_l1;
@@ -182,8 +194,13 @@ module swr_lts_err
       kernel_l2 <= kernel_d;
       for (int j = FirstErr; j <= LastErr; j++) begin
         level_l2[j] <= level_l1[j];
-        gv_l2[j][0] <= GvW'($signed(g1_l1[(j-FirstErr)/4])) * GvW'(level_l1[j-1]);
-        gv_l2[j][1] <= GvW'($signed(g2_l1[(j-FirstErr)/4])) * GvW'(level_l1[j-2]);
+        for (int t = 0; t < 2; t++) begin
+          tap = (t == 0) ? g1_l1[(j-FirstErr)/4] : g2_l1[(j-FirstErr)/4];
+          gv_high_l2[j][t] <= GvHighW'($signed(
+              tap[SWR_TGT_W-1:TapLowW]
+          )) * GvHighW'(level_l1[j-1-t]);
+          gv_low_l2[j][t] <= GvLowW'($signed({1'b0, tap[TapLowW-1:0]})) * GvLowW'(level_l1[j-1-t]);
+        end
       end
     end
   end
@@ -197,8 +214,13 @@ module swr_lts_err
     end
   end
 
+  // The errors are copied for each kernel tap, and the copies are kept apart to
+  // split their fan-out over the products of the next stage.
+  (* keep *) swr_lts_errs_t [SWR_LTS_TAPS-1:0] err_copy_l3;
+
   always_ff @(posedge clk) begin
     logic signed [XW-1:0] expected;
+    logic [ErrW-1:0] err;
     if (valid_l2) begin
       err_corr_mark_l3 <= mark_l2;
       for (int l = 0; l < SWR_LANES; l++) begin
@@ -209,13 +231,17 @@ module swr_lts_err
       err_corr_live_l3  <= live_l2;
       err_corr_edges_l3 <= edges_l2;
       for (int j = FirstErr; j <= LastErr; j++) begin
-        expected = (XW'(level_l2[j]) <<< 8) + XW'(gv_l2[j][0]) + XW'(gv_l2[j][1]) -
+        expected = (XW'(level_l2[j]) <<< 8) + (XW'(gv_high_l2[j][0]) <<< TapLowW) +
+            XW'(gv_low_l2[j][0]) + (XW'(gv_high_l2[j][1]) <<< TapLowW) + XW'(gv_low_l2[j][1]) -
             (XW'(kernel_l2[j][0]) <<< 2) - (XW'(kernel_l2[j][1]) <<< 2);
-        err_corr_err_l3[j-FirstErr] <= (ErrW'($signed(
-            y_l2[j-FirstErr]
-        )) <<< 2) - ErrW'((expected + XW'(512)) >>> 10);
+        err = (ErrW'($signed(y_l2[j-FirstErr])) <<< 2) - ErrW'((expected + XW'(512)) >>> 10);
+        for (int n = 0; n < SWR_LTS_TAPS; n++) begin
+          err_copy_l3[n][j-FirstErr] <= err;
+        end
       end
     end
   end
+
+  assign err_corr_err_l3 = err_copy_l3;
 
 endmodule

@@ -11,7 +11,6 @@ package swr_lts_pkg;
 
   // WIDTHS
   localparam int unsigned SWR_LTS_V_W = 11;
-  localparam int unsigned SWR_LTS_GV_W = 21;
   localparam int unsigned SWR_LTS_KE_W = 14;  // kernel correction times an estimate
   localparam int unsigned SWR_LTS_K_W = 16;
   localparam int unsigned SWR_LTS_X_W = 23;
