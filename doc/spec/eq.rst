@@ -146,7 +146,10 @@ from the history. Then
 which is ``y_n = sum of F_j * z_(3-j)``. Tap 0 takes the newest sample and tap 3
 the lane's own. The products are registered at the end of E. Each lane's ten
 products are added as tap groups 0-3, 4-7 and 8-9, registered at the end of E+1,
-and ``y`` is registered at the end of E+2. A control-only word has ``y = 0``.
+and ``y`` is registered at the end of E+2. The six products of a look-ahead
+sample (lanes 5 to 7 with taps 0 to 2) are the exception. They are formed in E+1
+from the registered window and taps, because the look-ahead arrives with the
+next word, and are added in E+2. A control-only word has ``y = 0``.
 
 Tentative decisions
 -------------------

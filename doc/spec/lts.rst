@@ -323,19 +323,21 @@ own:
    * - 0
      - classes and shifted levels of the three words in the history
    * - 1
-     - target products ``g1 v`` and ``g2 v`` and the kernel terms ``K`` for
-       eleven bits
+     - target products ``g1 v`` and ``g2 v``, each tap split in halves, and the
+       kernel terms ``K`` for eleven bits as two pair sums
    * - 2
-     - corrected errors
+     - corrected errors, one copy for each kernel tap, and each lane's kernel
+       with the sign of its transition
    * - 3
      - kernel products ``h[n] err`` for the eight transitions of the evaluated
-       word
+       word, each error split in halves
    * - 4
      - gradient of each transition, zero when it is not used
    * - 5
      - partial sums per class over lanes 0 to 3 and 4 to 7
    * - 6
-     - window sums, and the marker of a window end or load passes on
+     - window sums scaled by ``1024 / 2^SHIFT``, and the marker of a window end
+       or load passes on
    * - 7, 8
      - step of each class, then the accumulators
 
@@ -355,12 +357,22 @@ leaves a single add in the recursion, and back-to-back window ends need no
 bypass. The reported estimates are held in their own register, because a load of
 the next bank changes the accumulators before that bank reports.
 
+Stage 6 scales the window sums by the ``SHIFT`` that will be in force when the
+word reaches stage 7. It follows that value from the load markers, as the
+integrator does. The step is registered as its low 24 bits and a class of the
+bits above them (zero, minus one, above, below). With the accumulator in its
+range, the class decides whether the update saturates, so stage 8 adds 24 bits
+only.
+
+The sums of stages 4 to 8 are reduced to two words and added in halves or
+segments of up to 16 bits, each upper part formed for both carries in. The
+parts are kept nets, because synthesis otherwise folds the selects back into
+one long carry chain and then misses the clock with ideal clocks.
+
 We synthesized the loop alone at the slow corner (``make synth`` with
-``SYNTH_TOP=swr_lts``): 44,730 cells, 6,329 um2 and 5,595 registers. The
-layout estimate meets the 2,083 ps clock with 10 ps to spare. With ideal clocks
-the class partial sums of stage 5 miss it by 65 ps and the window sums of
-stage 6 by about 50 ps. Both need a stage of their own, which would move every
-update one cycle later.
+``SYNTH_TOP=swr_lts``): 53,286 cells, 7,484 um2 and 7,145 registers. The
+layout estimate meets the 2,083 ps clock with 129 ps to spare, and with ideal
+clocks the worst endpoint (the target products of stage 1) has 31 ps.
 
 The DDNP unit keeps the central difference for the shift part of its means.
 The kernel correction changes a mean by at most 0.04 target units at 0.15 T,
