@@ -88,15 +88,17 @@ module swr_lts
   end
 
   // ESTIMATES AND TARGET IN USE
-  logic         [SWR_BANK_W-1:0] use_bank;
-  est_t                          use_est;
-  tap_t                          use_g1;
-  tap_t                          use_g2;
-  est_t                          load_est;
-  logic                          load_en;
-  logic         [           3:0] load_shift;
-  kernel_code_t                  load_kernel;
-  kernel_code_t                  use_kernel;
+  logic         [     SWR_BANK_W-1:0] use_bank;
+  est_t                               use_est;
+  tap_t                               use_g1;
+  tap_t                               use_g2;
+  est_t                               load_est;
+  logic                               load_en;
+  logic         [                3:0] load_shift;
+  kernel_code_t                       load_kernel;
+  kernel_code_t                       use_kernel;
+  // a copy of the kernel for each class of the table, kept apart to split its fan-out
+  (* keep *)kernel_code_t [SWR_LTS_CLASSES-1:0] table_kernel;
 
   always_comb begin
     case (dec_bank)
@@ -131,8 +133,9 @@ module swr_lts
 
   always_ff @(posedge clk) begin
     if (dec_load) begin
-      use_est    <= load_est;
-      use_kernel <= load_kernel;
+      use_est      <= load_est;
+      use_kernel   <= load_kernel;
+      table_kernel <= {SWR_LTS_CLASSES{load_kernel}};
     end else if (landing_u2 && bank_u2 == use_bank) begin
       use_est <= next_est;
     end
@@ -193,7 +196,8 @@ module swr_lts
   always_ff @(posedge clk) begin
     for (int n = 0; n < SWR_LTS_TAPS; n++) begin
       for (int c = 0; c < SWR_LTS_CLASSES; c++) begin
-        table_q[n][c] <= SWR_LTS_KE_W'($signed(use_kernel[n])) * SWR_LTS_KE_W'($signed(use_est[c]));
+        table_q[n][c] <= SWR_LTS_KE_W'($signed(table_kernel[c][n])) *
+            SWR_LTS_KE_W'($signed(use_est[c]));
       end
     end
   end

@@ -137,9 +137,9 @@ module swr_lts_err
   logic valid_l1;
   swr_lts_marker_t mark_l1;
   // The target taps are held as radix-4 digits, so the products need no encoding.
-  // There is a copy for the error entries 7 to 10, 11 to 14 and 15 to 17, kept
-  // apart to split the fan-out of the digits.
-  localparam int unsigned TapCopies = 3;
+  // Each error entry has its own copy, kept apart to split the fan-out of the
+  // digits.
+  localparam int unsigned TapCopies = SWR_LTS_ERRS;
   (* keep *) digits_t [TapCopies-1:0] g1_l1;
   (* keep *) digits_t [TapCopies-1:0] g2_l1;
   swr_lts_kernel_t h_l1;
@@ -230,8 +230,8 @@ module swr_lts_err
       kernel_l2 <= kernel_d;
       for (int j = FirstErr; j <= LastErr; j++) begin
         level_l2[j] <= level_l1[j];
-        gv_l2[j][0] <= digit_product(g1_l1[(j-FirstErr)/4], level_l1[j-1]);
-        gv_l2[j][1] <= digit_product(g2_l1[(j-FirstErr)/4], level_l1[j-2]);
+        gv_l2[j][0] <= digit_product(g1_l1[j-FirstErr], level_l1[j-1]);
+        gv_l2[j][1] <= digit_product(g2_l1[j-FirstErr], level_l1[j-2]);
       end
     end
   end
