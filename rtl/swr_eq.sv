@@ -30,7 +30,6 @@ module swr_eq
   localparam int unsigned KernelW = SWR_EQ_KE_W + 2;
   localparam int unsigned Edges = SWR_LANES + 3;  // transitions into bits -2 to 8 of a word
   localparam int unsigned LmsCopies = 4;  // one per pair of adapted taps
-  localparam int unsigned Digits = SWR_FIR_W / 2;  // radix-4 digits of a tap
 
   typedef logic signed [SWR_FIR_W-1:0] coef_t;
   typedef logic signed [SWR_TGT_W-1:0] tgt_t;
@@ -65,44 +64,6 @@ module swr_eq
     return ahead_pair(n, j) ? '0 : all[n][j];
   endfunction
 
-  // A radix-4 digit of a tap, -2 to 2, as its sign and magnitude
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
-
-  function automatic digits_t digits_of(coef_t coef);
-    digits_t digits;
-    logic [SWR_FIR_W:0] bits;
-    bits = {coef, 1'b0};
-    for (int k = 0; k < Digits; k++) begin
-      digits[k].one = bits[2*k+1] ^ bits[2*k];
-      digits[k].two = (bits[2*k+2] && !bits[2*k+1] && !bits[2*k]) ||
-          (!bits[2*k+2] && bits[2*k+1] && bits[2*k]);
-      digits[k].neg = bits[2*k+2] && !(bits[2*k+1] && bits[2*k]);
-    end
-    return digits;
-  endfunction
-
-  // The product of a tap, given by its digits, and a sample. A negative row is
-  // inverted and its one added at the row's own weight.
-  function automatic fir_prod_t digit_product(digits_t digits, swr_z_t sample);
-    fir_prod_t sum;
-    fir_prod_t row;
-    sum = '0;
-    for (int k = 0; k < Digits; k++) begin
-      if (digits[k].two) row = FirProdW'(sample) <<< 1;
-      else if (digits[k].one) row = FirProdW'(sample);
-      else row = '0;
-      if (digits[k].neg) sum += (~row <<< (2 * k)) + (FirProdW'(1) <<< (2 * k));
-      else sum += row <<< (2 * k);
-    end
-    return sum;
-  endfunction
-
   // Tag 3 names no bank, and the case keeps every read inside the arrays.
   function automatic target_t target_of(target_t [SWR_BANKS-1:0] all, logic [SWR_BANK_W-1:0] tag);
     case (tag)
@@ -132,7 +93,6 @@ module swr_eq
   // ADAPTED STATE
   coef_t [SWR_FIR_TAPS-1:0] coef_next;
   coef_t [SWR_FIR_TAPS-1:0] coef_use_q;
-  digits_t [SWR_FIR_TAPS-1:0] digits_use_q;  // the same taps as radix-4 digits
   target_t [SWR_BANKS-1:0] target;
   estimates_t [SWR_BANKS-1:0] estimate_next;
   table_t [SWR_BANKS-1:0] kernel_table;
@@ -203,14 +163,12 @@ module swr_eq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_fir_q   <= '0;
-      coef_use_q   <= '0;
-      digits_use_q <= '0;
+      load_fir_q <= '0;
+      coef_use_q <= '0;
     end else begin
       load_fir_q <= load_fir_next;
       for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-        coef_use_q[j]   <= bank_load_next ? coef_t'(load_fir_next[j]) : coef_next[j];
-        digits_use_q[j] <= digits_of(bank_load_next ? coef_t'(load_fir_next[j]) : coef_next[j]);
+        coef_use_q[j] <= bank_load_next ? coef_t'(load_fir_next[j]) : coef_next[j];
       end
     end
   end
@@ -256,7 +214,7 @@ module swr_eq
     coef_ahead_p <= coef_use_q[Ahead-1:0];
     for (int n = 0; n < SWR_LANES; n++) begin
       for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-        if (!ahead_pair(n, j)) prod_p[n][j] <= digit_product(digits_use_q[j], window_c[n+9-j]);
+        if (!ahead_pair(n, j)) prod_p[n][j] <= coef_use_q[j] * window_c[n+9-j];
       end
     end
   end

@@ -32,46 +32,9 @@ module swr_lts_err
   localparam int unsigned LastErr = SWR_LTS_LAST_ERR;
   localparam int unsigned LastE = LastErr + 1;
   localparam int unsigned VW = SWR_LTS_V_W;
-  localparam int unsigned GvW = SWR_TGT_W + VW;
-  localparam int unsigned Digits = SWR_TGT_W / 2;  // radix-4 digits of a target tap
-
-  // A radix-4 digit of a target tap, -2 to 2, as its sign and magnitude
-  typedef struct packed {
-    logic neg;
-    logic one;
-    logic two;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
-
-  function automatic digits_t digits_of(swr_lts_tap_t tap);
-    digits_t digits;
-    logic [SWR_TGT_W:0] bits;
-    bits = {tap, 1'b0};
-    for (int k = 0; k < Digits; k++) begin
-      digits[k].one = bits[2*k+1] ^ bits[2*k];
-      digits[k].two = (bits[2*k+2] && !bits[2*k+1] && !bits[2*k]) ||
-          (!bits[2*k+2] && bits[2*k+1] && bits[2*k]);
-      digits[k].neg = bits[2*k+2] && !(bits[2*k+1] && bits[2*k]);
-    end
-    return digits;
-  endfunction
-
-  // The product of a tap, given by its digits, and a level. A negative row is
-  // inverted and its one added at the row's own weight.
-  function automatic logic [GvW-1:0] digit_product(digits_t digits, logic signed [VW-1:0] level);
-    logic [GvW-1:0] sum;
-    logic [GvW-1:0] row;
-    sum = '0;
-    for (int k = 0; k < Digits; k++) begin
-      if (digits[k].two) row = GvW'(level) <<< 1;
-      else if (digits[k].one) row = GvW'(level);
-      else row = '0;
-      if (digits[k].neg) sum += (~row << (2 * k)) + (GvW'(1) << (2 * k));
-      else sum += row << (2 * k);
-    end
-    return sum;
-  endfunction
+  localparam int unsigned TapLowW = SWR_TGT_W / 2;
+  localparam int unsigned GvHighW = SWR_TGT_W - TapLowW + VW;
+  localparam int unsigned GvLowW = TapLowW + 1 + VW;
   localparam int unsigned KW = SWR_LTS_K_W;
   localparam int unsigned XW = SWR_LTS_X_W;
   localparam int unsigned ErrW = SWR_LTS_ERR_W;
@@ -136,12 +99,11 @@ module swr_lts_err
 
   logic valid_l1;
   swr_lts_marker_t mark_l1;
-  // The target taps are held as radix-4 digits, so the products need no encoding.
-  // Each error entry has its own copy, kept apart to split the fan-out of the
-  // digits.
+  // a copy of the target taps for each error entry, kept apart to split the
+  // fan-out of the products
   localparam int unsigned TapCopies = SWR_LTS_ERRS;
-  (* keep *) digits_t [TapCopies-1:0] g1_l1;
-  (* keep *) digits_t [TapCopies-1:0] g2_l1;
+  (* keep *) swr_lts_tap_t [TapCopies-1:0] g1_l1;
+  (* keep *) swr_lts_tap_t [TapCopies-1:0] g2_l1;
   swr_lts_kernel_t h_l1;
   logic signed [VW-1:0] level_l1[FirstE:LastErr];
   logic [LastE:FirstE] edge_l1;
@@ -162,8 +124,8 @@ module swr_lts_err
   always_ff @(posedge clk) begin
     if (lts_err_valid) begin
       mark_l1      <= lts_err_mark;
-      g1_l1        <= {TapCopies{digits_of(lts_err_g1)}};
-      g2_l1        <= {TapCopies{digits_of(lts_err_g2)}};
+      g1_l1        <= {TapCopies{lts_err_g1}};
+      g2_l1        <= {TapCopies{lts_err_g2}};
       h_l1         <= h_d;
       level_l1     <= level_d;
       edge_l1      <= edge_d;
@@ -205,8 +167,9 @@ module swr_lts_err
   swr_lts_marker_t mark_l2;
   swr_lts_kernel_t h_l2;
   logic signed [VW-1:0] level_l2[FirstErr:LastErr];
-  // target products g1 v and g2 v
-  logic signed [GvW-1:0] gv_l2[FirstErr:LastErr][2];
+  // target products by tap, the upper half of the tap apart from the lower one
+  logic signed [GvHighW-1:0] gv_high_l2[FirstErr:LastErr][2];
+  logic signed [GvLowW-1:0] gv_low_l2[FirstErr:LastErr][2];
   logic signed [KW-1:0] kernel_l2[FirstErr:LastErr][2];
   logic [SWR_LTS_ERRS-1:0][SWR_Y_W-1:0] y_l2;
   logic [SWR_LTS_ERRS-1:0] live_l2;
@@ -221,6 +184,7 @@ module swr_lts_err
   end
 
   always_ff @(posedge clk) begin
+    logic [SWR_TGT_W-1:0] tap;
     if (valid_l1) begin
       mark_l2   <= mark_l1;
       h_l2      <= h_l1;
@@ -230,8 +194,13 @@ module swr_lts_err
       kernel_l2 <= kernel_d;
       for (int j = FirstErr; j <= LastErr; j++) begin
         level_l2[j] <= level_l1[j];
-        gv_l2[j][0] <= digit_product(g1_l1[j-FirstErr], level_l1[j-1]);
-        gv_l2[j][1] <= digit_product(g2_l1[j-FirstErr], level_l1[j-2]);
+        for (int t = 0; t < 2; t++) begin
+          tap = (t == 0) ? g1_l1[j-FirstErr] : g2_l1[j-FirstErr];
+          gv_high_l2[j][t] <= GvHighW'($signed(
+              tap[SWR_TGT_W-1:TapLowW]
+          )) * GvHighW'(level_l1[j-1-t]);
+          gv_low_l2[j][t] <= GvLowW'($signed({1'b0, tap[TapLowW-1:0]})) * GvLowW'(level_l1[j-1-t]);
+        end
       end
     end
   end
@@ -262,7 +231,8 @@ module swr_lts_err
       err_corr_live_l3  <= live_l2;
       err_corr_edges_l3 <= edges_l2;
       for (int j = FirstErr; j <= LastErr; j++) begin
-        expected = (XW'(level_l2[j]) <<< 8) + XW'(gv_l2[j][0]) + XW'(gv_l2[j][1]) -
+        expected = (XW'(level_l2[j]) <<< 8) + (XW'(gv_high_l2[j][0]) <<< TapLowW) +
+            XW'(gv_low_l2[j][0]) + (XW'(gv_high_l2[j][1]) <<< TapLowW) + XW'(gv_low_l2[j][1]) -
             (XW'(kernel_l2[j][0]) <<< 2) - (XW'(kernel_l2[j][1]) <<< 2);
         err = (ErrW'($signed(y_l2[j-FirstErr])) <<< 2) - ErrW'((expected + XW'(512)) >>> 10);
         for (int n = 0; n < SWR_LTS_TAPS; n++) begin

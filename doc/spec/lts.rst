@@ -323,8 +323,8 @@ own:
    * - 0
      - classes and shifted levels of the three words in the history
    * - 1
-     - target products ``g1 v`` and ``g2 v`` from the taps' radix-4 digits,
-       and the kernel terms ``K`` for eleven bits as two pair sums
+     - target products ``g1 v`` and ``g2 v``, each tap split in halves, and the
+       kernel terms ``K`` for eleven bits as two pair sums
    * - 2
      - corrected errors, one copy for each kernel tap, and each lane's kernel
        with the sign of its transition
