@@ -370,9 +370,12 @@ parts are kept nets, because synthesis otherwise folds the selects back into
 one long carry chain and then misses the clock with ideal clocks.
 
 We synthesized the loop alone at the slow corner (``make synth`` with
-``SYNTH_TOP=swr_lts``): 53,286 cells, 7,484 um2 and 7,145 registers. The
-layout estimate meets the 2,083 ps clock with 129 ps to spare, and with ideal
-clocks the worst endpoint (the target products of stage 1) has 31 ps.
+``SYNTH_TOP=swr_lts``): 55,276 cells, 7,694 um2 and 7,497 registers. The
+layout estimate meets the 2,083 ps clock with 70 ps to spare. With ideal
+clocks the levels of stage 0 miss it by 56 ps, on the path from the decision
+port, which the unit run drives at 30 % of the period. Every other endpoint
+group has 156 ps or more. In the whole design (``make synth``) the loop's worst
+endpoint has 117 ps.
 
 The DDNP unit keeps the central difference for the shift part of its means.
 The kernel correction changes a mean by at most 0.04 target units at 0.15 T,
