@@ -2,8 +2,10 @@
 
 import configparser
 import json
+import os
 import re
 import shutil
+import signal
 import subprocess
 from pathlib import Path
 
@@ -11,6 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 
 RESET_FLOPS = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
 PLAIN_FLOPS = {"$dff", "$dffe"}
+SYNC_FLOPS = PLAIN_FLOPS | {"$sdff", "$sdffe", "$sdffce"}
 REFERENCE = re.compile(r"^[A-Za-z_][\w.\[\]]*$")
 
 
@@ -135,7 +138,8 @@ def state_of(module, prefix, free):
 
 
 # HARNESS
-def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gate=True):
+def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gate=True,
+            assume_state=True):
     lines = ["// Miter of the original and the mutated copy, written by mutants/proofs/miter.py.",
              "module swr_miter"] + [f"  import {p}::*;" for p in packages] + ["("]
     declared = ["    input logic clk", "    input logic rst_n"]
@@ -151,7 +155,9 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gat
     lines.append(",\n".join(declared))
     lines.append(");")
     lines += [f"  {item}" for item in locals_]
-    lines += ["", "  logic first_q = 1'b1;", "", "  always_ff @(posedge clk) first_q <= 1'b0;", ""]
+    lines += ["", "  logic first_q = 1'b1;", "  logic rst_n_both;", "",
+              "  always_ff @(posedge clk) first_q <= 1'b0;", "",
+              "  assign rst_n_both = rst_n && !first_q;", ""]
 
     for label, params in pairs:
         copies = [("gold", top)] + ([("gate", f"{top}_mutant")] if gate else [])
@@ -161,8 +167,10 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gat
                           for p, d in ports if d == "output"]
             connections = []
             for port, direction in ports:
-                if port in ("clk", "rst_n"):
-                    connections.append(f"      .{port}({port})")
+                if port == "clk":
+                    connections.append("      .clk(clk)")
+                elif port == "rst_n":
+                    connections.append("      .rst_n(rst_n_both)")
                 elif direction == "input":
                     connections.append(f"      .{port}({label}_{port})")
                 else:
@@ -172,8 +180,10 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gat
                       "  );", ""]
 
     if gate:
-        lines += ["  always_comb begin", "    if (first_q) begin", "      assume (!rst_n);"]
+        lines += ["  always_comb begin", "    if (first_q) begin"]
         for label, _ in pairs:
+            if not assume_state:
+                break
             registers, words = state[label]
             for name, plain in registers:
                 if plain:
@@ -186,16 +196,55 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gat
             for port, direction in ports:
                 if direction == "output":
                     lines.append(f"    assert (gold_{label}_{port} == gate_{label}_{port});")
-            for name, _ in registers:
-                lines.append(f"    assert (gold_{label}.{name} == gate_{label}.{name});")
-            for name in words:
-                lines.append(f"    assert (gold_{label}.{name} == gate_{label}.{name});")
+            for name in [n for n, _ in registers] + words:
+                if assume_state:
+                    lines.append(f"    assert (gold_{label}.{name} == gate_{label}.{name});")
             for invariant in invariants:
                 lines.append("    " + invariant.replace("gold.", f"gold_{label}.")
                              .replace("gate.", f"gate_{label}."))
         lines.append("  end")
     lines += ["", "endmodule", ""]
     return "\n".join(lines)
+
+
+# SHARED START
+def share_start(text):
+    """In the first cycle every register of the copy without a reset shows the original's value.
+
+    Returns the edited RTLIL and the number of such registers left with a start of their own.
+    """
+    wires = set(re.findall(r"^\s*wire .*?(\\\S+)$", text, re.M))
+    out, block, own, count = [], None, 0, 0
+    for line in text.splitlines():
+        if block is None:
+            found = re.match(r"\s*cell (\$\w+) ", line)
+            if found and found.group(1) in SYNC_FLOPS:
+                block = [line]
+            else:
+                out.append(line)
+            continue
+        block.append(line)
+        if line.strip() != "end":
+            continue
+        q = next((b for b in block if b.strip().startswith("connect \\Q ")), None)
+        signal = q.strip()[len("connect \\Q "):] if q else ""
+        found = re.fullmatch(r"\\(gate_\S+)( \[[\d:]+\])?", signal)
+        width = next((int(b.split()[-1]) for b in block
+                      if b.strip().startswith("parameter \\WIDTH ")), None)
+        gold = "\\gold_" + found.group(1)[len("gate_"):] if found else None
+        if found and gold in wires and width:
+            count += 1
+            own_q = f"$shared${count}"
+            out.append(f"  wire width {width} {own_q}")
+            out += [b.replace(q, q.replace(signal, own_q)) if b is q else b for b in block]
+            out += [f"  cell $mux $shared_mux${count}", f"    parameter \\WIDTH {width}",
+                    f"    connect \\A {own_q}", f"    connect \\B {gold}{found.group(2) or ''}",
+                    "    connect \\S \\first_q", f"    connect \\Y {signal}", "  end"]
+        else:
+            out += block
+            own += 1 if "gate_" in signal else 0
+        block = None
+    return "\n".join(out) + "\n", own
 
 
 def run(name, job_path, row, mutate, build):
@@ -251,28 +300,48 @@ def run(name, job_path, row, mutate, build):
         state[label] = (registers, words)
         skipped += missed
 
+    # Structural provers take the shared start as logic, induction takes it as an assumption.
+    structural = engine.startswith("abc")
     miter = build / "swr_miter.sv"
-    miter.write_text(harness(top, packages, locals_, pairs, ports, widths, state, invariants))
+    miter.write_text(harness(top, packages, locals_, pairs, ports, widths, state, invariants,
+                             assume_state=not structural))
     sources = gold_sources + gate_files + [miter]
+    read = f"read_slang --top swr_miter {' '.join(s.name for s in sources)}"
+    own = 0
+    if structural:
+        plain = build / "swr_miter.il"
+        paths = " ".join(str(s) for s in sources)
+        done = subprocess.run(["yosys", "-q", "-p", f"read_slang --top swr_miter {paths}; "
+                               f"prep -top swr_miter; write_rtlil {plain.name}"],
+                              cwd=build, capture_output=True, text=True)
+        if done.returncode != 0:
+            raise JobError("miter elaboration failed:\n" + (done.stderr or done.stdout)[-2000:])
+        shared, own = share_start(plain.read_text())
+        sources = [build / "swr_miter_shared.il"]
+        sources[0].write_text(shared)
+        read = f"read_rtlil {sources[0].name}"
     sby = build / f"{name}.sby"
     sby.write_text("\n".join([
-        "[options]", "mode prove", f"depth {depth}", "",
+        "[options]", "mode prove", f"depth {depth}", f"timeout {timeout}", "",
         "[engines]", engine, "",
-        "[script]",
-        "read_slang --top swr_miter " + " ".join(s.name for s in sources),
-        "prep -top swr_miter", "",
+        "[script]", read, "prep -top swr_miter", "",
         "[files]", *[str(s) for s in sources], ""]))
     try:
-        done = subprocess.run(["sby", "-f", sby.name], cwd=build, capture_output=True, text=True,
-                              timeout=timeout)
+        proc = subprocess.Popen(["sby", "-f", sby.name], cwd=build, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        stdout, _ = proc.communicate(timeout=timeout + 120)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGTERM)
+        proc.communicate()
         return False, f"sby ran past {timeout} s"
-    status = re.findall(r"DONE \((\w+), rc=(\d+)\)", done.stdout)
+    status = re.findall(r"DONE \((\w+), rc=(\d+)\)", stdout)
     counts = sum(len(r) for r, _ in state.values()) + sum(len(w) for _, w in state.values())
     summary = (f"{len(pairs)} pair(s), {counts} registers and words matched, "
                f"{len(free)} free, depth {depth}, {engine}")
     if skipped:
         summary += f", {len(skipped)} names not referable: {' '.join(skipped[:4])}"
-    if done.returncode == 0 and status and status[-1][0] == "PASS":
+    if own:
+        summary += f", {own} registers of the copy start on their own"
+    if proc.returncode == 0 and status and status[-1][0] == "PASS":
         return True, summary
-    return False, summary + "\n" + "\n".join(done.stdout.splitlines()[-8:])
+    return False, summary + "\n" + "\n".join(stdout.splitlines()[-8:])
