@@ -15,6 +15,7 @@ from draw import code_part, read_table  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 SKIPPED = {".git", "build"}
+PROOF = "proof"
 
 
 def landed_units(path):
@@ -75,12 +76,25 @@ def baseline(root, build_root, suite, name):
     return run_test(root, build, suite, name, "baseline")
 
 
+def run_proof(row, root, result):
+    """A row proved equal to the original: its proof must still hold on this tree."""
+    proof = row["test"].split("/", 1)[1]
+    command = [sys.executable, str(root / "mutants" / "proofs" / "prove.py"), proof]
+    done = subprocess.run(command, cwd=root, capture_output=True, text=True,
+                          stdin=subprocess.DEVNULL)
+    result["status"] = "proved" if done.returncode == 0 else "not-proved"
+    result["problems"] = (done.stdout + done.stderr).strip().splitlines()[-3:]
+    return result
+
+
 def run_mutant(row, root, build_root):
     result = {"id": row["id"], "unit": row["unit"], "test": row["test"]}
     suite, name = split_test(row["test"])
     if suite is None:
         result["status"] = "no-test"
         return result
+    if suite == PROOF:
+        return run_proof(row, root, result)
 
     tree = build_root / row["id"]
     copy_tree(root, tree / "tree")
@@ -136,7 +150,8 @@ def main():
     build_root = args.build.resolve()
     build_root.mkdir(parents=True, exist_ok=True)
 
-    tests = sorted({split_test(row["test"]) for row in selected if "/" in row["test"]})
+    tests = sorted({split_test(row["test"]) for row in selected
+                    if "/" in row["test"] and split_test(row["test"])[0] != PROOF})
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         clean = dict(zip(tests, pool.map(lambda t: baseline(root, build_root, *t), tests)))
         results = list(pool.map(lambda row: run_mutant(row, root, build_root), selected))
@@ -146,10 +161,10 @@ def main():
         test = split_test(result["test"])
         if result["status"] == "killed" and clean[test]["status"] != "pass":
             result["status"] = "baseline-fails"
-        if result["status"] == "killed":
+        if result["status"] in ("killed", "proved"):
             killed += 1
         print(f"{result['id']}  {result['unit']:8s}  {result['status']:14s}  {result['test']}")
-        if result["status"] not in ("killed", "survived"):
+        if result["status"] not in ("killed", "survived", "proved"):
             for problem in result.get("problems", [])[:3]:
                 print(f"      {problem}")
     for row in waived:
