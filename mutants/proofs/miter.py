@@ -138,20 +138,14 @@ def state_of(module, prefix, free):
 
 
 # HARNESS
-def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gate=True,
-            assume_state=True):
+def harness(top, packages, locals_, pairs, ports, widths, state, invariants, assume_state):
     lines = ["// Miter of the original and the mutated copy, written by mutants/proofs/miter.py.",
              "module swr_miter"] + [f"  import {p}::*;" for p in packages] + ["("]
     declared = ["    input logic clk", "    input logic rst_n"]
     for label, _ in pairs:
         for port, direction in ports:
-            if port in ("clk", "rst_n"):
-                continue
-            width = widths[label][port]
-            if direction == "input":
-                declared.append(f"    input logic [{width - 1}:0] {label}_{port}")
-            elif not gate:
-                declared.append(f"    output logic [{width - 1}:0] gold_{label}_{port}")
+            if direction == "input" and port not in ("clk", "rst_n"):
+                declared.append(f"    input logic [{widths[label][port] - 1}:0] {label}_{port}")
     lines.append(",\n".join(declared))
     lines.append(");")
     lines += [f"  {item}" for item in locals_]
@@ -159,12 +153,11 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gat
               "  always_ff @(posedge clk) first_q <= 1'b0;", "",
               "  assign rst_n_both = rst_n && !first_q;", ""]
 
+    # PAIRS
     for label, params in pairs:
-        copies = [("gold", top)] + ([("gate", f"{top}_mutant")] if gate else [])
-        for side, module in copies:
-            if gate:
-                lines += [f"  logic [{widths[label][p] - 1}:0] {side}_{label}_{p};"
-                          for p, d in ports if d == "output"]
+        for side, module in (("gold", top), ("gate", f"{top}_mutant")):
+            lines += [f"  logic [{widths[label][p] - 1}:0] {side}_{label}_{p};"
+                      for p, d in ports if d == "output"]
             connections = []
             for port, direction in ports:
                 if port == "clk":
@@ -179,31 +172,26 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, gat
             lines += [f"  {module}{parameters} {side}_{label} (", ",\n".join(connections),
                       "  );", ""]
 
-    if gate:
-        lines += ["  always_comb begin", "    if (first_q) begin"]
+    # PROPERTIES
+    lines.append("  always_comb begin")
+    if assume_state:
+        lines.append("    if (first_q) begin")
         for label, _ in pairs:
-            if not assume_state:
-                break
             registers, words = state[label]
-            for name, plain in registers:
-                if plain:
-                    lines.append(f"      assume (gold_{label}.{name} == gate_{label}.{name});")
-            for name in words:
-                lines.append(f"      assume (gold_{label}.{name} == gate_{label}.{name});")
+            plain = [n for n, is_plain in registers if is_plain] + words
+            lines += [f"      assume (gold_{label}.{n} == gate_{label}.{n});" for n in plain]
         lines.append("    end")
-        for label, _ in pairs:
-            registers, words = state[label]
-            for port, direction in ports:
-                if direction == "output":
-                    lines.append(f"    assert (gold_{label}_{port} == gate_{label}_{port});")
-            for name in [n for n, _ in registers] + words:
-                if assume_state:
-                    lines.append(f"    assert (gold_{label}.{name} == gate_{label}.{name});")
-            for invariant in invariants:
-                lines.append("    " + invariant.replace("gold.", f"gold_{label}.")
-                             .replace("gate.", f"gate_{label}."))
-        lines.append("  end")
-    lines += ["", "endmodule", ""]
+    for label, _ in pairs:
+        registers, words = state[label]
+        lines += [f"    assert (gold_{label}_{p} == gate_{label}_{p});"
+                  for p, d in ports if d == "output"]
+        if assume_state:
+            lines += [f"    assert (gold_{label}.{n} == gate_{label}.{n});"
+                      for n in [n for n, _ in registers] + words]
+        for invariant in invariants:
+            lines.append("    " + invariant.replace("gold.", f"gold_{label}.")
+                         .replace("gate.", f"gate_{label}."))
+    lines += ["  end", "", "endmodule", ""]
     return "\n".join(lines)
 
 
