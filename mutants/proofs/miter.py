@@ -41,9 +41,12 @@ def header_ports(text):
     ports = []
     for line in header.splitlines():
         code = line.split("//", 1)[0].strip()
+        if not re.match(r"(input|output|inout)\b", code):
+            continue
         found = re.match(r"(input|output)\b.*?(\w+)\s*(\[[^\]]*\]\s*)*,?$", code)
-        if found:
-            ports.append((found.group(2), found.group(1)))
+        if not found:
+            raise JobError(f"port line not understood: {code}")
+        ports.append((found.group(2), found.group(1)))
     return ports
 
 
