@@ -62,24 +62,33 @@ def parent_instances(path, top):
 
 
 # GATE COPY
-def write_gate(row, files, renamed, build, mutate):
-    """Copies of the files that define the renamed modules, with the row's fault applied."""
+def write_gate(row, files, renamed, build, mutate, edits):
+    """Copies of the files that define the renamed modules, with the row's fault or the edits."""
     pattern = re.compile(r"\b(" + "|".join(map(re.escape, renamed)) + r")\b")
     gate_files = []
-    applied = False
+    applied = mutate is None
+    unused = [old for old, _ in edits]
     for path in files:
         text = (ROOT / path).read_text()
         if module_of(text) not in renamed:
             continue
-        if path == row["file"]:
+        if mutate and path == row["file"]:
             text = mutate(text)
             applied = True
+        for old, new in edits:
+            if text.count(old) > 1:
+                raise JobError(f"edit '{old}' matches {path} more than once")
+            if old in text:
+                text = text.replace(old, new)
+                unused.remove(old)
         target = build / "gate" / (Path(path).stem + "_mutant.sv")
         target.parent.mkdir(parents=True, exist_ok=True)
         target.write_text(pattern.sub(r"\1_mutant", text))
         gate_files.append(target)
     if not applied:
         raise JobError(f"{row['file']} is not among the renamed modules of the job")
+    if unused:
+        raise JobError(f"edits not found: {unused}")
     return gate_files
 
 
@@ -141,7 +150,8 @@ def state_of(module, prefix, free):
 
 
 # HARNESS
-def harness(top, packages, locals_, pairs, ports, widths, state, invariants, assume_state):
+def harness(top, packages, locals_, pairs, ports, widths, state, invariants, masked,
+            assume_state):
     lines = ["// Miter of the original and the mutated copy, written by mutants/proofs/miter.py.",
              "module swr_miter"] + [f"  import {p}::*;" for p in packages] + ["("]
     declared = ["    input logic clk", "    input logic rst_n"]
@@ -186,8 +196,11 @@ def harness(top, packages, locals_, pairs, ports, widths, state, invariants, ass
         lines.append("    end")
     for label, _ in pairs:
         registers, words = state[label]
-        lines += [f"    assert (gold_{label}_{p} == gate_{label}_{p});"
-                  for p, d in ports if d == "output"]
+        for port in [p for p, d in ports if d == "output"]:
+            check = f"assert (gold_{label}_{port} == gate_{label}_{port});"
+            if port in masked:
+                check = f"if ({masked[port].replace('gold.', f'gold_{label}.')}) {check}"
+            lines.append("    " + check)
         if assume_state:
             lines += [f"    assert (gold_{label}.{n} == gate_{label}.{n});"
                       for n in [n for n, _ in registers] + words]
@@ -238,11 +251,14 @@ def share_start(text):
     return "\n".join(out) + "\n", own
 
 
-def run(name, job_path, row, mutate, build):
-    """Build the miter of one row and prove it; return (proved, message)."""
+def sections(job_path):
     job = configparser.ConfigParser(interpolation=None)
     job.read(job_path)
-    section = job["miter"]
+    return [job[name] for name in job.sections() if name.split(".")[0] == "miter"]
+
+
+def run(name, section, row, mutate, build):
+    """Build one miter of a row's job and prove it; return (proved, message)."""
     top = section["top"]
     files = section["files"].split()
     renamed = section.get("renamed", top).split()
@@ -252,11 +268,17 @@ def run(name, job_path, row, mutate, build):
     timeout = section.getint("timeout", 900)
     invariants = [line.strip() for line in section.get("invariants", "").splitlines()
                   if line.strip()]
+    edits = [tuple(part.strip().replace("\\n", "\n") for part in line.split("=>"))
+             for line in section.get("edits", "").splitlines() if line.strip()]
+    masked = dict(tuple(part.strip() for part in line.split(":", 1))
+                  for line in section.get("masked", "").splitlines() if line.strip())
+    if not section.getboolean("fault", True):
+        mutate = None
 
     if build.exists():
         shutil.rmtree(build)
     build.mkdir(parents=True)
-    gate_files = write_gate(row, files, renamed, build, mutate)
+    gate_files = write_gate(row, files, renamed, build, mutate, edits)
 
     text = (ROOT / next(f for f in files if module_of((ROOT / f).read_text()) == top)).read_text()
     ports = header_ports(text)
@@ -295,7 +317,7 @@ def run(name, job_path, row, mutate, build):
     structural = engine.startswith("abc")
     miter = build / "swr_miter.sv"
     miter.write_text(harness(top, packages, locals_, pairs, ports, widths, state, invariants,
-                             assume_state=not structural))
+                             masked, assume_state=not structural))
     sources = gold_sources + gate_files + [miter]
     read = f"read_slang --top swr_miter {' '.join(s.name for s in sources)}"
     own = 0

@@ -70,7 +70,17 @@ def main():
         start = time.monotonic()
         try:
             if ini.is_file():
-                proved, message = miter.run(name, ini, row, mutation(row), build)
+                proved, messages = True, []
+                for section in miter.sections(ini):
+                    part = section.name.split(".", 1)[1] if "." in section.name else ""
+                    done, message = miter.run(name, section, row, mutation(row),
+                                              build / part if part else build)
+                    proved = proved and done
+                    messages.append(f"[{section.name}] {'proved' if done else 'not proved'}, "
+                                    + message)
+                    if not done:
+                        break
+                message = "\n  ".join(messages)
             else:
                 proved, message = prove_eqy(name, eqy, row, build, args.jobs)
         except miter.JobError as error:
