@@ -117,8 +117,8 @@ First review
        the last backward row.
      - medium
      - The first window starts from the sync mark's known state, and the budget
-       lists every stage (306 cycles).
-     - ``top``: ``test_latency_full_sector`` (304 cycles at most over a 40,960-bit sector). Passes.
+       lists every stage (307 cycles since the DDNP lane took a sixth cycle).
+     - ``top``: ``test_latency_full_sector`` (305 cycles at most over a 40,960-bit sector). Passes.
 
 Second review
 -------------
@@ -294,6 +294,93 @@ with them:
      - Not measured.
      - Open.
 
+Review of the DDNP adaptation change
+------------------------------------
+
+Variance votes on every bit with a fraction below ``ivar``, the shipped DDNP
+configuration, the default channel's 0.08 T of jitter and the sixth
+branch-metric cycle were reviewed before their RTL by one reviewer who had only
+the requirements, the plan, the DDNP chapter and the proposed change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - D1
+     - At 0.08 T of jitter the frequency estimate from two phase measurements
+       32 bits apart is off by about 900 ppm rms, as much as the offset it
+       removes, so the acquisition target may be missed. The LTS estimates see
+       the same jitter.
+     - high
+     - The acquisition and LTS tests keep the channel they passed on and run
+       on the new default channel as well. A miss there is listed, not hidden
+       by a choice of channel.
+     - ``fe``: the four acquisition tests and their ``_default_channel`` twins
+       (0.036 and 0.043 T; the gain step at +1,000 ppm reads 0.0504 T and is a
+       known failure). Floating point at 20.83 dB, 300 sectors: 0.039 and
+       0.042 T. ``top_lts`` on the new channel.
+   * - D2
+     - The shipped banks hold the predictors and means at zero, so the
+       accuracy target is never checked with those adaptations on.
+     - medium
+     - A second accuracy suite compares the RTL with the floating-point
+       reference with every enable set. The loss of the full configuration
+       against plain Viterbi is a known issue.
+     - ``top_accuracy_all``: ``test_accuracy_every_adaptation``.
+   * - D3
+     - The gain of the finer step rests on single runs whose plain Viterbi
+       counts differ by up to 7 errors.
+     - medium
+     - Runs repeated on two seeds and ten sectors, and one of 819,200 bits.
+       The finer step gains little in errors (710 against 758) but cuts the
+       settled spread of ``ivar`` to about a third, so it stays.
+     - ``python3 dv/model/gen/ddnp_study.py --adaptive --every-bit`` with
+       ``--ivar-step`` 0.125 and 0.015625, seeds 41 and 42, 10 sectors.
+       ``python3 dv/model/gen/ddnp_point.py``.
+   * - D4
+     - With six cycles slot A's add falls on odd cycles, so a slot select
+       from a parity flop would mix the two windows' path metrics.
+     - medium
+     - The engine already takes the slot from the delayed tag. Every cycle
+       figure of the detector chapter moved by one is restated.
+     - ``det_unit``: ``noiseless_sector`` (both slots of every engine). ``det``:
+       ``slot_reuse_at_full_rate``. Passes.
+   * - D5
+     - The next sector's word 0 in the cycle after a close now votes, and its
+       steps could land in the closing sector's snapshot.
+     - low
+     - The snapshot holds the entries as they stand at the end of the sixth
+       cycle after the close word.
+     - ``ddnp_unit``: ``next_sector_after_close``. Passes.
+   * - D6
+     - A loaded ``ivar`` of 0, a zero vote sum and a fraction-only change were
+       left open, so a bit-exact model could not follow.
+     - low
+     - A step writes only when the gate is open and the sum is not zero. A
+       load of 0 gives ``ivar_fine`` 4. Only a change of an integer field marks
+       the copy for a build.
+     - ``ddnp_unit``: ``loaded_ivar_zero``, ``fraction_only_change``,
+       ``saturation_with_eight_votes``. Checker ``fine_step_in_range``. Passes.
+   * - D7
+     - After reset, bank-miss sectors run on bank 0 and their steps can land
+       on a freshly loaded bank 0 copy.
+     - low
+     - Steps of a bank still in flight at its load are dropped, and the
+       chapter says that later words of such sectors do step the loaded copy.
+     - ``ddnp_unit``: ``load_with_steps_in_flight``. Passes.
+   * - D8
+     - The change relied on start values that the register chapter did not
+       give, and the rate and settling text described the old rule.
+     - low
+     - The register chapter gives the recommended start values, and the DDNP
+       chapter restates the rate and settling.
+     - ``top_accuracy`` programs those start values.
+
 Faults found in design and verification
 ---------------------------------------
 
@@ -396,8 +483,33 @@ test.
        of the plain Viterbi configuration on the default channel, and still
        loses at 0.08 T of jitter.
      - high
-     - None yet. The pattern means cannot model the equalizer's leftover
-       intersymbol interference, the adapted target already takes the
-       predictors' gain, and one variance update a word is too noisy. The DDNP
-       chapter gives the proposed change.
-     - ``python3 dv/model/gen/ddnp_study.py``. Open, see the README's known issues.
+     - The pattern means cannot model the equalizer's leftover intersymbol
+       interference, the adapted target already takes the predictors' gain,
+       and one variance update a word is too noisy. The shipped banks adapt
+       the variances alone, on every bit with a finer step (reviewed as D1 to
+       D8 above), and the default channel has 0.08 T of jitter. The full
+       configuration still loses and is listed.
+     - ``python3 dv/model/gen/ddnp_study.py``, ``python3 dv/model/gen/ddnp_point.py``.
+       ``top_accuracy``, ``top_accuracy_all``. See the README's known issues.
+   * - V13
+     - A load of bank B eleven cycles after the start of bank A's build, so
+       B's build would start in A's swap cycle. The model let A swap and held
+       B for 4 cycles, the RTL aborts A.
+     - low
+     - The model aborts as the RTL does, within the chapter's 3-cycle bound.
+     - ``ddnp_unit``: ``load_around_a_swap``. Passes.
+   * - V14
+     - Nine sectors close with their done before read gate falls. If each
+       took a place in the defect detector's record store, the store would
+       fill and drop every later record.
+     - low
+     - Such a sector keeps its running counts and the store keeps its place.
+       The order of a completion and a done in the same cycle is not specified.
+     - ``top_tad``: ``test_record_cut_at_early_done``, ``test_record_lost_when_store_full``. Passes.
+   * - V15
+     - A split adder in the LTS loop is folded back into one carry chain by
+       synthesis, and the class sums miss the clock by 93 ps.
+     - medium
+     - The halves are kept nets. A tool that ignores the attribute loses the
+       fix.
+     - ``make synth``.
