@@ -74,11 +74,15 @@ module swr_itr_acq_coef
 
   // STATIC PRODUCTS OF TAU
   // tau changes only at a bank load, seven cycles or more before block A's sums are
-  // complete, so this four-cycle chain has settled when they arrive.
+  // complete, and the gains are read one cycle after that, so this five-cycle chain has
+  // settled when they are used. tau is copied first to keep the shared parameter
+  // register off the square.
+  logic [ TAU_W-1:0] tau_q;
   logic [      17:0] tt_q;  // tau^2, 2^-16
   logic [      22:0] tau55_q;  // (55 tau16) >> 1
   logic [      25:0] te_q;  // tau (160 tau - 27.5), 2^-16
-  logic [      33:0] tt_cf_q;
+  logic [      33:0] tt_cf_high_q;
+  logic [      33:0] tt_cf_low_q;
   logic [      33:0] te_cf_high_q;
   logic [      33:0] te_cf_low_q;
   logic [GainFW-1:0] gf_q;
@@ -86,41 +90,51 @@ module swr_itr_acq_coef
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tau_q        <= '0;
       tt_q         <= '0;
       tau55_q      <= '0;
       te_q         <= '0;
-      tt_cf_q      <= '0;
+      tt_cf_high_q <= '0;
+      tt_cf_low_q  <= '0;
       te_cf_high_q <= '0;
       te_cf_low_q  <= '0;
       gf_q         <= '0;
       gs_q         <= '0;
     end else begin
-      tt_q         <= 18'((34'(coef_tau) * 34'(coef_tau)) >> 16);
-      tau55_q      <= 23'(((24'(coef_tau) << 6) - (24'(coef_tau) << 3) - 24'(coef_tau)) >> 1);
+      tau_q        <= coef_tau;
+      tt_q         <= 18'((34'(tau_q) * 34'(tau_q)) >> 16);
+      tau55_q      <= 23'(((24'(tau_q) << 6) - (24'(tau_q) << 3) - 24'(tau_q)) >> 1);
       te_q         <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
-      tt_cf_q      <= 34'(tt_q) * 34'(Cf);
+      tt_cf_high_q <= 34'(tt_q) * 34'(CfHigh);
+      tt_cf_low_q  <= 34'(tt_q) * 34'(CfLow);
       te_cf_high_q <= 34'(te_q) * 34'(CfHigh);
       te_cf_low_q  <= 34'(te_q) * 34'(CfLow);
-      gf_q         <= GainFW'(tt_cf_q >> 20);
+      gf_q         <= GainFW'(((42'(tt_cf_high_q) << 8) + 42'(tt_cf_low_q)) >> 20);
       gs_q         <= GainSW'(((42'(te_cf_high_q) << 8) + 42'(te_cf_low_q)) >> 26);
     end
   end
 
-  // SQUARES AND COARSE SCALED COMPONENTS
+  // POWER AND COARSE SCALED COMPONENTS
+  // |A|^2 is summed with the squares, so the reciprocal's cycle holds only the search and
+  // the table. The coarse components are formed from the registered ra and ia in that
+  // cycle, which the products with RT follow.
   amp_t                   ra_c;
   amp_t                   ia_c;
   amp_t                   ra_q;
   amp_t                   ia_q;
-  logic      [2*AmpW-2:0] sq_re_q;
-  logic      [2*AmpW-2:0] sq_im_q;
+  logic      [2*AmpW-2:0] sq_re_c;
+  logic      [2*AmpW-2:0] sq_im_c;
+  logic      [PowerW-1:0] power_q;
   coarse_f_t              coarse_f_re_q;  // (ra GF) >>> 4
   coarse_f_t              coarse_f_im_q;
   coarse_s_t              coarse_s_re_q;  // (ra GS) >>> 4
   coarse_s_t              coarse_s_im_q;
   logic                   sq_ready_q;
 
-  assign ra_c = amp_t'(coef_re >>> 7);
-  assign ia_c = amp_t'(coef_im >>> 7);
+  assign ra_c    = amp_t'(coef_re >>> 7);
+  assign ia_c    = amp_t'(coef_im >>> 7);
+  assign sq_re_c = ra_c * ra_c;
+  assign sq_im_c = ia_c * ia_c;
 
   // A zero-phase start clears the ready flags only, so its clear does not fan out to
   // the data registers.
@@ -136,42 +150,37 @@ module swr_itr_acq_coef
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ra_q          <= '0;
-      ia_q          <= '0;
-      sq_re_q       <= '0;
-      sq_im_q       <= '0;
+      ra_q    <= '0;
+      ia_q    <= '0;
+      power_q <= '0;
+    end else if (coef_start) begin
+      ra_q    <= ra_c;
+      ia_q    <= ia_c;
+      power_q <= PowerW'(sq_re_c) + PowerW'(sq_im_c);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       coarse_f_re_q <= '0;
       coarse_f_im_q <= '0;
       coarse_s_re_q <= '0;
       coarse_s_im_q <= '0;
-    end else if (coef_start) begin
-      ra_q          <= ra_c;
-      ia_q          <= ia_c;
-      sq_re_q       <= (2 * AmpW - 1)'(ra_c * ra_c);
-      sq_im_q       <= (2 * AmpW - 1)'(ia_c * ia_c);
-      coarse_f_re_q <= CoarseFW'((30'(ra_c) * $signed({16'd0, gf_q})) >>> 4);
-      coarse_f_im_q <= CoarseFW'((30'(ia_c) * $signed({16'd0, gf_q})) >>> 4);
-      coarse_s_re_q <= CoarseSW'((30'(ra_c) * $signed({15'd0, gs_q})) >>> 4);
-      coarse_s_im_q <= CoarseSW'((30'(ia_c) * $signed({15'd0, gs_q})) >>> 4);
+    end else if (sq_ready_q) begin
+      coarse_f_re_q <= CoarseFW'((30'(ra_q) * $signed({16'd0, gf_q})) >>> 4);
+      coarse_f_im_q <= CoarseFW'((30'(ia_q) * $signed({16'd0, gf_q})) >>> 4);
+      coarse_s_re_q <= CoarseSW'((30'(ra_q) * $signed({15'd0, gs_q})) >>> 4);
+      coarse_s_im_q <= CoarseSW'((30'(ia_q) * $signed({15'd0, gs_q})) >>> 4);
     end
   end
 
   // RECIPROCAL OF |A|^2
-  logic [PowerW-1:0] power_c;
   logic [       4:0] lead_c;
   logic [       4:0] idx_c;
   logic [RecipW-1:0] rt_q;
   logic [       4:0] shift_q;
   logic              ok_q;
   logic              rt_ready_q;
-
-  swr_itr_acq_add #(
-      .WIDTH(PowerW)
-  ) u_power (
-      .add_a  (PowerW'(sq_re_q)),
-      .add_b  (PowerW'(sq_im_q)),
-      .add_sum(power_c)
-  );
 
   // Leading one by halving, with the five bits below each candidate half carried along,
   // so the table index falls out of the last step and no shifter follows the search.
@@ -183,7 +192,7 @@ module swr_itr_acq_coef
   logic [ 5:0] window0_c;
 
   always_comb begin
-    window5_c = {32'(power_c), 5'd0};
+    window5_c = {32'(power_q), 5'd0};
     lead_c[4] = |window5_c[36:21];
     window4_c = lead_c[4] ? window5_c[36:16] : window5_c[20:0];
     lead_c[3] = |window4_c[20:13];
@@ -211,7 +220,7 @@ module swr_itr_acq_coef
     end else begin
       rt_ready_q <= sq_ready_q;
       if (sq_ready_q) begin
-        ok_q <= power_c >= PowerW'(PowerMin);
+        ok_q <= power_q >= PowerW'(PowerMin);
       end
     end
   end

@@ -38,7 +38,8 @@ module swr_itr_acq_load
 
   logic signed [RatioW-1:0] ratio_top;
   logic        [       6:0] index_c;
-  norm_t                    norm_neg_q;
+  norm_t                    norm_neg_q;  // -NR, for the frequency
+  norm_t                    norm_pos_q;  // NR, for the step
   logic                     norm_ready_q;
 
   assign ratio_top = RatioW'(load_ratio >>> RatioShift);
@@ -56,21 +57,25 @@ module swr_itr_acq_load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_neg_q   <= '0;
+      norm_pos_q   <= '0;
       norm_ready_q <= 1'b0;
     end else if (load_clear) begin
       norm_ready_q <= 1'b0;
     end else if (load_ratio_done && !norm_ready_q) begin
       norm_neg_q   <= -norm_t'({1'b0, swr_itr_ratio_norm(index_c)});
+      norm_pos_q   <= norm_t'({1'b0, swr_itr_ratio_norm(index_c)});
       norm_ready_q <= 1'b1;
     end
   end
 
   // PRODUCTS WITH THE NORMALIZATION
   // The accumulated words and the last word are multiplied apart, so the last word's
-  // sum needs no add before its product, and the load adds the two.
-  prod_f_t acc_f_q;
+  // sum needs no add before its product, and the load adds the two. The step's products
+  // take NR and are negated in the load's sum, so that the two registers of the
+  // normalization differ and each drives two products only.
+  prod_f_t acc_f_q;  // -NR SF before the last word
   prod_f_t word_f_q;
-  prod_s_t acc_s_q;
+  prod_s_t acc_s_q;  // NR SS before the last word
   prod_s_t word_s_q;
   logic    ready_q;
 
@@ -94,14 +99,16 @@ module swr_itr_acq_load
     end else if (load_word_last) begin
       acc_f_q  <= prod_f_t'(load_acc_f) * prod_f_t'(norm_neg_q);
       word_f_q <= prod_f_t'(load_word_f) * prod_f_t'(norm_neg_q);
-      acc_s_q  <= prod_s_t'(load_acc_s) * prod_s_t'(norm_neg_q);
-      word_s_q <= prod_s_t'(load_word_s) * prod_s_t'(norm_neg_q);
+      acc_s_q  <= prod_s_t'(load_acc_s) * prod_s_t'(norm_pos_q);
+      word_s_q <= prod_s_t'(load_word_s) * prod_s_t'(norm_pos_q);
     end
   end
 
   // RESULTS
   // Both stay unclipped, because the NCO's own saturation covers their range. The three
   // terms of the phase are first reduced to two, and both sums are in carry-select form.
+  // The step is -(a + b) - t = ~a + ~b + (2 - t), with the two in the low bits of the
+  // shifted phase, which are zero.
   localparam int unsigned FreqW = ProdFW + 1;
   localparam int unsigned DeltaW = ProdSW + 2;
 
@@ -121,9 +128,9 @@ module swr_itr_acq_load
       .add_sum(freq_c)
   );
 
-  assign delta_a     = DeltaW'(acc_s_q);
-  assign delta_b     = DeltaW'(word_s_q);
-  assign delta_t     = -(DeltaW'(load_tht) <<< NormShift);
+  assign delta_a     = ~DeltaW'(acc_s_q);
+  assign delta_b     = ~DeltaW'(word_s_q);
+  assign delta_t     = -(DeltaW'(load_tht) <<< NormShift) | DeltaW'(2);
   assign delta_sum   = delta_a ^ delta_b ^ delta_t;
   assign delta_carry = ((delta_a & delta_b) | (delta_a & delta_t) | (delta_b & delta_t)) << 1;
 

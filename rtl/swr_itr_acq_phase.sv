@@ -143,6 +143,9 @@ module swr_itr_acq_phase
 
   // PHASE IN NCO UNITS
   // th tau16 is formed from the two bytes of tau16 and added in the next cycle.
+  // tau changes only at a bank load, long before block A ends, so the products read a
+  // copy of it that keeps the shared parameter register off their rows.
+  logic        [        TAU_W-1:0] tau_q;
   logic signed [       AngleW+9:0] tht_high_q;
   logic signed [       AngleW+8:0] tht_low_q;
   logic                            tht_part_q;
@@ -166,13 +169,15 @@ module swr_itr_acq_phase
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tau_q      <= '0;
       tht_high_q <= '0;
       tht_low_q  <= '0;
       tht_q      <= '0;
     end else begin
+      tau_q <= phase_tau;
       if (th_ready_q) begin
-        tht_high_q <= (AngleW + 10)'(cordic_q.th) * $signed({10'd0, phase_tau[TAU_W-1:8]});
-        tht_low_q  <= (AngleW + 9)'(cordic_q.th) * $signed({10'd0, phase_tau[7:0]});
+        tht_high_q <= (AngleW + 10)'(cordic_q.th) * $signed({10'd0, tau_q[TAU_W-1:8]});
+        tht_low_q  <= (AngleW + 9)'(cordic_q.th) * $signed({10'd0, tau_q[7:0]});
       end
       if (tht_part_q) begin
         tht_q <= SWR_ITR_THT_W'(((36'(tht_high_q) <<< 8) + 36'(tht_low_q)) >>> 8);

@@ -24,7 +24,9 @@ module swr_itr_acq_ref
   // REFERENCE STEP OF EACH BANK
   // Every bank's F is kept ready, because a bank load needs it at the edge of its own sos word.
   // E lies within 1,020 of 2^18, so its low twelve bits are e = E - 2^18, and the Newton step
-  // R0 (2^19 - E) >> 17 is 2 R0 - ceil(R0 e / 2^17), with a product of twelve rows.
+  // R0 (2^19 - E) >> 17 is 2 R0 - ceil(R0 e / 2^17), with a product of twelve rows. That
+  // product is registered as its two parts, R0 times the signed top four bits of e and R0
+  // times the low byte, which the Newton step subtracts apart.
   typedef struct packed {
     swr_itr_fref_t f;
     phase_t        f3;        // 3F
@@ -38,13 +40,17 @@ module swr_itr_acq_ref
 
   localparam int unsigned R0W = 16;  // every entry of the reciprocal table is below 2^16
   localparam int unsigned EW = 12;
-  localparam int unsigned CorrW = R0W + EW + 1;
+  localparam int unsigned EHighW = 4;
+  localparam int unsigned ELowW = EW - EHighW;
+  localparam int unsigned CorrHighW = R0W + EHighW + 1;
+  localparam int unsigned CorrLowW = R0W + ELowW;
 
   logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_q;
   logic     [SWR_BANKS-1:0][     16:0] bank_tau_q;
   logic     [SWR_BANKS-1:0][   EW-1:0] bank_e_q;
   logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_e_q;
-  logic     [SWR_BANKS-1:0][CorrW-1:0] bank_corr_q;  // R0 e
+  logic     [SWR_BANKS-1:0][CorrHighW-1:0] bank_corr_high_q;  // R0 e, top bits of e
+  logic     [SWR_BANKS-1:0][ CorrLowW-1:0] bank_corr_low_q;  // R0 e, low byte of e
   logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_corr_q;
   logic     [SWR_BANKS-1:0][     17:0] bank_r1_q;
   ref_set_t [SWR_BANKS-1:0]            bank_ref_q;
@@ -63,14 +69,9 @@ module swr_itr_acq_ref
         .prod_out(bank_product_c[b])
     );
 
-    // 2^18 R0 - R0 e, with the one of the negation in the empty low bit of 2^18 R0
-    swr_itr_acq_add #(
-        .WIDTH(35)
-    ) u_newton (
-        .add_a  ({1'b0, bank_r0_corr_q[b], 18'd1}),
-        .add_b  (~35'($signed(bank_corr_q[b]))),
-        .add_sum(bank_newton_c[b])
-    );
+    // 2^18 R0 - R0 e
+    assign bank_newton_c[b] = {1'b0, bank_r0_corr_q[b], 18'd0} -
+        (35'($signed(bank_corr_high_q[b])) <<< ELowW) - 35'(bank_corr_low_q[b]);
   end
 
   // These registers have no reset, so a sector that starts in the first cycle after reset finds them ready.
@@ -84,7 +85,8 @@ module swr_itr_acq_ref
       bank_e_q[b]    <= bank_product_c[b][25:14];
       bank_r0_e_q[b] <= bank_r0_q[b];
 
-      bank_corr_q[b]    <= CorrW'(signed'(bank_e_q[b])) * CorrW'(signed'({1'b0, bank_r0_e_q[b]}));
+      bank_corr_high_q[b] <= $signed(bank_e_q[b][EW-1:ELowW]) * $signed({1'b0, bank_r0_e_q[b]});
+      bank_corr_low_q[b]  <= bank_e_q[b][ELowW-1:0] * bank_r0_e_q[b];
       bank_r0_corr_q[b] <= bank_r0_e_q[b];
 
       bank_r1_q[b] <= 18'(bank_newton_c[b] >> 17);

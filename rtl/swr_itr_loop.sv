@@ -37,40 +37,30 @@ module swr_itr_loop
   typedef logic signed [HalfW-1:0] half_t;
   typedef logic signed [SWR_ITR_UPD_W-1:0] upd_t;
 
-  // PRODUCTS
+  // PRODUCTS AND TERMS
   // The timing error of a lane is err_prev * level - err * level_prev with
   // level = y - err. The err * err_prev terms cancel, which leaves
-  // err_prev * y - err * y_prev. Both products are taken from the returned word
-  // in the cycle the sync search captures it, so each multiply has its own stage.
-  swr_e_t                 prev_err_q;
-  swr_y_t                 prev_y_q;
-  prod_t  [SWR_LANES-1:0] prod_new_q;  // err_prev * y
-  prod_t  [SWR_LANES-1:0] prod_old_q;  // err * y_prev
+  // err_prev * y - err * y_prev. The returned word is held as it comes in, with the
+  // previous word's last lane in place 0, and both products and their difference are
+  // formed in the term stage. The samples then leave the input port through a register
+  // alone, which keeps a multiply off the port's share of the cycle.
+  swr_e_t [SWR_LANES:0] fb_err_q;
+  swr_y_t [SWR_LANES:0] fb_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_err_q <= '0;
-      prev_y_q   <= '0;
+      fb_err_q <= '0;
+      fb_y_q   <= '0;
     end else if (sync_fb_take) begin
-      prev_err_q <= eq_loop_err[SWR_LANES-1];
-      prev_y_q   <= eq_loop_y[SWR_LANES-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sync_fb_take) begin
+      fb_err_q[0] <= fb_err_q[SWR_LANES];
+      fb_y_q[0]   <= fb_y_q[SWR_LANES];
       for (int l = 0; l < SWR_LANES; l++) begin
-        swr_e_t err_prev;
-        swr_y_t y_prev;
-        err_prev = (l == 0) ? prev_err_q : eq_loop_err[(l+SWR_LANES-1)%SWR_LANES];
-        y_prev   = (l == 0) ? prev_y_q : eq_loop_y[(l+SWR_LANES-1)%SWR_LANES];
-        prod_new_q[l] <= err_prev * eq_loop_y[l];
-        prod_old_q[l] <= eq_loop_err[l] * y_prev;
+        fb_err_q[l+1] <= eq_loop_err[l];
+        fb_y_q[l+1]   <= eq_loop_y[l];
       end
     end
   end
 
-  // TERMS
   term_t [SWR_LANES-1:0] term_q;
   logic                  term_valid_q;
 
@@ -83,9 +73,13 @@ module swr_itr_loop
       if (sync_fb_use) begin
         for (int l = 0; l < SWR_LANES; l++) begin
           swr_itr_bit_t k;
-          k = sync_fb_bit + swr_itr_bit_t'(l);
+          prod_t        prod_new;  // err_prev * y
+          prod_t        prod_old;  // err * y_prev
+          k        = sync_fb_bit + swr_itr_bit_t'(l);
+          prod_new = fb_err_q[l] * fb_y_q[l+1];
+          prod_old = fb_err_q[l+1] * fb_y_q[l];
           if (k > nco_preamble_end) begin
-            term_q[l] <= term_t'(prod_new_q[l]) - term_t'(prod_old_q[l]);
+            term_q[l] <= term_t'(prod_new) - term_t'(prod_old);
           end else begin
             term_q[l] <= '0;
           end

@@ -136,14 +136,39 @@ module swr_itr_nco
   logic                              load;
   swr_itr_bit_t                      acq_bits_next;
   logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
+  logic signed  [ SWR_ITR_UPD_W+1:0] delta_restart;
   logic signed  [        DeltaW-1:0] delta_next;
   logic signed  [SWR_ITR_FREQ_W-1:0] freq_sum;  // low bits, used inside the bounds
   logic signed  [SWR_ITR_FREQ_W-1:0] freq_next;
   logic signed  [ SWR_ITR_UPD_W+2:0] freq_over;
   logic signed  [ SWR_ITR_UPD_W+2:0] freq_under;
 
-  assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
-  assign load = !loaded_q && (acq_bits_next >= swr_itr_bit_t'(LoadBit));
+  // BIT COUNTS
+  // Every value of the count is added ahead, with its load test, so the decision's
+  // count only selects. The count never exceeds eight, but every code has an entry.
+  localparam int unsigned Steps = 1 << SWR_ITR_COUNT_W;
+
+  swr_itr_bit_t [Steps-1:0] acq_bits_step;
+  swr_itr_bit_t [Steps-1:0] sector_bits_step;
+  logic         [Steps-1:0] load_step;
+  swr_itr_bit_t             sector_bits_next;
+
+  always_comb begin
+    for (int k = 0; k < Steps; k++) begin
+      acq_bits_step[k]    = acq_bits_q + swr_itr_bit_t'(k);
+      sector_bits_step[k] = sector_bits_q + swr_itr_bit_t'(k);
+      load_step[k]        = acq_bits_step[k] >= swr_itr_bit_t'(LoadBit);
+    end
+    if (seq_nco_decide) begin
+      acq_bits_next    = acq_bits_step[count];
+      sector_bits_next = sector_bits_step[count];
+      load             = !loaded_q && load_step[count];
+    end else begin
+      acq_bits_next    = acq_bits_q;
+      sector_bits_next = sector_bits_q;
+      load             = !loaded_q && load_step[0];
+    end
+  end
 
   // Lower bound of freq, so that tau + freq never falls below one sample per bit
   logic signed [SWR_ITR_UPD_W+1:0] freq_low_q;
@@ -180,9 +205,13 @@ module swr_itr_nco
   endfunction
 
   // The load replaces the loop at its edge, where no loop update lands in practice.
+  // A decision restarts D from the loop's updates. Both sums are saturated before the
+  // decision selects, because the decision drives every register of the NCO.
   always_comb begin
-    delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) +
-                (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
+    delta_sum = (SWR_ITR_UPD_W + 2)'(delta_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) +
+        (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
+    delta_restart = (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) +
+        (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
     freq_sum = freq_q + SWR_ITR_FREQ_W'(loop_nco_freq_pre) + SWR_ITR_FREQ_W'(loop_nco_freq_trk);
     // Both bounds of the loop's sum are tested as sums of their own, beside
     // freq_sum and not behind it.
@@ -194,7 +223,7 @@ module swr_itr_nco
       delta_next = sat_delta((SWR_ITR_UPD_W + 2)'(acq_nco_step));
       freq_next  = sat_freq((SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
     end else begin
-      delta_next = sat_delta(delta_sum);
+      delta_next = seq_nco_decide ? sat_delta(delta_restart) : sat_delta(delta_sum);
       if (freq_over >= 0) freq_next = SWR_ITR_FREQ_W'((1 << (SWR_ITR_FREQ_W - 1)) - 1);
       else if (freq_under < 0) freq_next = SWR_ITR_FREQ_W'(freq_low_q);
       else freq_next = freq_sum;
@@ -235,7 +264,7 @@ module swr_itr_nco
         tau_n_q       <= tau_n_next;
         jt_q          <= jt_next;
         acq_bits_q    <= acq_bits_next;
-        sector_bits_q <= sector_bits_q + swr_itr_bit_t'(count);
+        sector_bits_q <= sector_bits_next;
       end
     end
   end
