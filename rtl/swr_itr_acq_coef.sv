@@ -74,10 +74,13 @@ module swr_itr_acq_coef
 
   // STATIC PRODUCTS OF TAU
   // tau changes only at a bank load, seven cycles or more before block A's sums are
-  // complete, and the gains are read one cycle after that, so this five-cycle chain has
+  // complete, and the gains are read one cycle after that, so this six-cycle chain has
   // settled when they are used. tau is copied first to keep the shared parameter
-  // register off the square.
+  // register off the square, and the square is registered as two byte products.
   logic [ TAU_W-1:0] tau_q;
+  logic [ TAU_W-1:0] tau_d1_q;
+  logic [      25:0] tt_high_q;  // tau times its high bits
+  logic [      24:0] tt_low_q;  // tau times its low byte
   logic [      17:0] tt_q;  // tau^2, 2^-16
   logic [      22:0] tau55_q;  // (55 tau16) >> 1
   logic [      25:0] te_q;  // tau (160 tau - 27.5), 2^-16
@@ -91,6 +94,9 @@ module swr_itr_acq_coef
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tau_q        <= '0;
+      tau_d1_q     <= '0;
+      tt_high_q    <= '0;
+      tt_low_q     <= '0;
       tt_q         <= '0;
       tau55_q      <= '0;
       te_q         <= '0;
@@ -102,8 +108,11 @@ module swr_itr_acq_coef
       gs_q         <= '0;
     end else begin
       tau_q        <= coef_tau;
-      tt_q         <= 18'((34'(tau_q) * 34'(tau_q)) >> 16);
-      tau55_q      <= 23'(((24'(tau_q) << 6) - (24'(tau_q) << 3) - 24'(tau_q)) >> 1);
+      tau_d1_q     <= tau_q;
+      tt_high_q    <= 26'(tau_q) * 26'(tau_q[TAU_W-1:8]);
+      tt_low_q     <= 25'(tau_q) * 25'(tau_q[7:0]);
+      tt_q         <= 18'(((34'(tt_high_q) << 8) + 34'(tt_low_q)) >> 16);
+      tau55_q      <= 23'(((24'(tau_d1_q) << 6) - (24'(tau_d1_q) << 3) - 24'(tau_d1_q)) >> 1);
       te_q         <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
       tt_cf_high_q <= 34'(tt_q) * 34'(CfHigh);
       tt_cf_low_q  <= 34'(tt_q) * 34'(CfLow);
