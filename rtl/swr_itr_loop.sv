@@ -26,7 +26,7 @@ module swr_itr_loop
 
   localparam int unsigned ProdW = SWR_E_W + SWR_Y_W;
   localparam int unsigned TermW = ProdW + 1;
-  localparam int unsigned HalfW = TermW + 2;
+  localparam int unsigned SumW = TermW + 3;
   localparam int unsigned PreGp = 14;
   localparam int unsigned PreGi = 16;
   localparam int unsigned TrkGp = 14;
@@ -34,7 +34,7 @@ module swr_itr_loop
 
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [TermW-1:0] term_t;
-  typedef logic signed [HalfW-1:0] half_t;
+  typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [SWR_ITR_UPD_W-1:0] upd_t;
 
   // PRODUCTS AND TERMS
@@ -88,19 +88,21 @@ module swr_itr_loop
     end
   end
 
-  // SUMS
-  half_t [1:0] half_q;
-  logic        half_valid_q;
+  // SUM
+  // The word's eight terms are added in one tree here, so the filter stage holds only
+  // the gain's shift and negation.
+  sum_t sum_q;
+  logic sum_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_q       <= '0;
-      half_valid_q <= 1'b0;
+      sum_q       <= '0;
+      sum_valid_q <= 1'b0;
     end else begin
-      half_valid_q <= term_valid_q && !seq_loop_zps;
+      sum_valid_q <= term_valid_q && !seq_loop_zps;
       if (term_valid_q) begin
-        half_q[0] <= half_t'(term_q[0]) + half_t'(term_q[1]) + half_t'(term_q[2]) + half_t'(term_q[3]);
-        half_q[1] <= half_t'(term_q[4]) + half_t'(term_q[5]) + half_t'(term_q[6]) + half_t'(term_q[7]);
+        sum_q <= sum_t'(term_q[0]) + sum_t'(term_q[1]) + sum_t'(term_q[2]) + sum_t'(term_q[3]) +
+            sum_t'(term_q[4]) + sum_t'(term_q[5]) + sum_t'(term_q[6]) + sum_t'(term_q[7]);
       end
     end
   end
@@ -118,7 +120,7 @@ module swr_itr_loop
   upd_t trk_error;
 
   assign pre_error = acq_loop_valid ? upd_t'(signed'(acq_loop_group[0])) + upd_t'(signed'(acq_loop_group[1])) : '0;
-  assign trk_error = half_valid_q ? upd_t'(half_q[0]) + upd_t'(half_q[1]) : '0;
+  assign trk_error = sum_valid_q ? upd_t'(sum_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
