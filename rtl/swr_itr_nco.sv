@@ -143,32 +143,21 @@ module swr_itr_nco
   logic signed  [ SWR_ITR_UPD_W+2:0] freq_over;
   logic signed  [ SWR_ITR_UPD_W+2:0] freq_under;
 
-  // BIT COUNTS
-  // Every value of the count is added ahead, with its load test, so the decision's
-  // count only selects. The count never exceeds eight, but every code has an entry.
+  // LOAD TEST
+  // The load test is made ahead for every value of the count, so the decision's count
+  // only selects it. The count never exceeds eight, but every code has an entry.
   localparam int unsigned Steps = 1 << SWR_ITR_COUNT_W;
 
-  swr_itr_bit_t [Steps-1:0] acq_bits_step;
-  swr_itr_bit_t [Steps-1:0] sector_bits_step;
-  logic         [Steps-1:0] load_step;
-  swr_itr_bit_t             sector_bits_next;
+  logic [Steps-1:0] load_step;
 
   always_comb begin
     for (int k = 0; k < Steps; k++) begin
-      acq_bits_step[k]    = acq_bits_q + swr_itr_bit_t'(k);
-      sector_bits_step[k] = sector_bits_q + swr_itr_bit_t'(k);
-      load_step[k]        = acq_bits_step[k] >= swr_itr_bit_t'(LoadBit);
-    end
-    if (seq_nco_decide) begin
-      acq_bits_next    = acq_bits_step[count];
-      sector_bits_next = sector_bits_step[count];
-      load             = !loaded_q && load_step[count];
-    end else begin
-      acq_bits_next    = acq_bits_q;
-      sector_bits_next = sector_bits_q;
-      load             = !loaded_q && load_step[0];
+      load_step[k] = swr_itr_bit_t'(acq_bits_q + swr_itr_bit_t'(k)) >= swr_itr_bit_t'(LoadBit);
     end
   end
+
+  assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
+  assign load = !loaded_q && (seq_nco_decide ? load_step[count] : load_step[0]);
 
   // Lower bound of freq, so that tau + freq never falls below one sample per bit
   logic signed [SWR_ITR_UPD_W+1:0] freq_low_q;
@@ -264,7 +253,7 @@ module swr_itr_nco
         tau_n_q       <= tau_n_next;
         jt_q          <= jt_next;
         acq_bits_q    <= acq_bits_next;
-        sector_bits_q <= sector_bits_next;
+        sector_bits_q <= sector_bits_q + swr_itr_bit_t'(count);
       end
     end
   end
