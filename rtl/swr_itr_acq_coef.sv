@@ -74,9 +74,9 @@ module swr_itr_acq_coef
 
   // STATIC PRODUCTS OF TAU
   // tau changes only at a bank load, seven cycles or more before block A's sums are
-  // complete, and the gains are read one cycle after that, so this six-cycle chain has
-  // settled when they are used. tau is copied first to keep the shared parameter
-  // register off the square, and the square is registered as two byte products.
+  // complete, so this six-cycle chain has settled when they arrive. tau is copied first
+  // to keep the shared parameter register off the square, and the square is registered
+  // as two byte products.
   logic [ TAU_W-1:0] tau_q;
   logic [ TAU_W-1:0] tau_d1_q;
   logic [      25:0] tt_high_q;  // tau times its high bits
@@ -125,8 +125,14 @@ module swr_itr_acq_coef
 
   // POWER AND COARSE SCALED COMPONENTS
   // |A|^2 is summed with the squares, so the reciprocal's cycle holds only the search and
-  // the table. The coarse components are formed from the registered ra and ia in that
-  // cycle, which the products with RT follow.
+  // the table. The coarse components take both cycles: block A's first cycle registers
+  // the products with the high and the low bits of each gain, and the reciprocal's cycle
+  // adds them, which the products with RT follow.
+  localparam int unsigned GainLowW = 7;
+  localparam int unsigned HalfW = AmpW + GainSW - GainLowW + 1;
+
+  typedef logic signed [HalfW-1:0] half_t;
+
   amp_t                   ra_c;
   amp_t                   ia_c;
   amp_t                   ra_q;
@@ -134,6 +140,14 @@ module swr_itr_acq_coef
   logic      [2*AmpW-2:0] sq_re_c;
   logic      [2*AmpW-2:0] sq_im_c;
   logic      [PowerW-1:0] power_q;
+  half_t                  half_f_re_high_q;  // ra times the high bits of GF
+  half_t                  half_f_re_low_q;
+  half_t                  half_f_im_high_q;
+  half_t                  half_f_im_low_q;
+  half_t                  half_s_re_high_q;
+  half_t                  half_s_re_low_q;
+  half_t                  half_s_im_high_q;
+  half_t                  half_s_im_low_q;
   coarse_f_t              coarse_f_re_q;  // (ra GF) >>> 4
   coarse_f_t              coarse_f_im_q;
   coarse_s_t              coarse_s_re_q;  // (ra GS) >>> 4
@@ -159,13 +173,29 @@ module swr_itr_acq_coef
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ra_q    <= '0;
-      ia_q    <= '0;
-      power_q <= '0;
+      ra_q             <= '0;
+      ia_q             <= '0;
+      power_q          <= '0;
+      half_f_re_high_q <= '0;
+      half_f_re_low_q  <= '0;
+      half_f_im_high_q <= '0;
+      half_f_im_low_q  <= '0;
+      half_s_re_high_q <= '0;
+      half_s_re_low_q  <= '0;
+      half_s_im_high_q <= '0;
+      half_s_im_low_q  <= '0;
     end else if (coef_start) begin
-      ra_q    <= ra_c;
-      ia_q    <= ia_c;
-      power_q <= PowerW'(sq_re_c) + PowerW'(sq_im_c);
+      ra_q             <= ra_c;
+      ia_q             <= ia_c;
+      power_q          <= PowerW'(sq_re_c) + PowerW'(sq_im_c);
+      half_f_re_high_q <= ra_c * $signed({1'b0, gf_q[GainFW-1:GainLowW]});
+      half_f_re_low_q  <= ra_c * $signed({1'b0, gf_q[GainLowW-1:0]});
+      half_f_im_high_q <= ia_c * $signed({1'b0, gf_q[GainFW-1:GainLowW]});
+      half_f_im_low_q  <= ia_c * $signed({1'b0, gf_q[GainLowW-1:0]});
+      half_s_re_high_q <= ra_c * $signed({1'b0, gs_q[GainSW-1:GainLowW]});
+      half_s_re_low_q  <= ra_c * $signed({1'b0, gs_q[GainLowW-1:0]});
+      half_s_im_high_q <= ia_c * $signed({1'b0, gs_q[GainSW-1:GainLowW]});
+      half_s_im_low_q  <= ia_c * $signed({1'b0, gs_q[GainLowW-1:0]});
     end
   end
 
@@ -176,10 +206,10 @@ module swr_itr_acq_coef
       coarse_s_re_q <= '0;
       coarse_s_im_q <= '0;
     end else if (sq_ready_q) begin
-      coarse_f_re_q <= CoarseFW'((30'(ra_q) * $signed({16'd0, gf_q})) >>> 4);
-      coarse_f_im_q <= CoarseFW'((30'(ia_q) * $signed({16'd0, gf_q})) >>> 4);
-      coarse_s_re_q <= CoarseSW'((30'(ra_q) * $signed({15'd0, gs_q})) >>> 4);
-      coarse_s_im_q <= CoarseSW'((30'(ia_q) * $signed({15'd0, gs_q})) >>> 4);
+      coarse_f_re_q <= CoarseFW'(((30'(half_f_re_high_q) <<< GainLowW) + 30'(half_f_re_low_q)) >>> 4);
+      coarse_f_im_q <= CoarseFW'(((30'(half_f_im_high_q) <<< GainLowW) + 30'(half_f_im_low_q)) >>> 4);
+      coarse_s_re_q <= CoarseSW'(((30'(half_s_re_high_q) <<< GainLowW) + 30'(half_s_re_low_q)) >>> 4);
+      coarse_s_im_q <= CoarseSW'(((30'(half_s_im_high_q) <<< GainLowW) + 30'(half_s_im_low_q)) >>> 4);
     end
   end
 
@@ -193,12 +223,12 @@ module swr_itr_acq_coef
 
   // Leading one by halving, with the five bits below each candidate half carried along,
   // so the table index falls out of the last step and no shifter follows the search.
-  logic [36:0] window5_c;
-  logic [20:0] window4_c;
-  logic [12:0] window3_c;
-  logic [ 8:0] window2_c;
-  logic [ 6:0] window1_c;
-  logic [ 5:0] window0_c;
+  logic [      36:0] window5_c;
+  logic [      20:0] window4_c;
+  logic [      12:0] window3_c;
+  logic [       8:0] window2_c;
+  logic [       6:0] window1_c;
+  logic [       5:0] window0_c;
 
   always_comb begin
     window5_c = {32'(power_q), 5'd0};

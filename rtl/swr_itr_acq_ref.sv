@@ -45,17 +45,18 @@ module swr_itr_acq_ref
   localparam int unsigned CorrHighW = R0W + EHighW + 1;
   localparam int unsigned CorrLowW = R0W + ELowW;
 
-  logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_q;
-  logic     [SWR_BANKS-1:0][     16:0] bank_tau_q;
-  logic     [SWR_BANKS-1:0][   EW-1:0] bank_e_q;
-  logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_e_q;
+  logic     [SWR_BANKS-1:0][      R0W-1:0] bank_r0_q;
+  logic     [SWR_BANKS-1:0][         16:0] bank_tau_q;
+  logic     [SWR_BANKS-1:0][       EW-1:0] bank_e_q;
+  logic     [SWR_BANKS-1:0][      R0W-1:0] bank_r0_e_q;
   logic     [SWR_BANKS-1:0][CorrHighW-1:0] bank_corr_high_q;  // R0 e, top bits of e
   logic     [SWR_BANKS-1:0][ CorrLowW-1:0] bank_corr_low_q;  // R0 e, low byte of e
-  logic     [SWR_BANKS-1:0][  R0W-1:0] bank_r0_corr_q;
-  logic     [SWR_BANKS-1:0][     17:0] bank_r1_q;
-  ref_set_t [SWR_BANKS-1:0]            bank_ref_q;
-  logic     [SWR_BANKS-1:0][     33:0] bank_product_c;
-  logic     [SWR_BANKS-1:0][     34:0] bank_newton_c;
+  logic     [SWR_BANKS-1:0][      R0W-1:0] bank_r0_corr_q;
+  logic     [SWR_BANKS-1:0][         17:0] bank_r1_q;
+  ref_set_t [SWR_BANKS-1:0]                bank_ref_q;
+  logic     [SWR_BANKS-1:0][         33:0] bank_product_c;
+  logic     [SWR_BANKS-1:0][         34:0] bank_newton_c;
+  logic     [SWR_BANKS-1:0][         34:0] bank_corr_c;  // R0 e
 
   for (genvar b = 0; b < SWR_BANKS; b++) begin : g_bank
     swr_itr_acq_prod #(
@@ -70,8 +71,8 @@ module swr_itr_acq_ref
     );
 
     // 2^18 R0 - R0 e
-    assign bank_newton_c[b] = {1'b0, bank_r0_corr_q[b], 18'd0} -
-        (35'($signed(bank_corr_high_q[b])) <<< ELowW) - 35'(bank_corr_low_q[b]);
+    assign bank_corr_c[b] = (35'($signed(bank_corr_high_q[b])) <<< ELowW) + 35'(bank_corr_low_q[b]);
+    assign bank_newton_c[b] = {1'b0, bank_r0_corr_q[b], 18'd0} - bank_corr_c[b];
   end
 
   // These registers have no reset, so a sector that starts in the first cycle after reset finds them ready.
