@@ -115,7 +115,7 @@ module swr_itr_nco
   logic        [SWR_ITR_STEP_W-1:0]                    tau_n_next;
   logic        [SWR_ITR_STEP_W-1:0]                    tau_n_start;
   logic        [           Due-1:0][SWR_ITR_POS_W-1:0] jt_next;
-  logic        [           Due-1:0][SWR_ITR_POS_W-1:0] jt_start;
+  logic                                                restart_q;  // cycle after a zero-phase start
 
   function automatic logic [SWR_ITR_POS_W-1:0] multiple(input logic [SWR_ITR_STEP_W-1:0] step,
                                                         input logic [3:0] j);
@@ -125,8 +125,7 @@ module swr_itr_nco
   always_comb begin
     tau_n_start = SWR_ITR_STEP_W'(seq_nco_tau >> 6);
     for (int j = 0; j < Due; j++) begin
-      jt_next[j]  = multiple(tau_n_q, 4'(j));
-      jt_start[j] = multiple(tau_n_start, 4'(j));
+      jt_next[j] = multiple(tau_n_q, 4'(j));
     end
     tau_sum    = $signed({1'b0, par_tau}) + SWR_ITR_TAU_W'(freq_q);
     tau_n_next = SWR_ITR_STEP_W'(tau_sum >>> 6);
@@ -225,7 +224,6 @@ module swr_itr_nco
       delta_q        <= '0;
       freq_q         <= '0;
       tau_n_q        <= '0;
-      jt_q           <= '0;
       acq_bits_q     <= '0;
       sector_bits_q  <= '0;
       preamble_end_q <= swr_itr_bit_t'(PreambleBits);
@@ -236,7 +234,6 @@ module swr_itr_nco
       delta_q        <= '0;
       freq_q         <= '0;
       tau_n_q        <= tau_n_start;
-      jt_q           <= jt_start;
       acq_bits_q     <= '0;
       sector_bits_q  <= seq_nco_sector_start ? '0 : sector_bits_q;
       preamble_end_q <= (seq_nco_sector_start ? '0 : sector_bits_q) + swr_itr_bit_t'(PreambleBits);
@@ -251,9 +248,23 @@ module swr_itr_nco
       if (seq_nco_decide) begin
         pos_q         <= pos_next;
         tau_n_q       <= tau_n_next;
-        jt_q          <= jt_next;
         acq_bits_q    <= acq_bits_next;
         sector_bits_q <= sector_bits_q + swr_itr_bit_t'(count);
+      end
+    end
+  end
+
+  // The multiples of a start's step are loaded in the next cycle, from the step
+  // register, so the sector's bank select at the input does not reach them. No decision
+  // comes in that cycle, because the sequencer decides only on a word after the start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= 1'b0;
+      jt_q      <= '0;
+    end else begin
+      restart_q <= seq_nco_zps;
+      if (!seq_nco_zps && (seq_nco_decide || restart_q)) begin
+        jt_q <= jt_next;
       end
     end
   end

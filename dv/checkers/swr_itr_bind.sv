@@ -8,6 +8,8 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .seq_open          (seq_open),
     .nco_slot          (nco_slot),
     .nco_load          (u_nco.load),
+    .nco_restart       (u_nco.restart_q),
+    .nco_decide        (seq_nco_decide),
     .acq_nco_enable    (acq_nco_enable),
     .acq_nco_ready     (acq_nco_ready),
     .cfg_banks         (cfg_banks),

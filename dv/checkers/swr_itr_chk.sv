@@ -12,6 +12,8 @@ module swr_itr_chk
     input logic                 seq_open,
     input swr_itr_slot_t        nco_slot,
     input logic                 nco_load,
+    input logic                 nco_restart,
+    input logic                 nco_decide,
     input logic                 acq_nco_enable,
     input logic                 acq_nco_ready,
     input swr_banks_t           cfg_banks,
@@ -114,6 +116,10 @@ module swr_itr_chk
   queue_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n)
     3'(pack_fill) - 3'(pack_fill != '0) + 3'(pack_push[0]) + 3'(pack_push[1]) <= 3'd3);
+
+  // The NCO loads the multiples of a start's step in the cycle after the start.
+  no_decision_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_restart |-> !nco_decide);
 
   load_after_block_b :
   assert property (@(posedge clk) disable iff (!rst_n)
