@@ -40,7 +40,11 @@ read_rtl -top $top -unit_per_file {*}$rtl_options {*}$files
 set_keep_hierarchy -all -across
 
 # CONSTRAINTS AND BUILD
+# gatesyn spends on area every picosecond that its layout estimate leaves, and the
+# ideal-clock timing, which leaves large nets unbuffered, then misses by up to a tenth
+# of the period. The build therefore aims at 90 % of the period.
 read_sdc $sdc
+set_layout_estimate -figures {aim 0.9}
 synthesize -effort medium
 
 # OUTPUTS
