@@ -115,7 +115,7 @@ module swr_itr_nco
   logic        [SWR_ITR_STEP_W-1:0]                    tau_n_next;
   logic        [SWR_ITR_STEP_W-1:0]                    tau_n_start;
   logic        [           Due-1:0][SWR_ITR_POS_W-1:0] jt_next;
-  logic        [           Due-1:0][SWR_ITR_POS_W-1:0] jt_start;
+  logic                                                restart_q;  // cycle after a zero-phase start
 
   function automatic logic [SWR_ITR_POS_W-1:0] multiple(input logic [SWR_ITR_STEP_W-1:0] step,
                                                         input logic [3:0] j);
@@ -125,8 +125,7 @@ module swr_itr_nco
   always_comb begin
     tau_n_start = SWR_ITR_STEP_W'(seq_nco_tau >> 6);
     for (int j = 0; j < Due; j++) begin
-      jt_next[j]  = multiple(tau_n_q, 4'(j));
-      jt_start[j] = multiple(tau_n_start, 4'(j));
+      jt_next[j] = multiple(tau_n_q, 4'(j));
     end
     tau_sum    = $signed({1'b0, par_tau}) + SWR_ITR_TAU_W'(freq_q);
     tau_n_next = SWR_ITR_STEP_W'(tau_sum >>> 6);
@@ -136,14 +135,28 @@ module swr_itr_nco
   logic                              load;
   swr_itr_bit_t                      acq_bits_next;
   logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
+  logic signed  [ SWR_ITR_UPD_W+1:0] delta_restart;
   logic signed  [        DeltaW-1:0] delta_next;
   logic signed  [SWR_ITR_FREQ_W-1:0] freq_sum;  // low bits, used inside the bounds
   logic signed  [SWR_ITR_FREQ_W-1:0] freq_next;
   logic signed  [ SWR_ITR_UPD_W+2:0] freq_over;
   logic signed  [ SWR_ITR_UPD_W+2:0] freq_under;
 
+  // LOAD TEST
+  // The load test is made ahead for every value of the count, so the decision's count
+  // only selects it. The count never exceeds eight, but every code has an entry.
+  localparam int unsigned Steps = 1 << SWR_ITR_COUNT_W;
+
+  logic [Steps-1:0] load_step;
+
+  always_comb begin
+    for (int k = 0; k < Steps; k++) begin
+      load_step[k] = swr_itr_bit_t'(acq_bits_q + swr_itr_bit_t'(k)) >= swr_itr_bit_t'(LoadBit);
+    end
+  end
+
   assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
-  assign load = !loaded_q && (acq_bits_next >= swr_itr_bit_t'(LoadBit));
+  assign load = !loaded_q && (seq_nco_decide ? load_step[count] : load_step[0]);
 
   // Lower bound of freq, so that tau + freq never falls below one sample per bit
   logic signed [SWR_ITR_UPD_W+1:0] freq_low_q;
@@ -180,9 +193,13 @@ module swr_itr_nco
   endfunction
 
   // The load replaces the loop at its edge, where no loop update lands in practice.
+  // A decision restarts D from the loop's updates. Both sums are saturated before the
+  // decision selects, because the decision drives every register of the NCO.
   always_comb begin
-    delta_sum = (seq_nco_decide ? '0 : (SWR_ITR_UPD_W + 2)'(delta_q)) +
-                (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
+    delta_sum = (SWR_ITR_UPD_W + 2)'(delta_q) + (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) +
+        (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
+    delta_restart = (SWR_ITR_UPD_W + 2)'(loop_nco_phase_pre) +
+        (SWR_ITR_UPD_W + 2)'(loop_nco_phase_trk);
     freq_sum = freq_q + SWR_ITR_FREQ_W'(loop_nco_freq_pre) + SWR_ITR_FREQ_W'(loop_nco_freq_trk);
     // Both bounds of the loop's sum are tested as sums of their own, beside
     // freq_sum and not behind it.
@@ -194,7 +211,7 @@ module swr_itr_nco
       delta_next = sat_delta((SWR_ITR_UPD_W + 2)'(acq_nco_step));
       freq_next  = sat_freq((SWR_ITR_UPD_W + 2)'(acq_nco_fest), freq_low_q);
     end else begin
-      delta_next = sat_delta(delta_sum);
+      delta_next = seq_nco_decide ? sat_delta(delta_restart) : sat_delta(delta_sum);
       if (freq_over >= 0) freq_next = SWR_ITR_FREQ_W'((1 << (SWR_ITR_FREQ_W - 1)) - 1);
       else if (freq_under < 0) freq_next = SWR_ITR_FREQ_W'(freq_low_q);
       else freq_next = freq_sum;
@@ -207,7 +224,6 @@ module swr_itr_nco
       delta_q        <= '0;
       freq_q         <= '0;
       tau_n_q        <= '0;
-      jt_q           <= '0;
       acq_bits_q     <= '0;
       sector_bits_q  <= '0;
       preamble_end_q <= swr_itr_bit_t'(PreambleBits);
@@ -218,7 +234,6 @@ module swr_itr_nco
       delta_q        <= '0;
       freq_q         <= '0;
       tau_n_q        <= tau_n_start;
-      jt_q           <= jt_start;
       acq_bits_q     <= '0;
       sector_bits_q  <= seq_nco_sector_start ? '0 : sector_bits_q;
       preamble_end_q <= (seq_nco_sector_start ? '0 : sector_bits_q) + swr_itr_bit_t'(PreambleBits);
@@ -233,9 +248,23 @@ module swr_itr_nco
       if (seq_nco_decide) begin
         pos_q         <= pos_next;
         tau_n_q       <= tau_n_next;
-        jt_q          <= jt_next;
         acq_bits_q    <= acq_bits_next;
         sector_bits_q <= sector_bits_q + swr_itr_bit_t'(count);
+      end
+    end
+  end
+
+  // The multiples of a start's step are loaded in the next cycle, from the step
+  // register, so the sector's bank select at the input does not reach them. No decision
+  // comes in that cycle, because the sequencer decides only on a word after the start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= 1'b0;
+      jt_q      <= '0;
+    end else begin
+      restart_q <= seq_nco_zps;
+      if (!seq_nco_zps && (seq_nco_decide || restart_q)) begin
+        jt_q <= jt_next;
       end
     end
   end
