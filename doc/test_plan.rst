@@ -52,6 +52,10 @@ Testbenches
      - LTS tracking over three 40,000-bit sectors with every loop on, on one
        class, on several and with a common offset, under front-end drift, and
        the sync mark at 0.15 T on every class
+   * - ``top_accuracy_all``
+     - ``swr_top``
+     - BER with every DDNP adaptation on against the floating-point reference
+       with the same enables on the same sectors
    * - ``top_hazard``
      - ``swr_top``
      - a bank write and a commit in the first cycle after a drained bank turns
@@ -77,6 +81,11 @@ twins, and ``top_accuracy_reduced`` (the accuracy tests on the reduced build),
 also run in CI.
 
 Unit bring-up suites (``*_unit``) belong to the designers and are kept in CI.
+``ddnp_unit`` also holds the tests of the DDNP adaptation rule against the copy
+model: votes of several bits of one pattern in a word, saturation at ``ivar`` 1
+and 255, a loaded ``ivar`` of 0, closed gates, erased bits, the next sector's
+first word in the cycle after a close, a load with steps in flight, a
+fraction-only change, requests around a table swap and a load around a swap.
 
 Top-level cases
 ---------------
@@ -106,18 +115,32 @@ Top-level cases
   close, with the sector's adaptation, its snapshot and the new load checked.
 * Every read-gate gap from 0 to 24 cycles, with each unit's save-buffer entry
   against the model.
-* A gain step between the two acquisition blocks at +1,000 and -1,000 ppm.
+* A gain step between the two acquisition blocks at +1,000 and -1,000 ppm, on
+  the earlier and on the default channel.
+* DDNP adaptation and the LTS loop holding over a 200-sample saturation and a
+  2,000-bit dropout, the defect records' ``LOST`` bit when the store is full,
+  and a record cut at a done before read gate falls (``top_tad``).
 * The LTS step shift at and beyond both ends of its range, and alternating
   data at the clamp (``cfg``, ``lts_unit``).
 * The deliberate test bug ``l001`` of ``mutants/llr_bugs.tsv`` (one loser per
   state) fails the LLR quality test.
 
-The DDNP figures are measured at 18.834 dB, where the floating-point DDNP SOVA
-with every adaptation and the LTS loop on reads 9.81e-4 on the default channel.
-``dv/model/gen/ddnp_point.py`` found the point by bisection between 18.3 and
-19.5 dB, with two settling and five measured sectors per point, and its result
-is kept as constants. The settling rule and the LLR quality limit are in the
-DDNP and detector chapters of the specification.
+The DDNP figures are measured at 20.75 dB. There the floating-point DDNP SOVA in
+the shipped configuration (variances adapting on every bit in steps of 1/64,
+means and predictors held at zero, LTS loop on) reads 1.02e-3 on the default
+channel, and plain Viterbi 1.03e-3 on the same samples. Over the grid from
+20.2 to 21.2 dB the DDNP reader has 4 % to 15 % fewer errors than plain
+Viterbi. ``dv/model/gen/ddnp_point.py`` measured that grid with three settling
+and five measured sectors per point and left out the sectors whose timing loop
+slipped. Its result is kept as constants. Three settling sectors are needed
+because from the recommended start values the median inverse variance reads
+6.9, 8.4 and 8.8 after sectors 1 to 3 and then stays between 8.8 and 9.4. The
+LLR quality limit is in the detector chapter of the specification.
+
+``top_accuracy_all`` measures the RTL with means, predictors and variances all
+adapting against the floating-point reference with the same enables, on the
+same sectors at the same SNR. That configuration loses to plain Viterbi, so the
+suite checks the ratio and not a gain.
 
 Cover points
 ------------
@@ -159,7 +182,7 @@ bits, for detector tests) A is the amplitude of one NRZ symbol.
    * - PW50
      - 2.0 T
    * - position jitter
-     - 0.02 T rms
+     - 0.08 T rms
    * - class shifts
      - 0
    * - nominal tau
@@ -169,40 +192,71 @@ bits, for detector tests) A is the amplitude of one NRZ symbol.
    * - asymmetry, baseline offset
      - 0
 
+The jitter is 0.08 T because the data-dependent variances that the DDNP
+detector models only differ enough at about that figure (see the DDNP chapter).
+Until the DDNP change the default was 0.02 T. Tests that passed on that channel
+keep it and say so (the four acquisition tests of ``fe``, the feed-forward
+tests of ``itr_unit`` and the sectors of ``top_tad``), and the acquisition
+tests run on the default channel beside them.
+
 The accuracy figure needs the SNR at which the floating-point chain (front end,
 timing recovery, LMS equalizer and a windowed SOVA with Euclidean metrics) reads
 the default channel at a BER of 1e-3. We search it by bisection with 2 x 10^5
 bits per point, in sectors of 40,000 bits, on fixed seeds
-(``flt.snr_for_ber(low=16, high=21, steps=7)``).
+(``flt.snr_for_ber(low=16, high=24, steps=8)``).
 
 .. list-table::
    :header-rows: 1
 
    * - SNR (dB)
-     - 17.25
-     - 17.875
-     - 18.1875
-     - 18.34
-     - 18.42
-     - 18.461
-     - 18.5
+     - 20.0
+     - 20.5
+     - 20.75
+     - 20.8125
+     - 20.844
+     - 20.875
+     - 21.0
+     - 22.0
    * - floating-point BER
-     - 8.8e-3
-     - 2.4e-3
-     - 1.6e-3
-     - 1.29e-3
-     - 1.11e-3
-     - 1.08e-3
-     - 0.99e-3
+     - 2.63e-3
+     - 1.40e-3
+     - 1.17e-3
+     - 1.02e-3
+     - 0.96e-3
+     - 0.975e-3
+     - 0.93e-3
+     - 0.465e-3
 
-The crossing lies between 18.46 and 18.50 dB, inside the search's resolution,
-so the tests use 18.5 dB. The acquisition figure is measured there with
-+1,000 and -1,000 ppm and a random phase per sector.
+The crossing lies between 20.81 and 20.84 dB, so the tests use 20.83 dB
+(``channel.OPERATING_SNR_DB``). The acquisition figure is measured there with
++1,000 and -1,000 ppm and a random phase per sector. The floating-point chain's
+timing loop slips bits in some sectors at 0 ppm (1 of 40 at 20.83 dB, and 5 of
+80 on the earlier channel at 18.5 dB), never at +1,000 or -1,000 ppm in 80
+sectors.
 
 .. list-table::
    :header-rows: 1
 
-   * - acquisition, RMS phase error at preamble bit 160, 18.5 dB
+   * - acquisition, RMS phase error at preamble bit 160, 20.83 dB, 0.08 T
+     - +1,000 ppm
+     - -1,000 ppm
+   * - floating-point model, 150 sectors (``flt.acquisition_error``)
+     - 0.039 T
+     - 0.042 T
+   * - RTL through the front-end chain, 16 sectors (``make test SUITE=fe``)
+     - 0.036 T
+     - 0.043 T
+   * - the same with a gain step of 0.8 (+1,000 ppm) and 1.2 (-1,000 ppm)
+       between the blocks
+     - 0.0504 T (missed)
+     - 0.029 T
+
+On the earlier channel (18.5 dB, 0.02 T) the same tests read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - acquisition, RMS phase error at preamble bit 160, 18.5 dB, 0.02 T
      - +1,000 ppm
      - -1,000 ppm
    * - floating-point model, 150 sectors
