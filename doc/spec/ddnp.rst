@@ -587,6 +587,35 @@ unit with their rules unchanged, but on this channel they cost errors for the
 reasons above, so the shipped detector does not use its predictors. The
 variances gain only at a jitter of about 0.08 T or more.
 
+Runs of one study point are noisy, so we repeated the variance-only reader at
+0.08 T and 20.5 dB on two seeds with ten measured sectors each
+(``ddnp_study.py --adaptive --every-bit --jitter 0.08 --snr 20.5 --sectors 10``
+with ``--ivar-step`` 0.125 or 0.015625 and ``--seed`` 41 or 42):
+
+.. list-table:: Errors in 409,600 bits, variances adapting on every bit
+   :header-rows: 1
+
+   * - seed
+     - step 1/8
+     - step 1/64
+     - plain Viterbi, same samples
+   * - 41
+     - 471
+     - 450
+     - 627 to 628
+   * - 42
+     - 1,735
+     - 1,217
+     - 1,356 to 2,004
+
+The second seed has sectors where the chain's timing loop slipped, which moves
+plain Viterbi by a third between runs. A longer run at 20.83 dB (three settling
+and twenty measured sectors, 819,200 bits, seed 41) read 710 errors with the
+step of 1/64 against 758 with the earlier one-lane rule and a step of 1/8, and
+959 and 976 for plain Viterbi. The finer step therefore gains only a few
+percent in errors. We keep it because it cuts the walk of a settled ``ivar``
+around its value to about a third.
+
 Snapshot
 --------
 
@@ -704,8 +733,10 @@ Settling
 A head's bank may start from the recommended start values of the register
 chapter (predictors and residual means zero, ``ivar`` 8, ``lvar`` 55, only
 ``VAR_EN`` set) with the LTS loop on from zero estimates. The accuracy figure
-then holds from the third 40,960-bit sector of that head on, so two sectors may
-pass before the measured ones. The floating-point reference of that figure
+then holds from the fourth 40,960-bit sector of that head on, so three sectors
+may pass before the measured ones. From these values the median ``ivar``
+reads about 6.9, 8.4 and 8.8 (in units of 1/8) after sectors 1 to 3 and then
+stays between 8.8 and 9.4 on the default channel. The floating-point reference of that figure
 adapts by the same rules from the same start, so the figure does not show how
 far the table has settled by then. The first sector after a head or zone
 switch meets it with no settling, when its bank holds the DDNP entries and LTS
