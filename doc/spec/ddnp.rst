@@ -734,9 +734,10 @@ A head's bank may start from the recommended start values of the register
 chapter (predictors and residual means zero, ``ivar`` 8, ``lvar`` 55, only
 ``VAR_EN`` set) with the LTS loop on from zero estimates. The accuracy figure
 then holds from the fourth 40,960-bit sector of that head on, so three sectors
-may pass before the measured ones. From these values the median ``ivar``
-reads about 6.9, 8.4 and 8.8 (in units of 1/8) after sectors 1 to 3 and then
-stays between 8.8 and 9.4 on the default channel. The floating-point reference of that figure
+may pass before the measured ones. From these values the floating-point
+reference's median inverse variance reads about 6.9, 8.4 and 8.8 per target
+unit squared after sectors 1 to 3, and then stays between 8.8 and 9.4 on the
+default channel. The floating-point reference of that figure
 adapts by the same rules from the same start, so the figure does not show how
 far the table has settled by then. The first sector after a head or zone
 switch meets it with no settling, when its bank holds the DDNP entries and LTS
