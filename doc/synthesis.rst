@@ -95,10 +95,10 @@ Two timings are reported, and we read them differently:
   450 ps below the estimate, so we use it to rank units and find paths, not
   to sign off.
 
-Figures from ``make synth`` on the default build, after the timing fixes
-below. The column before gives the worst slack of the run before those fixes,
-on RTL that still had the earlier acquisition and detector framer, so the
-swr_itr and swr_det figures also move with those changes.
+Figures from ``make synth`` on the default build at the end of the second
+round of timing fixes below. The last column gives the worst slack of the run
+at the start of that round, on RTL that already had the first round, the LTS
+redesign and the defect and monitor units.
 
 .. list-table::
    :header-rows: 1
@@ -107,113 +107,100 @@ swr_itr and swr_det figures also move with those changes.
      - Cells
      - Area (um2)
      - Worst slack, ideal clocks (ps)
-     - Before the fixes (ps)
+     - Start of the round (ps)
    * - swr_fe
-     - 9,602
-     - 1,400.1
-     - -207.1
-     - -120.0
+     - 11,549
+     - 1,645.5
+     - 133.3
+     - 21.9
    * - swr_tad
-     - 1,745
-     - 260.7
-     - -21.6
-     - -46.2
+     - 3,220
+     - 474.1
+     - 102.7
+     - 95.9
    * - swr_itr
-     - 131,590
-     - 18,643.4
-     - -225.7
-     - -269.3
+     - 134,970
+     - 19,086.9
+     - -48.0
+     - -222.3
    * - swr_eq
-     - 50,982
-     - 7,411.6
-     - -195.1
-     - -259.2
+     - 64,983
+     - 9,620.7
+     - 34.2
+     - -211.7
    * - swr_det
-     - 308,521
-     - 57,751.8
-     - -210.5
-     - -211.8
+     - 277,487
+     - 54,934.0
+     - -7.9
+     - -140.1
    * - swr_ddnp
-     - 498,988
-     - 66,259.9
+     - 602,410
+     - 80,112.0
+     - 71.0
      - -397.2
-     - -321.4
    * - swr_lts
-     - 34,861
-     - 4,829.0
-     - -273.2
-     - -277.8
+     - 56,651
+     - 7,776.2
+     - 100.5
+     - -207.9
    * - swr_mon
-     - 9,435
-     - 1,449.8
-     - 290.5
-     - 276.2
+     - 9,608
+     - 1,455.2
+     - 373.1
+     - 337.6
    * - swr_cfg
-     - 46,572
-     - 7,725.1
-     - 300.6
-     - 128.4
+     - 42,648
+     - 7,495.2
+     - 255.1
+     - 189.6
    * - swr_out
-     - 10,569
-     - 31,996.6
-     - 317.8
-     - -28.5
+     - 10,604
+     - 31,994.6
+     - 181.2
+     - 191.4
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
      - 1,880.7
    * - swr_top, own logic
-     - 6,714
-     - 342.3
-     - 426.5
-     - 79.1
+     - 7,697
+     - 386.1
+     - 477.4
+     - 369.2
    * - Total
-     - 1,109,582
-     - 198,070.9
+     - 1,221,830
+     - 214,981.2
+     - -48.0
      - -397.2
-     - -321.4
 
-The design holds 149,101 register bits. Macros are counted as cells, and their
-area is included (30,271 um2 of the output unit's area and 15,411 um2 of the
-detector's is macro area).
+The design holds 173,076 register bits. Macros are counted as cells, and their
+area is included. The round added about 12,000 um2, most of it in swr_ddnp
+(every-bit adaptation, the sixth lane stage and registered digit products) and
+swr_lts (split adders and register copies).
 
-By the layout estimate the clock is missed by 199 ps (9.6 %), against 81 ps in
-the run before the fixes. The latest path is in the LTS loop
-(``u_lts/loop_shift`` to ``u_lts/step_u2_value``), as it was before. The two
-runs between them missed by 129 ps and 223 ps with the latest path in the
-acquisition (``u_itr/u_acq/u_coef`` to ``rt_q``), so the figure is set by
-units outside these fixes and moves by about 100 ps from run to run. Inside
-the units below, the estimate's module paths give:
+By the layout estimate the clock is met with 78 ps to spare, against a miss of
+53 ps at the start of the round. The latest path is in the acquisition
+(``u_itr/u_acq/u_weight/f_sin_q`` to ``f_q``). The estimate's module paths still
+give three register-to-border items less than their share of the period:
+``ddnp_det_bm`` out of the lanes (-51.8 ps), ``det_ddnp_bm_req`` out of the
+engines (-22.1 ps) and the framer's ``nbits_q`` to the engines (-7.6 ps). Each
+is a register driving a module port with no logic behind it on that side.
 
-.. list-table::
-   :header-rows: 1
+With ideal clocks eight endpoint groups miss, seven in the acquisition and
+NCO of swr_itr (``part_s_im_low_q`` -48.0, ``f_q`` -31.5, ``part_f_im_low_q``
+-27.5, ``word_f_q`` -17.0, ``acc_f_q`` -14.7, ``delta_q`` -12.7,
+``part_s_im_high_q`` -8.0 ps) and one in the detector's backward unit
+(``rel_q``, -7.9 ps). The ideal-clock figures of unchanged RTL move by up to
+about 300 ps between runs, so single groups near zero are not settled by one
+run.
 
-   * - Path by the estimate
-     - Before (ps)
-     - After (ps)
-   * - Branch-metric request to the first-stage products, inside swr_ddnp's
-       lane
-     - 0.8
-     - 8.4
-   * - Framer slot masks to the slot buffers, the engine's share of the period
-     - -33.5
-     - -10.1
-   * - Engine registers to the engine's border (``back_merge_nbits``,
-       ``engine_busy``)
-     - -15.9
-     - -15.1
-   * - Branch-metric request across the border from swr_det to swr_ddnp
-     - -7.0
-     - -6.5
+The build aims at 90 % of the period (see ``tools/README.rst``), because at
+the full period synthesis spent the estimate's spare time on area and the
+ideal-clock timing then missed by up to 300 ps more.
 
-The ideal-clock figures of the same RTL move by up to 200 ps between runs where
-large nets are left unbuffered. The DDNP lane's first stage showed -200.0 ps in
-one run and -397.2 ps in the next, with the same lane RTL but for the width of
-the decoded digits, while the estimate met it in both.
-
-Timing fixes
-------------
+First round of timing fixes
+---------------------------
 
 The paths below limited the clock before these changes. Every change keeps the
 cycle behaviour of every port, and the testbenches of the changed units pass
@@ -343,142 +330,80 @@ which the path no longer appears. At the border to the detector engines, the
 slot-buffer paths now miss the estimate's share of the period by 1.8 ps, down
 from 27.9 ps.
 
-Paths that still miss
----------------------
+Second round of timing fixes
+----------------------------
 
-The last full run lists these endpoint groups below zero with ideal clocks in
-the units of the fixes above. The flow reports only the worst twenty groups,
-which ended at -181.2 ps, so groups of these units between that and zero are
-not known from it.
-
-* The DDNP lane's first stage (``det_ddnp_bm_req`` to ``pp2_s1`` and
-  ``pp1_s1``), -397.2 and -390.3 ps. The estimate meets it by 8.4 ps. The
-  request's bank still selects the decoded digits of 64 terms, and the selected
-  multiples are added in the same cycle. A further stage in the lane would
-  remove the path but adds a cycle to ``SWR_BM_LAT``, which the detector's
-  budget line, its timing checks and the reference model all count, so it was
-  not made.
-* The framer's slot-buffer writes (``framer_slot_mask`` to ``sample_q``),
-  -210.5 ps, of which the estimate gives the engine's side 10.1 ps too little.
-  The decision is made in the framer.
-* The equalizer's LMS gradient products (``fb_err`` and ``fb_window`` to
-  ``u_state/lms_g1``), -195.1 ps in the last run and 113.6 to 161.9 ps in the
-  earlier ones, and its FIR products (``coef_use_q`` to ``prod_p``), -134.2 ps
-  in the run before. Both are single multiplies behind registers that drive
-  eight lanes, where the ideal-clock timing leaves the nets unbuffered.
-* The defect detector's baseline (``half_s1`` to ``base_q``), -21.6 ps.
-* Register outputs that cross module borders without logic (``engine_busy``,
-  ``back_merge_nbits``, the branch-metric requests), which the estimate gives
-  only a share of the period (up to 15.1 ps short). These end at logic in the
-  neighbouring unit.
-
-Outside these units the DDNP lane's fourth stage (``prod_s4``, -239.2 ps), the
-DDNP adaptation and table builder (-199.5 and -190.6 ps), the LTS loop
-(-273.2 ps), the acquisition (-225.7 ps) and the front end (-207.1 ps) miss with
-ideal clocks.
-
-With the top-level port delays on every port, the units below met 2,083 ps by
-the estimate when synthesized alone (``make synth SYNTH_TOP=<unit>``). The
-equalizer's ideal-clock figure alone is set by the look-ahead samples, which
-enter its products from an input port at 30 % of the period; in the whole
-design they come from a register.
+Every change keeps the cycle behaviour of every port except the DDNP lane's,
+which took a sixth cycle (``SWR_BM_LAT`` = 6, reviewed with the DDNP change).
+Ideal-clock figures are from whole-design runs unless marked as a unit run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit alone
-     - Estimated slack (ps)
-     - Worst slack, ideal clocks (ps)
-   * - swr_fe (an earlier run)
-     - 5
-     - not recorded
-   * - swr_eq
-     - 10
-     - -247.2
-   * - swr_cfg
-     - 10
-     - 14.4
-   * - swr_out
-     - 202
-     - 45.1
+   * - Path
+     - Change
+     - Before (ps)
+     - After (ps)
+   * - DDNP lane request to the tap products (``pp1_s1``, ``pp2_s1``)
+     - Request registered before the products, digit products registered
+       apart, bank held one-hot, ``c`` picked a stage ahead
+     - -397.2
+     - 317.3
+   * - DDNP lane ivar product (``prod_s4``) and builder target products
+       (``gv_b2``), shifted levels (``level_b1``)
+     - Carry-save products added in the next stage, target taps as radix-4
+       digits, shift sums formed from the estimates and picked by a one-hot
+       group
+     - -239.2, -187.2, -41.9
+     - 70.3, 302.9, 54.2
+   * - DDNP adaptation variance product (``q_a6``)
+     - The vote compares the clamped error with a per-``ivar`` limit table, so
+       no product with ``ivar`` is left, and the step lands as a carry
+     - -225.1
+     - 157.1 (unit run)
+   * - Acquisition reciprocal, coarse components, normalization products and
+       static gains of tau (``rt_q``, ``coarse_*``, ``acc_*``, ``word_*``,
+       ``tt_*``)
+     - ``|A|^2`` summed with the squares, coarse components over two cycles,
+       the step's products from +NR, tau copied locally and squared from byte
+       products
+     - -222.3 to -39.5
+     - -48.0 to 25.6
+   * - Timing loop products and filter, NCO restart and start multiples
+     - Returned word registered as it arrives, eight terms in one stage,
+       selects after saturation, multiples loaded the cycle after a start
+     - -249.2 to -122.3 (unit run)
+     - -12.7 to 37.6
+   * - Equalizer LMS gradient, kernel terms and FIR products (``lms_g1``,
+       ``kernel_t_q``, ``prod_p``)
+     - Error and window copies per pair of taps, one-hot classes, history of
+       the next emit cleared a cycle ahead
+     - -211.7, -180.8, -170.5
+     - 138.1, 344.8, 34.2
+   * - LTS kernel products, class sums, step and accumulator (``he_l4``,
+       ``psum_l6``, ``step_u2_value``)
+     - Per-lane kernel copies, errors in halves, split adders kept as two
+       nets, gain shift applied in stage 6
+     - -207.9, -164.3, -32.6
+     - 100.5 and better
+   * - Detector framer slot writes and progress, scheduler and merge heads,
+       engine issue (``sample_q``, ``nbits_q``, ``queue_q``)
+     - Funnel shift and split registered ahead, progress in registers, queue
+       heads in registers, next step and fill select one cycle ahead
+     - -282.7 to -13.5 (unit run)
+     - 148.1 and better (unit run), -7.9 in the whole design
+   * - Defect detector level stage (``base_q``)
+     - Pair sum in stage 1, split envelope and jump compares
+     - -21.6
+     - 102.7
 
-The APB write response starts from the setup-phase registers (``addr_q`` to
-``pslverr``) and meets the estimate by 93.8 ps in the last run. Before, it ran
-from ``pwdata`` and ``pstrb`` through the commit controller's error decision
-and met it by 1.5 to 35.9 ps, using both port budgets.
-
-Timing recovery alone
----------------------
-
-We synthesized swr_itr alone with ``make synth SYNTH_TOP=swr_itr``, with the
-top-level port delays on its ports, before and after the acquisition was
-normalized by block B's amplitude, split into modules and restructured:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Registers
-     - Area (um2)
-     - Acquisition cells
-     - Acquisition area (um2)
-     - Worst slack, ideal clocks (ps)
-     - Worst slack, layout estimate (ps)
-   * - before
-     - 80,669
-     - 8,506
-     - 11,624.2
-     - 44,526
-     - 6,315.0
-     - -403.6
-     - 56.0
-   * - after
-     - 130,502
-     - 13,199
-     - 18,591.6
-     - 94,371
-     - 13,285.7
-     - -140.8
-     - 17.0
-
-The layout estimate meets the clock in both runs. With ideal clocks, the
-latest path before was the sample word from the input port into the block-B
-products, which now enter their registers in carry-save form. After the
-change, 30 endpoint groups still miss with ideal clocks, 20 of them in the
-acquisition:
-
-* the reciprocal of ``|A|^2`` (``rt_q``), -137.3 ps,
-* the load's products with the normalization (``acc_f_q``, ``word_f_q``,
-  ``acc_s_q``, ``word_s_q``), -127.7 to -36.5 ps,
-* the weight sums (``s_q``, ``r_q``), -94.5 and -67.2 ps,
-* the reference step's product R0 e (``bank_corr_q``), -93.6 ps,
-* block A's phase in NCO units (``tht_high_q``), -82.4 ps,
-* the scaled components and their byte products (``coarse_f_re_q``,
-  ``part_s_im_high_q``, ``coarse_s_re_q``, ``part_s_re_low_q``,
-  ``coarse_f_im_q``, ``coarse_s_im_q``, ``part_s_im_low_q``), -76.0 to
-  -2.4 ps,
-* the word sum of block B (``u_corr_b/word_q``), -36.1 ps,
-* the static gains of tau (``tt_cf_q``, ``tt_q``, ``te_cf_high_q``), -25.6 to
-  -3.9 ps.
-
-The other ten are in the NCO (``jt_q`` at -140.8 ps, ``freq_q``,
-``delta_q``, ``sector_bits_q``, ``nco_overrun``, ``nco_slot``, ``pos_q``) and
-the loop (``term_q``, ``loop_nco_phase_trk``, ``loop_nco_freq_trk``), in logic
-that the acquisition change left as it was. Between runs of the same RTL in
-these units, and after small changes elsewhere in the acquisition, single
-groups moved by up to 150 ps, as the estimate does in the full design.
-Synthesis builds most adders as ripple chains and re-forms carry-save trees
-and carry-select adders written in the RTL, so the products of 14 to 32 bits
-and the sums of 28 bits or more still take 2.0 to 2.2 ns with ideal clocks.
+Split adders in swr_lts carry a ``keep`` attribute on their halves. Without
+it synthesis folded them back into one carry chain, and the class sums missed
+by 93 ps in a unit run.
 
 Run time
 --------
 
-The last run of the full design took 4 min 51 s of wall time, 273 s of CPU
-time and 1.6 GB of memory on the team machine (8 cores, shared with other
-jobs). Up to
-3 minutes of that is the per-unit and per-group path reporting. On earlier RTL,
-the highest synthesis effort took 18 min 44 s and 2.7 GB, and missed the clock
-by more than the default effort. The step is a release step and does not run
-in CI, but it would fit CI's half-hour budget.
+The last run of the full design took 17 min of wall time, 346 s of CPU time
+and 1.9 GB of memory on the team machine (8 cores, shared with a CI run). The
+step is a release step and does not run in CI.
