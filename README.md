@@ -39,7 +39,9 @@ Units in brackets are optional at build time.
   keep two losers per state.
 - DDNP branch metrics from 2-tap noise predictors, means, inverse variance and
   log-variance per 5-bit pattern, one table copy per bank, adapted from the
-  detector's decisions.
+  detector's decisions. The inverse variances adapt on every decided bit with a
+  3-bit fraction, means and predictors on one bit a word. The recommended
+  start values enable only the variance adaptation.
 - LTS loop estimating transition shift for 8 classes (polarity and preceding run
   of 1, 2, 3 or 4 and more) with a per-bank calibrated shift kernel and a
   clamped step.
@@ -77,49 +79,70 @@ Which tool runs each step, and the tool versions, are in `tools/README.rst`.
 
 ## Measured results
 
-Each figure was measured on main by the make target named beside it. The SNR
-of the plain Viterbi figures is the one at which the floating-point model's
-Euclidean detector reads a BER of 1e-3 on the default synthetic channel
-(18.5 dB), and that of the DDNP figures the one at which the floating-point
-DDNP SOVA, adapting by the same rules with the LTS loop running, reads 1e-3
-(18.834 dB). The test plan gives both searches.
+Each figure was measured on main by the make target named beside it. The
+default synthetic channel has 0.08 T of position jitter. The SNR of the plain
+Viterbi figures is the one at which the floating-point model's Euclidean
+detector reads a BER of 1e-3 on it (20.83 dB), and that of the DDNP figures the
+one at which the floating-point DDNP SOVA in the shipped configuration
+(variances adapting on every bit, means and predictors held, LTS loop on)
+reads 1e-3 (20.75 dB, where plain Viterbi reads 1.03e-3 on the same samples).
+The test plan gives both searches.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x the floating-point BER | 1.07 x (BER 1.07e-3, floating-point 1.04e-3 on the same sectors); every sector the first after a switch 0.94 x | `make test SUITE=top_accuracy` |
-| BER, DDNP adaptation and LTS loop on, two settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.14 x (1.14e-3; on the same sectors the floating-point DDNP SOVA reads 9.13e-4 and the floating-point plain Viterbi detector 4.49e-4) | `make test SUITE=top_accuracy` |
-| BER, DDNP and LTS on, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.13 x (1.13e-3; floating-point DDNP 9.42e-4, plain Viterbi 6.10e-4 on the same sectors) | `make test SUITE=top_accuracy` |
-| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.00135 | 0.00097, one error at \|LLR\| of 8 or more (three allowed) | `make test SUITE=top_accuracy` |
-| ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 304 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
-| acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.039 T / 0.034 T | `make test SUITE=fe` |
-| the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.045 T / 0.039 T | `make test SUITE=fe` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.027 T, 0.0195 T, 0.034 T, 0.022 T (three cases missed) | `make test SUITE=top_lts` |
-| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | -199 ps / -397 ps (missed) | `make synth` |
-| cells, area and memory macros of the default build | | 1,109,582 cells, 198,071 um2, 67 macros | `make synth` |
-
-The synthesis figures are from the run before the LTS redesign merged. Unit
-runs after it gave swr_fe +131 ps and swr_lts -65 ps with ideal clocks
-(`make synth SYNTH_TOP=swr_lts`).
-
-On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
-landed mutants) took about 33 minutes and ended with 548 passed, 0 failed,
-with the four LTS tests above reported as known failures.
+| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x 1e-3 | 1.26 x (1.26e-3); every sector the first after a switch 1.14 x | `make test SUITE=top_accuracy` |
+| BER, shipped DDNP configuration and LTS loop on, three settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.10 x (1.10e-3; on the same sectors the floating-point DDNP SOVA reads 7.91e-4 and floating-point plain Viterbi 1.24e-3) | `make test SUITE=top_accuracy` |
+| BER, the same, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.32 x (1.32e-3; floating-point DDNP 1.07e-3, plain Viterbi 1.56e-3 on the same sectors), missed | `make test SUITE=top_accuracy` |
+| BER with means, predictors and variances all adapting, against the floating-point reference with the same enables on the same sectors | at most 1.3 x | 1.19 x (1.80e-3 against 1.51e-3; plain Viterbi 1.20e-3) | `make test SUITE=top_accuracy_all` |
+| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00117, missed | `make test SUITE=top_accuracy` |
+| the DDNP figures on the reduced build | as above | the same figures | `make test SUITE=top_accuracy_reduced` |
+| ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
+| acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
+| the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.0117 T, 0.0156 T, 0.0297 T (missed), 0.0125 T | `make test SUITE=top_lts` |
+| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +78 ps / -48 ps (missed with ideal clocks) | `make synth` |
+| cells and area of the default build | | 1,221,830 cells, 214,981 um2 | `make synth` |
 
 ## Known issues
 
-- LTS tracking misses its target after two attempts. With every loop on, the
-  RTL ends 0.027 T (one run-1 class), 0.034 T (several classes) and 0.022 T
-  (common offset) from the injected shift after three 40,000-bit sectors, and
-  the floating-point chain
-  misses the several-class case at 0.023 T. In floating point the loops'
-  tentative decisions and the timing loop's phase wander bias the common shift
-  of the two run-1 classes. In RTL both run-4+ classes also read about
-  0.027 T late with no shift injected, and the cause is not found. The LTS
-  chapter holds the study (`make lts-study`), and `dv/tests/known_failures.txt`
-  lists the three tests.
-- Under the drift the front-end chapter states, the RTL drift test fails (gain
-  3.3 % and 8.3 % off, baseline 0.033 A, class 4 at 0.065 T), and in floating
-  point the worst class reaches 0.020 T to 0.025 T
+- The DDNP detector gains little over plain Viterbi on the default channel.
+  With only the variances adapting, the floating-point reader has 4 % to 15 %
+  fewer errors than plain Viterbi over 20.2 to 21.2 dB (26 % fewer in one run
+  of 819,200 bits), and at the operating point 1.02e-3 against 1.03e-3 over
+  five sectors. With means and predictors adapting as well it loses (1.51e-3
+  against 1.20e-3 at 20.75 dB), because the pattern means cannot model the
+  equalizer's leftover intersymbol interference and the adapted target already
+  takes the predictors' gain. The recommended start values therefore leave
+  mean and predictor adaptation off, so the shipped detector does not use its
+  noise predictors. The DDNP chapter gives the study.
+- On the 0.08 T channel the DDNP figure of the first sector after a switch
+  misses (1.32 x 1e-3 against 1.3 x), and so does the LLR quality test (loss of
+  mutual information 0.00117 against 0.000975), in both builds. The RTL reads
+  1.23 to 1.39 times the floating-point reference on the same sectors. The LLR
+  limit comes from one five-sector measurement of the point at 1.3e-3, which
+  read 1.19e-3, so it may be tighter than meant; it is kept as it stands. While
+  the LLR test fails on the design, the deliberate test bug `l001` shows
+  nothing.
+- The plain Viterbi accuracy figure is 1.26 x, close to its limit. The
+  floating-point chain's timing loop slips bits in some sectors at 0 ppm (1 of
+  40 at 20.83 dB), so its figure on the test's sectors reads 2.2e-2 because of
+  one sector. The DDNP operating-point search leaves slipped sectors out.
+- On the 0.08 T channel the acquisition with a 0.8 gain step at +1,000 ppm
+  reads 0.0504 T against 0.05 T (`fe`:
+  `test_acquisition_gain_step_plus_1000_ppm_default_channel`, a known failure).
+  The feed-forward frequency estimate's error is 38 % of the drift there,
+  against 19 % at 0.02 T, so the acquisition margin is thin on this channel.
+  A gain change inside block B's last two words is not removed, amplitude
+  ratios outside 0.5 to 2 are clipped, and a bank's tau must be settled five
+  cycles before its first word reaches timing recovery.
+- LTS tracking misses in the several-class case (0.0297 T on the 0.08 T
+  channel; on the earlier 0.02 T channel the RTL missed three cases, 0.027 T,
+  0.034 T and 0.022 T, after two attempts). In floating point the loops'
+  tentative decisions and the timing loop's phase wander bias the common
+  shift of the run-1 classes. The LTS chapter holds the study (`make
+  lts-study`).
+- Under the drift the front-end chapter states, the drift test fails (class
+  error up to 0.045 T), and sector 2 ends with a timing-recovery overrun
   (`top_lts`: `test_lts_with_front_end_drift`, a known failure).
 - Open findings of the review of the LTS redesign (L2, L6 to L14 in the review
   table): the study uses the written bits, preamble-flagged words adapt at the
@@ -127,35 +150,25 @@ with the four LTS tests above reported as known failures.
   the data steps are not clamped, the sync slicer uses the bank's target and
   assumes the preamble ends in two 0 bits, false early sync matches are not
   measured, the kernel calibration is not specified, and the bit-slip rate is
-  not measured.
-- The DDNP detector gains nothing over plain Viterbi. On the default channel
-  the floating-point DDNP SOVA with every adaptation on reads about twice the
-  plain Viterbi BER (9.8e-4 against 4.5e-4 at 18.834 dB). The pattern means
-  cannot model the equalizer's leftover intersymbol interference, the adapted
-  target already takes the predictors' gain, and one variance update a word is
-  too noisy. The DDNP chapter gives the study (`dv/model/gen/ddnp_study.py`)
-  and the proposed change, which is not built.
-- The default channel's 0.02 T of jitter is too small for the data-dependent
-  variances to matter (variance ratio 1.16), so the DDNP accuracy figure is
-  not measured on a channel where they do. About 0.08 T would be needed.
-- 480 MHz is missed: -199 ps by the layout estimate, -397 ps with ideal clocks
-  in the DDNP lane's first stage, which needs one more branch-metric cycle to
-  close. Other paths left with ideal clocks: the framer's slot-buffer writes
-  (-211 ps), the equalizer's LMS gradient and FIR products (-195 and -134 ps),
-  the LTS loop's stages 5 and 6 (-65 ps), the acquisition (-226 ps) and the DDNP
-  adaptation and builder (about -200 ps). The report lists only the twenty
-  worst endpoint groups.
-- Three of the deliberate test bugs in `mutants/table.tsv` survive, each a
-  reset value that no port can see: m008 (the equalizer's hold flag), m035 (the
-  defect detector's open flag) and m039 (an acquisition correlator's clear
-  flag). Their equivalence jobs have not finished or not proved them, and the
-  table allows one more waiver (m027 holds the other), so the rows of the
-  equalizer, the defect detector and timing recovery run only by hand. CI runs
-  the rows of the front end, LTS loop, registers, output, DDNP unit, detector
-  and monitor. Mutants m031 and m032 are caught only by white-box checker
-  assertions. Rows m003, m012, m022 and m024 left the table because their
-  lines are gone (the LTS split and an elaboration fix), and four rows were
-  drawn in their place.
+  not measured. No directed test loads a different LTS step shift right before
+  a window end.
+- 480 MHz is met by the layout estimate (+78 ps) but missed with ideal clocks
+  after the second attempt: seven endpoint groups in the acquisition and NCO
+  of swr_itr (worst -48.0 ps, `part_s_im_low_q`) and one in the detector's
+  backward unit (-7.9 ps). The estimate's module paths give three
+  register-to-border items less than their share (`ddnp_det_bm` -51.8 ps,
+  `det_ddnp_bm_req` -22.1 ps, framer `nbits_q` -7.6 ps). Ideal-clock figures of
+  unchanged RTL move by up to about 300 ps between runs, the build aims at
+  90 % of the period, and the LTS loop's split adders rely on kept nets that
+  another synthesis tool might fold back. `doc/synthesis.rst` has the list.
+- Mutants: m008 (the equalizer's hold flag reset value) holds the second of
+  the two waivers, with the holding register proved and the equalizer part
+  undecided after 900 s. m035 and m039 are proved equal by a miter of the
+  original and the mutated module from a shared reset under SymbiYosys, which
+  is mcy's formal test run without mcy. m031 and m032 are caught only by
+  white-box checker assertions. Rows m003, m012, m016, m021, m022, m024 and
+  m038 left the table because their lines are gone, so it holds 31 rows.
+  `make mutants` now needs SymbiYosys, Bitwuzla and ABC for the proof rows.
 - `make coverage` is not part of CI, and `make pnr` (layout, equivalence of the
   routed netlist and the gate-level test) is not set up.
 - The monitor's histogram sees the reliabilities after the LLR shift and the
@@ -167,16 +180,21 @@ with the four LTS tests above reported as known failures.
   from about 24 ADC codes. Its margin against false defects on clean sectors
   is thin (0.605 of the envelope against a threshold of 0.625). A preamble
   asperity over acquisition block B skips the feed-forward load, and such a
-  sector may close with `no_sync`. The model does not cut a record at a done
-  that comes before read gate falls, and no test reaches the record's `LOST`
-  bit.
-- DDNP adaptation and the LTS loop holding over erased samples are not tested
-  at the top level, and the acquisition figure is measured on the front-end
-  chain only, not at the top of either build.
-- The acquisition's margin is thin at -1,000 ppm (0.049 T over 300 sectors of
-  the reference). A gain change inside block B's last two words is not
-  removed, amplitude ratios outside 0.5 to 2 are clipped, and a bank's tau must
-  be settled five cycles before its first word reaches timing recovery.
+  sector may close with `no_sync`. The defect tests run on the earlier 0.02 T
+  channel. The chapter does not say which comes first when a record's
+  completion and a done fall in the same cycle, and no test reaches it.
+- DDNP adaptation and the LTS loop are shown to hold over erased bits at the
+  top level only for noiseless sectors with the error loops frozen (`top_tad`),
+  because the chain model is exact only there, and the exact DDNP checks have
+  variance adaptation off. In the dropout test the model's loops take the
+  port's decisions next to the span. An erased span is decided as one run, so
+  the LTS hold shows only at its edges. The acquisition figure is measured on
+  the front-end chain only, not at the top of either build.
+- After reset, later decision words of bank-miss sectors on bank 0 step a
+  freshly loaded bank 0 copy (only their steps in flight at the load are
+  dropped), as the DDNP chapter states. The DDNP unit bench leaves
+  `ddnp_cfg_done` unconnected, and a reset's clearing of the adaptation
+  pipeline is not visible at the ports.
 - The chain model's decision stream is exact only for noiseless sectors with
   the error loops off where the LTS loop runs, so the DDNP and LTS save-buffer
   entries are checked at the top level only in that case.
@@ -190,5 +208,5 @@ with the four LTS tests above reported as known failures.
   mismatches against the tolerated count. Kernel tap 0 shares byte 0 of its
   bank word with the LTS step shift, so firmware must read, modify and write
   that word.
-- `top_accuracy_reduced` records its figures under the default build's names,
-  so whichever accuracy suite runs last holds them in `build/results/top.json`.
+- swr_ddnp grew to 80,112 um2 and swr_lts to 7,776 um2 in this round of
+  timing and adaptation work.
