@@ -369,3 +369,11 @@ def sector_bits(beats):
         hard += h
         llr += l
     return np.array(hard), np.array(llr)
+
+
+def port_errors(beats, written):
+    """Hard-bit errors of one port sector; a sector that did not close normally counts whole."""
+    hard, _ = sector_bits(beats)
+    if beats[-1].status != 0 or len(hard) != len(written):
+        return len(written)
+    return int(np.count_nonzero(hard != written))

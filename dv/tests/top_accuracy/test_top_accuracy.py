@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 import results  # noqa: E402
 import test_top  # noqa: E402
 import topenv  # noqa: E402
-from topenv import STATUS, SectorPlan, frozen_bank, make_bank, port_sectors, sector_bits  # noqa: E402
+from topenv import STATUS, SectorPlan, frozen_bank, make_bank, port_errors, port_sectors, sector_bits  # noqa: E402
 from swr_model import chain, channel, ddnp, ddnp_float, ddnp_point, flt  # noqa: E402
 from swr_model.fixed import PKG, wrap  # noqa: E402
 
@@ -174,13 +174,6 @@ def float_reads(plans):
         plain_reads.append(ddnp_float.plain_read(result, plan.readback))
     return ddnp_reads, plain_reads
 
-
-def port_errors(beats, written):
-    """Hard-bit errors of one port sector; a sector that did not close normally counts whole."""
-    hard, _ = sector_bits(beats)
-    if beats[-1].status != 0 or len(hard) != len(written):
-        return len(written)
-    return int(np.count_nonzero(hard != written))
 
 
 def ddnp_measure(dut, name, port, plans, measured):

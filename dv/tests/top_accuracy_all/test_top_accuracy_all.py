@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 import results  # noqa: E402
 import test_top  # noqa: E402
 import topenv  # noqa: E402
-from topenv import SectorPlan, make_bank, port_sectors, sector_bits  # noqa: E402
+from topenv import SectorPlan, make_bank, port_errors, port_sectors  # noqa: E402
 from swr_model import channel, ddnp_float, ddnp_point, flt  # noqa: E402
 
 # The RTL against the floating-point DDNP reader on the same sectors, with the residual
@@ -65,14 +65,6 @@ def reference_reads(plans):
         adapted.append(reader.read(plan.readback, result))
         plain.append(ddnp_float.plain_read(result, plan.readback))
     return adapted, plain
-
-
-def port_errors(beats, written):
-    """Hard-bit errors of one port sector; a sector that did not close normally counts whole."""
-    hard, _ = sector_bits(beats)
-    if beats[-1].status != 0 or len(hard) != len(written):
-        return len(written)
-    return int(np.count_nonzero(hard != written))
 
 
 @cocotb.test(timeout_time=140, timeout_unit="ms")
