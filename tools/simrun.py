@@ -92,15 +92,24 @@ def read_suite(root, name):
 
 
 def discover_tests(suite):
-    """Full names of the tests that the suite's modules declare with a decorator."""
+    """Full names of the tests that the suite's modules declare with a decorator.
+
+    A module that takes another suite's tests by a star import runs them under
+    that module's name, so those tests are named after it.
+    """
     pattern = re.compile(r"@cocotb\.test\b(?:\([^)]*\))?\s*(?:@[^\n]*\n\s*)*"
                          r"async\s+def\s+(\w+)")
+    star = re.compile(r"^from\s+(\w+)\s+import\s+\*", re.MULTILINE)
     names = []
     for module in suite["modules"].split(","):
         path = suite["dir"] / f"{module}.py"
         if not path.is_file():
             raise SuiteError(f"{path}: test module missing")
-        names += [f"{module}.{name}" for name in pattern.findall(path.read_text())]
+        text = path.read_text()
+        names += [f"{module}.{name}" for name in pattern.findall(text)]
+        for imported in star.findall(text):
+            for other in sorted(suite["dir"].parent.glob(f"*/{imported}.py")):
+                names += [f"{imported}.{name}" for name in pattern.findall(other.read_text())]
     if not names:
         raise SuiteError(f"{suite['dir']}: split_tests is set but no test was found")
     return names
