@@ -183,6 +183,12 @@ The test plan gives both searches.
   sector may close with `no_sync`. The defect tests run on the earlier 0.02 T
   channel. The chapter does not say which comes first when a record's
   completion and a done fall in the same cycle, and no test reaches it.
+- Since the DDNP adaptation change, `top_tad`'s
+  `test_adaptation_holds_over_saturation` fails before its hold check: in the
+  asperity sector 3 decided bits (data bits 2499, 3297 and 3298) differ from
+  the chain model's detector, whose adapted state then does not apply. It
+  passed before the DDNP branches merged; the cause is not found (a known
+  failure).
 - DDNP adaptation and the LTS loop are shown to hold over erased bits at the
   top level only for noiseless sectors with the error loops frozen (`top_tad`),
   because the chain model is exact only there, and the exact DDNP checks have
