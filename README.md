@@ -103,6 +103,11 @@ The test plan gives both searches.
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +78 ps / -48 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,221,830 cells, 214,981 um2 | `make synth` |
 
+On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
+landed mutants with their equivalence proofs) took about 17 minutes and ended
+with 589 passed, 0 failed, with the eight tests listed in
+`dv/tests/known_failures.txt` reported as known failures.
+
 ## Known issues
 
 - The DDNP detector gains little over plain Viterbi on the default channel.
