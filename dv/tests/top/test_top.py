@@ -11,18 +11,25 @@ from swr_model.fixed import PKG
 ACCURACY_SNR_DB = channel.OPERATING_SNR_DB
 
 
-def calibrated_taps():
-    """FIR and target codes from the floating-point calibration of the default channel.
+def calibrated(snr_db):
+    """FIR and target codes from the floating-point calibration of the default channel at snr_db,
+    with the calibration itself.
 
     The float model works in units of A, which the front end delivers at 4 * adc_peak
     codes, and y is coded at 16 per target unit, so a tap scales by 256 * 16 / (4 * adc_peak).
     """
-    config = channel.ChannelConfig(snr_db=ACCURACY_SNR_DB)
+    config = channel.ChannelConfig(snr_db=snr_db)
     settings = flt.calibrate(config)
     scale = 256.0 * 16.0 / (4.0 * config.adc_peak)
     fir = np.clip(np.round(np.array(settings.fir) * scale), -512, 511).astype(int)
     target = [256] + [int(round(256 * g)) for g in settings.target[1:]]
-    return [int(t) for t in fir], target
+    return [int(t) for t in fir], target, settings
+
+
+def calibrated_taps():
+    """FIR and target codes at the plain operating point."""
+    fir, target, _ = calibrated(ACCURACY_SNR_DB)
+    return fir, target
 
 
 FIR, TARGET = calibrated_taps()

@@ -126,16 +126,7 @@ DDNP_BITS = ddnp_point.MEASURED_SECTORS * ddnp_point.SECTOR_BITS
 SNAP_WORDS = 74
 
 
-def ddnp_taps(snr_db):
-    """FIR and target codes calibrated at the DDNP operating point, scaled as in the top suite."""
-    config = channel.ChannelConfig(snr_db=snr_db)
-    settings = flt.calibrate(config)
-    scale = 256.0 * 16.0 / (4.0 * config.adc_peak)
-    fir = np.clip(np.round(np.array(settings.fir) * scale), -512, 511).astype(int)
-    return [int(t) for t in fir], [256] + [int(round(256 * g)) for g in settings.target[1:]], settings
-
-
-DDNP_FIR, DDNP_TARGET, DDNP_SETTINGS = ddnp_taps(ddnp_point.SNR_DB)
+DDNP_FIR, DDNP_TARGET, DDNP_SETTINGS = test_top.calibrated(ddnp_point.SNR_DB)
 
 
 def ddnp_bank(head, entries=None, lts_est=(0,) * 8):

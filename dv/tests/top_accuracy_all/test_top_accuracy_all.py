@@ -10,7 +10,7 @@ import results  # noqa: E402
 import test_top  # noqa: E402
 import topenv  # noqa: E402
 from topenv import SectorPlan, make_bank, port_errors, port_sectors  # noqa: E402
-from swr_model import channel, ddnp_float, ddnp_point, flt  # noqa: E402
+from swr_model import channel, ddnp_float, ddnp_point  # noqa: E402
 
 # The RTL against the floating-point DDNP reader on the same sectors, with the residual
 # means, the predictors and the inverse variances all adapting and the LTS loop on. The
@@ -24,16 +24,7 @@ CONTROL = ddnp_float.Control(mean_en=True, pred_en=True, var_en=True, mean_shift
                              lts_shift=11, llr_shift=ddnp_point.LLR_SHIFT)
 
 
-def calibrated_taps(snr_db):
-    """FIR and target codes calibrated at the DDNP operating point, scaled as in the top suite."""
-    config = channel.ChannelConfig(snr_db=snr_db)
-    settings = flt.calibrate(config)
-    scale = 256.0 * 16.0 / (4.0 * config.adc_peak)
-    fir = np.clip(np.round(np.array(settings.fir) * scale), -512, 511).astype(int)
-    return [int(t) for t in fir], [256] + [int(round(256 * g)) for g in settings.target[1:]], settings
-
-
-FIR, TARGET, SETTINGS = calibrated_taps(ddnp_point.SNR_DB)
+FIR, TARGET, SETTINGS = test_top.calibrated(ddnp_point.SNR_DB)
 
 
 def adapting_bank(head):
