@@ -1193,15 +1193,17 @@ not the one the buffer was given to is ignored.
    * - 0x008
      - FE
      - 1
-     - ``swr_fe_snap_t``
+     - ``swr_fe_snap_t``, ``G`` in bits 11:0 and ``B`` in bits 23:12, in the
+       formats of ``GAIN_INIT`` and ``BASE_INIT``
    * - 0x00C
      - ITR
      - 1
-     - ``swr_itr_snap_t``
+     - ``swr_itr_snap_t``, ``freq``, sign-extended to 32 bits
    * - 0x010
      - EQ
      - 4
-     - ``swr_eq_snap_t``
+     - ``swr_eq_snap_t``, tap i in bits ``10i+9:10i``, g1 in 109:100 and g2 in
+       119:110, counted from bit 0 of the block's first word
    * - 0x020
      - DDNP
      - 64
