@@ -51,7 +51,8 @@ Ports
    * - ``fmt_sync_found``
      - out
      - 1
-     - one-cycle pulse when the sector's sync mark is found
+     - one-cycle pulse when the sector's sync mark is found, in the cycle of
+       timing recovery's ``itr_det_sync.valid`` (no port register)
    * - ``fmt_sector_done``
      - out
      - 1
