@@ -153,8 +153,9 @@ the decision for W-1 is made in cycle c+1. For j = 0 to 8,
 
 Instant j is due when ``t_j < 8 * 2^24``. With ``n`` the number of due instants,
 ``count = min(n, 8)`` instants are computed, j = 0 to count-1. Instant j has the
-base sample ``b_j = t_j >>> 24`` (-1 to 7) and the phase
-``p_j = (t_j >>> 18) & 63``. At the end of the decision cycle
+base sample ``b_j = t_j >>> 24`` (-1 to 7, except in an overrunning decision,
+whose bits are undefined and close the sector with ``itr_overrun``) and the
+phase ``p_j = (t_j >>> 18) & 63``. At the end of the decision cycle
 
 * ``P = t_count - 8 * 2^24``,
 * ``D`` takes the corrections that arrive in that cycle, or zero (see Loop),
