@@ -673,6 +673,9 @@ Every sector has exactly one close, the first of these to reach the packer.
      - a control-only word
      - ``no_sync``
 
+An ``abort`` word that is also a servo word closes the sector with
+``abort_rg`` alone.
+
 A flush decides the newest sample word, which still waits for its look-ahead,
 with a zero word in place of the look-ahead. If no word waits, it decides
 nothing. On overrun the flush is the overrunning decision itself. The samples
