@@ -271,9 +271,10 @@ The unit recomputes F for each of the three banks in every cycle, in reset as
 well, with a latency of five cycles, and takes the value of the word's own bank
 at a ``bank_load``. The tau of a bank therefore must not change in the five
 cycles before a word with ``sos`` and ``bank_load`` for that bank enters the
-unit. Only idle banks can
-be written, and the front end alone takes five cycles, so this always holds in
-the chain.
+unit. This holds in the chain for every bank that is complete or active,
+because only idle banks can be written and the front end alone takes five
+cycles. A sector that starts with no active bank runs on bank 0, which firmware
+may still write, and its data are not used.
 
 **Reference.** Sample n has the reference phase
 ``ph(n) = (n * F - 2^21) mod 2^24`` (2^-24 cycle) and the table index
