@@ -118,9 +118,10 @@ next word's first decision as the look-ahead. A word leaves it in its release cy
 word per cycle, and ``eq_loop_fb`` carries the word in cycle R+3.
 
 The FIR history is the last six samples of the last emitted word with samples.
-It reads as zero for a word with ``sos`` set, and a control-only word leaves it
-unchanged. The decision histories advance only on words with samples and read as
-bit 0 for a word with ``sos``.
+The decision histories advance only on words with samples. A word with ``sos``
+clears the FIR history to zero, the decision histories to bit 0 and ``v_-1`` and
+``v_-2`` to -256, so the sector's first word with samples sees these values. Any
+other control-only word leaves them unchanged.
 
 Per-bank state
 --------------
@@ -193,7 +194,7 @@ the word's bank in release cycle R.
 For lane 7, ``E_8`` comes from the next word's first decision, and it is zero
 when the word was released with no look-ahead. ``v_-1`` and ``v_-2`` are the
 values formed for the last two bits of the previous released word with samples,
-and -256 for a word with ``sos``.
+unless a word with ``sos`` has set them since (see Word flow).
 
 In release cycle R the classes and ``v`` are formed with ``D`` of the word's
 bank, and registered with ``g1`` and ``g2`` of that bank and the class and sign
