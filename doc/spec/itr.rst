@@ -495,7 +495,7 @@ RMS error by about 12 %.
 
 The front-end chain testbench (front end, timing recovery and equalizer, with
 the phase measured from the chain's outputs against the channel's true bit
-centres) gave the following at 18.5 dB over 16 sectors each
+centres) gave the following at 18.5 dB and tau 1.001 over 16 sectors each
 (``make sim-test SUITE=fe``, the acquisition tests, with the simulator). The
 gain step scales the signal ahead of the ADC from word 10 on.
 

@@ -97,7 +97,7 @@ The test plan gives both searches.
 | LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00117, missed | `make test SUITE=top_accuracy` |
 | the DDNP figures on the reduced build | as above | the same figures | `make test SUITE=top_accuracy_reduced` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
-| acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
+| acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.0117 T, 0.0156 T, 0.0297 T (missed), 0.0125 T | `make test SUITE=top_lts` |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +78 ps / -48 ps (missed with ideal clocks) | `make synth` |
@@ -132,6 +132,8 @@ with 589 passed, 0 failed, with the eight tests listed in
   floating-point chain's timing loop slips bits in some sectors at 0 ppm (1 of
   40 at 20.83 dB), so its figure on the test's sectors reads 2.2e-2 because of
   one sector. The DDNP operating-point search leaves slipped sectors out.
+- At some taus of the bank's range the acquisition misses 0.05 T (0.059 T at
+  TAU 1.9 with no noise).
 - On the 0.08 T channel the acquisition with a 0.8 gain step at +1,000 ppm
   reads 0.0504 T against 0.05 T (`fe`:
   `test_acquisition_gain_step_plus_1000_ppm_default_channel`, a known failure).
