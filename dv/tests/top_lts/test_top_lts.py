@@ -1,4 +1,6 @@
+import functools
 import sys
+from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
@@ -9,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 import results  # noqa: E402
 import test_top  # noqa: E402
 from topenv import SectorPlan, make_bank, port_sectors, sector_rows  # noqa: E402
-from swr_model import channel, flt  # noqa: E402
+from swr_model import channel  # noqa: E402
 from swr_model.fixed import PKG, wrap  # noqa: E402
 from swr_model.lts_measure import relative_to_run2, tracking_error  # noqa: E402
 
@@ -33,23 +35,40 @@ GAIN_LIMIT = 0.02
 BASE_LIMIT_A = 0.02
 
 
-def calibrated_kernel():
-    """Kernel correction codes (1/64) from the floating-point calibration of the default channel."""
-    settings = flt.calibrate(channel.ChannelConfig(snr_db=test_top.ACCURACY_SNR_DB))
-    return [int(np.clip(round(64 * d), -32, 31)) for d in settings.lts_kernel_delta]
+@dataclass(frozen=True)
+class LtsChannel:
+    snr_db: float
+    fields: tuple = ()     # (name, value) pairs of ChannelConfig that differ from the default channel
+    max_ppm: float = 0.0   # every sector draws its bit-rate offset within +-max_ppm
+
+    def config(self, **more):
+        return channel.ChannelConfig(**{"snr_db": self.snr_db, **dict(self.fields), **more})
 
 
-KERNEL = calibrated_kernel()
+DEFAULT_CHANNEL = LtsChannel(test_top.ACCURACY_SNR_DB)
+
+# 0.5 code RMS noise on an NRZ level of 18 codes, in a zone at tau 1.3
+LOW_JITTER_CHANNEL = LtsChannel(float(20 * np.log10(18.0 / 0.5)),
+                                (("adc_peak", 18.0), ("jitter_rms", 0.02), ("tau", 1.3)), max_ppm=200.0)
 
 
-def lts_bank():
+@functools.lru_cache
+def calibration(lts_channel):
+    """FIR and target codes and the kernel correction (1/64) from the floating-point calibration of a channel."""
+    fir, target, settings = test_top.calibrated(lts_channel.snr_db, **dict(lts_channel.fields))
+    kernel = [int(np.clip(round(64 * d), -32, 31)) for d in settings.lts_kernel_delta]
+    return fir, target, kernel
+
+
+def lts_bank(lts_channel=DEFAULT_CHANNEL):
     """Every loop on: gain and baseline in the preamble and the data, timing, LMS, target, DDNP and LTS."""
-    bank = make_bank(test_top.FIR, test_top.TARGET, head=HEAD, zone=ZONE, data_words=SECTOR_BITS // 8)
+    fir, target, kernel = calibration(lts_channel)
+    bank = make_bank(fir, target, head=HEAD, zone=ZONE, data_words=SECTOR_BITS // 8, tau=lts_channel.config().tau)
     bank["fe"].update(gain_en=1, base_en=1, gain_shift_data=DATA_SHIFT, base_shift_data=DATA_SHIFT)
     bank["eq"].update(lms_en=1, tgt_en=1, tgt_shift=2)
     bank["ddnp"]["ctl"].update(pred_en=1, mean_en=1, var_en=1, mean_shift=0, var_shift=0)
     bank["itr"]["sync_max_err"] = 2
-    bank["lts"].update(en=1, shift=LTS_SHIFT, kernel=[k & 0x3F for k in KERNEL])
+    bank["lts"].update(en=1, shift=LTS_SHIFT, kernel=[k & 0x3F for k in kernel])
     return bank
 
 
@@ -71,7 +90,7 @@ async def read_front_end(env, sector):
     raise AssertionError(f"save buffer {sector % 2} never held sector {sector}")
 
 
-async def track(dut, name, shifts, seed, drift_from=None):
+async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CHANNEL):
     """Three 40,000-bit sectors on one bank with per-class shifts; estimates read after each sector done.
 
     From sector ``drift_from`` on, the amplitude and baseline drift inside every
@@ -80,19 +99,22 @@ async def track(dut, name, shifts, seed, drift_from=None):
     """
     assert max(abs(s) for s in shifts) <= MAX_SHIFT_T + 1e-12
     env = await test_top.started(dut, seed)
-    await env.commit(0, lts_bank())
+    await env.commit(0, lts_bank(lts_channel))
 
-    snr_db = test_top.ACCURACY_SNR_DB
+    peak = lts_channel.config().adc_peak
     rng = np.random.default_rng(seed)
-    history, front, misses = [], [], []
+    history, front, misses, offsets = [], [], [], []
     for sector in range(SECTORS):
         drifting = drift_from is not None and sector >= drift_from
         # the drift runs on from sector to sector, so sector k of it starts where k-1 ended
         runs = sector - drift_from if drifting else 0
         drift = dict(amplitude_drift=AMPLITUDE_DRIFT / SECTOR_BITS, offset_drift=OFFSET_DRIFT_A / SECTOR_BITS,
-                     adc_peak=20.0 * (1 + AMPLITUDE_DRIFT * runs), offset=OFFSET_DRIFT_A * runs)
-        config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=float(rng.uniform()),
-                                       **(drift if drifting else {}))
+                     adc_peak=peak * (1 + AMPLITUDE_DRIFT * runs), offset=OFFSET_DRIFT_A * runs)
+        # the default channel draws no offset, which keeps its sectors as they were
+        ppm = float(rng.uniform(-lts_channel.max_ppm, lts_channel.max_ppm)) if lts_channel.max_ppm else 0.0
+        offsets.append(ppm)
+        config = lts_channel.config(class_shift=tuple(shifts), phase=float(rng.uniform()), ppm=ppm,
+                                    **(drift if drifting else {}))
         plan = SectorPlan(channel.readback(None, config, rng, data_len=SECTOR_BITS), head=HEAD, zone=ZONE, gap=8)
         await env.send(sector_rows(plan, sector))
         await env.wait_dones(sector + 1, limit=8000)
@@ -111,7 +133,7 @@ async def track(dut, name, shifts, seed, drift_from=None):
                 amplitude = (1 + AMPLITUDE_DRIFT * runs) * (1 + AMPLITUDE_DRIFT)
                 offset_codes = OFFSET_DRIFT_A * (runs + 1) * config.adc_peak
                 gain_error = gain * amplitude / gain0 - 1
-                base_error = (base / 64 - offset_codes - base0 / 64) / 20.0
+                base_error = (base / 64 - offset_codes - base0 / 64) / peak
                 if abs(gain_error) > GAIN_LIMIT:
                     misses.append(f"sector {sector} gain {gain_error:+.4f} off, limit {GAIN_LIMIT}")
                 if abs(base_error) > BASE_LIMIT_A:
@@ -128,8 +150,8 @@ async def track(dut, name, shifts, seed, drift_from=None):
     results.record(f"lts_{name}", injected_t=list(map(float, shifts)), expected_relative_t=want.round(4).tolist(),
                    estimates_t=[h.round(4).tolist() for h in history], error_t=error.round(4).tolist(),
                    max_error_t=float(abs(error[worst])), worst_class=worst, limit_t=LIMIT_T,
-                   sector_bits=SECTOR_BITS, sectors=SECTORS, snr_db=snr_db,
-                   sector_status=statuses)
+                   sector_bits=SECTOR_BITS, sectors=SECTORS, snr_db=lts_channel.snr_db,
+                   channel=dict(lts_channel.fields), ppm=offsets, sector_status=statuses)
     dut._log.info(f"{name}: error per class (T) {error.round(4).tolist()}, worst {error[worst]:+.4f} "
                   f"on class {worst}, limit {LIMIT_T}")
     # a sector that lost its data also leaves the loop a sector short, so both are reported together
@@ -169,6 +191,40 @@ async def test_lts_common_offset(dut):
     base = np.array((0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10))
     await track(dut, "common_offset", tuple(float(v) for v in base + 0.05), 304)
 
+
+# LOW-JITTER CHANNEL
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_lts_single_class_rise_run1_low_jitter(dut):
+    """+0.15 T on class 0 alone, on the low-jitter channel at tau 1.3 with its own calibration."""
+    await track(dut, "single_rise_run1_low_jitter", (0.15, 0, 0, 0, 0, 0, 0, 0), 311,
+                lts_channel=LOW_JITTER_CHANNEL)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_lts_single_class_fall_run4_low_jitter(dut):
+    """-0.15 T on class 7 alone, on the low-jitter channel."""
+    await track(dut, "single_fall_run4_low_jitter", (0, 0, 0, 0, 0, 0, 0, -0.15), 312,
+                lts_channel=LOW_JITTER_CHANNEL)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_lts_several_classes_low_jitter(dut):
+    """The several-class shifts on the low-jitter channel."""
+    await track(dut, "several_classes_low_jitter", (0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 313,
+                lts_channel=LOW_JITTER_CHANNEL)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_lts_common_offset_low_jitter(dut):
+    """The common-offset shifts on the low-jitter channel."""
+    base = np.array((0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10))
+    await track(dut, "common_offset_low_jitter", tuple(float(v) for v in base + 0.05), 314,
+                lts_channel=LOW_JITTER_CHANNEL)
+
+
+# FRONT-END DRIFT AND SYNC
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
