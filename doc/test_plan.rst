@@ -50,8 +50,9 @@ Testbenches
    * - ``top_lts``
      - ``swr_top``
      - LTS tracking over three 40,000-bit sectors with every loop on, on one
-       class, on several and with a common offset, under front-end drift, and
-       the sync mark at 0.15 T on every class
+       class, on several and with a common offset, on the default and on the
+       low-jitter channel, under front-end drift, and the sync mark at 0.15 T
+       on every class
    * - ``top_accuracy_all``
      - ``swr_top``
      - BER with every DDNP adaptation on against the floating-point reference
@@ -198,6 +199,28 @@ Until the DDNP change the default was 0.02 T. Tests that passed on that channel
 keep it and say so (the four acquisition tests of ``fe``, the feed-forward
 tests of ``itr_unit`` and the sectors of ``top_tad``), and the acquisition
 tests run on the default channel beside them.
+
+The four LTS tracking cases run on the default channel and again on a
+low-jitter channel, whose settings are below where they differ from the
+default. Every sector draws its bit-rate offset and its phase at random. The
+bank's tau is the channel's, and its FIR, target and kernel correction come
+from the floating-point calibration of that channel (``flt.calibrate``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - low-jitter channel
+   * - position jitter
+     - 0.02 T rms
+   * - A at the ADC
+     - 18 codes
+   * - noise
+     - 0.5 code rms (SNR 31.13 dB)
+   * - nominal tau, channel and bank
+     - 1.3
+   * - bit-rate offset
+     - uniform within +-200 ppm, per sector
 
 The accuracy figure needs the SNR at which the floating-point chain (front end,
 timing recovery, LMS equalizer and a windowed SOVA with Euclidean metrics) reads

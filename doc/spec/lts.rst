@@ -540,17 +540,17 @@ Design
 
 The design takes the calibrated kernel, runs the gain and baseline loops on
 the quiet bits of the data with their own steps, and sets ``SHIFT`` to 12.
-With every loop on, three of the four cases meet 0.02 T and the several-class
-case misses it by 0.003 T. Its error sits on the two run-1 classes (class 4 at
+In the floating-point chain on the default channel, with every loop on, three
+of the four cases come within 0.02 T and the several-class case misses it by
+0.003 T. Its error sits on the two run-1 classes (class 4 at
 -0.023 T and class 0 at -0.015 T), whose common shift the channel shows only
 weakly, because the kernel sums to almost nothing at the Nyquist frequency of
 dense data. Only the timing loop held still (at the channel's own frequency,
 which a real loop must find) brings it inside the target. A larger ``SHIFT``
 (13) left it at 0.023 T and a smaller one (11) made it 0.025 T, so it is a bias
 from the tentative decisions and the phase wander described above, not
-estimator noise. The several-class case therefore misses the requirement's
-figure, and the miss stands as a known issue. Where a run slipped a bit, its
-sector's estimates are not a loop figure, and the table marks it.
+estimator noise. Where a run slipped a bit, its sector's estimates are not a
+loop figure, and the table marks it.
 
 Every figure of this study feeds the loop the written bits. The loop as built
 reads the detector's decisions, whose BER is 1e-3 at this SNR, and drops a
@@ -560,6 +560,13 @@ transitions that noise pushed towards the competing path, a one-sided
 selection that can pull every class towards zero. These figures are therefore
 a best case for the loop as built. The rerun with the floating-point detector,
 and with several seeds per case, has not been made.
+
+The loop as built misses the requirement's figure. In the top-level tests the
+several-class case misses on the default channel. On the low-jitter channel at
+tau 1.3, with its own calibration, the several-class and common-offset cases
+miss as well, and class 7 carries the largest error in all four cases there,
+also where no shift is injected on it. The miss stands as a known issue with
+the measured figures.
 
 .. list-table:: Worst class error after three sectors (T), design
    :header-rows: 1
