@@ -15,12 +15,13 @@ def calibrated(snr_db, **channel_options):
     """FIR and target codes from the floating-point calibration of a channel at snr_db, the default
     channel unless channel_options say otherwise, with the calibration itself.
 
-    The float model works in units of A, which the front end delivers at 4 * adc_peak
-    codes, and y is coded at 16 per target unit, so a tap scales by 256 * 16 / (4 * adc_peak).
+    The float model's FIR takes ADC codes times its front-end gain (1/20 in the calibration,
+    whatever the channel's adc_peak), the front end delivers 4 codes per ADC code at unity gain,
+    and y is coded at 16 per target unit, so a tap scales by 256 * 16 * gain / 4.
     """
     config = channel.ChannelConfig(snr_db=snr_db, **channel_options)
     settings = flt.calibrate(config)
-    scale = 256.0 * 16.0 / (4.0 * config.adc_peak)
+    scale = 256.0 * 16.0 * settings.gain / 4.0
     fir = np.clip(np.round(np.array(settings.fir) * scale), -512, 511).astype(int)
     target = [256] + [int(round(256 * g)) for g in settings.target[1:]]
     return [int(t) for t in fir], target, settings
