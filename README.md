@@ -101,7 +101,7 @@ the test plan also describes.
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
 | acquisition, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0117 T, 0.0156 T, 0.0297 T (missed), 0.0125 T; low-jitter channel at tau 1.3: 0.0195 T, 0.0172 T, 0.0211 T (missed), 0.0258 T (missed) | `make test SUITE=top_lts` |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0117 T, 0.0156 T, 0.0297 T (missed), 0.0125 T; low-jitter channel at tau 1.3: 0.0195 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +78 ps / -48 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,221,830 cells, 214,981 um2 | `make synth` |
 
@@ -145,16 +145,16 @@ with 589 passed, 0 failed, with the eight tests listed in
 - The LTS tracking target (0.02 T after three 40,000-bit sectors) is missed.
   The worst class error measured is 0.0297 T, in the several-class case on the
   default channel (`make test SUITE=top_lts`). On the low-jitter channel at
-  tau 1.3, which has its own calibration, the several-class and common-offset
-  cases miss as well. The three failing tests are known failures (`top_lts`:
-  `test_lts_several_classes`, `test_lts_several_classes_low_jitter` and
-  `test_lts_common_offset_low_jitter`). Class 7 carries the largest error in
-  all four cases on that channel (0.017 T to 0.026 T late), also where no
-  shift is injected on it, and the case with one run-1 class passes there by
-  only 0.0005 T. Each case runs on one fixed seed, so the spread over seeds is
-  not measured. In floating point the loops' tentative decisions and the
-  timing loop's phase wander bias the common shift of the run-1 classes. The
-  LTS chapter holds the study (`make lts-study`).
+  tau 1.3, which has its own calibration, the common-offset case misses. The
+  two failing tests are known failures (`top_lts`: `test_lts_several_classes`
+  and `test_lts_common_offset_low_jitter`). Class 7 carries the largest error
+  in all four cases on that channel (0.013 T to 0.022 T late), also where no
+  shift is injected on it, and its cause is not found. The case with one run-1
+  class passes there by only 0.0005 T. Each case runs on one fixed seed, so
+  the spread over seeds is not measured. In floating point the loops'
+  tentative decisions and the timing loop's phase wander bias the common shift
+  of the run-1 classes on the default channel. The LTS chapter holds the study
+  (`make lts-study`).
 - The kernel correction calibrated for the low-jitter channel has 35/64 on
   tap 1, which the signed 6-bit field cannot hold, so its bank carries 31/64.
 - Under the drift the front-end chapter states, the drift test fails (class
