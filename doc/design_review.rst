@@ -92,7 +92,7 @@ First review
      - high
      - Timing and LMS errors use the LTS-corrected expected sample. Estimates are
        relative to the preamble's run-2 transitions, whose mean is held at zero.
-     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The several-class case fails on both channels and the common-offset case on the low-jitter channel, listed as known failures.
+     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The several-class case fails on the default channel and the common-offset case on the low-jitter channel, listed as known failures.
    * - R11
      - A head switch deferred after a short sector leaves the next sector on the
        wrong bank.

@@ -563,10 +563,9 @@ and with several seeds per case, has not been made.
 
 The loop as built misses the requirement's figure. In the top-level tests the
 several-class case misses on the default channel. On the low-jitter channel at
-tau 1.3, with its own calibration, the several-class and common-offset cases
-miss as well, and class 7 carries the largest error in all four cases there,
-also where no shift is injected on it. The miss stands as a known issue with
-the measured figures.
+tau 1.3, with its own calibration, the common-offset case misses, and class 7
+carries the largest error in all four cases there, also where no shift is
+injected on it. The miss stands as a known issue with the measured figures.
 
 .. list-table:: Worst class error after three sectors (T), design
    :header-rows: 1
