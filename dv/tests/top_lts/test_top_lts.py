@@ -110,7 +110,7 @@ async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CH
         runs = sector - drift_from if drifting else 0
         drift = dict(amplitude_drift=AMPLITUDE_DRIFT / SECTOR_BITS, offset_drift=OFFSET_DRIFT_A / SECTOR_BITS,
                      adc_peak=peak * (1 + AMPLITUDE_DRIFT * runs), offset=OFFSET_DRIFT_A * runs)
-        # the default channel draws no offset, which keeps its sectors as they were
+        # drawn only where the channel has an offset, so the default channel's sectors take phases and data alone
         ppm = float(rng.uniform(-lts_channel.max_ppm, lts_channel.max_ppm)) if lts_channel.max_ppm else 0.0
         offsets.append(ppm)
         config = lts_channel.config(class_shift=tuple(shifts), phase=float(rng.uniform()), ppm=ppm,
