@@ -39,6 +39,7 @@ module swr_itr_pack
   word_idx_t             dend_word_q;
   logic            [2:0] dend_lane_q;
   word_idx_t             close_word_q;
+  logic            [2:0] close_lane_q;
 
   // DATA-END AND CLOSE POSITIONS
   logic                  synced_q;
@@ -46,6 +47,7 @@ module swr_itr_pack
   word_idx_t             dend_word;
   logic            [2:0] dend_lane;
   word_idx_t             close_word;
+  logic            [2:0] close_lane;
   swr_itr_bit_t          last_data;
   swr_itr_bit_t          last_tail;
 
@@ -55,6 +57,7 @@ module swr_itr_pack
   assign dend_word = marks_q ? dend_word_q : word_idx_t'(last_data >> 3);
   assign dend_lane = marks_q ? dend_lane_q : last_data[2:0];
   assign close_word = marks_q ? close_word_q : word_idx_t'(last_tail >> 3);
+  assign close_lane = marks_q ? close_lane_q : last_tail[2:0];
 
   // The packer follows slots in order and needs no epoch or preamble bit index
   logic unused_slot;
@@ -89,6 +92,7 @@ module swr_itr_pack
   swr_z_word_t [      1:0]              out_c;
   logic        [      1:0]              push_c;
   logic                                 close_c;
+  logic                                 tail_rest;
   logic        [HeldW-1:0]              held_next;
   logic                                 flush_c;
   swr_status_t                          status_c;
@@ -115,6 +119,7 @@ module swr_itr_pack
     out_c      = '0;
     push_c     = '0;
     close_c    = 1'b0;
+    tail_rest  = 1'b0;
     held_next  = held_q;
     flush_c    = live && (interp_slot.flush != SWR_ITR_FLUSH_NONE);
     status_c   = status_q;
@@ -162,6 +167,12 @@ module swr_itr_pack
 
       // flush of the remaining bits
       if (flush_c && !close_c) begin
+        tail_rest = marks && ((words_q + word_idx_t'(push_c[0])) == close_word) &&
+            (held_next > HeldW'(close_lane));
+        if (tail_rest) begin
+          // The padded word holds the last tail bit, so the normal close takes it
+          status_c = status_q;
+        end
         if (held_next != '0) begin
           out_c[1].ctl          = base_ctl(sector_q, status_c, 1'b0, 1'b0);
           out_c[1].ctl.preamble = !(synced_q || sync_found);
@@ -210,6 +221,7 @@ module swr_itr_pack
       dend_word_q  <= '0;
       dend_lane_q  <= '0;
       close_word_q <= '0;
+      close_lane_q <= '0;
       held_z_q     <= '0;
       held_erase_q <= '0;
       held_q       <= '0;
@@ -241,6 +253,7 @@ module swr_itr_pack
         dend_word_q  <= dend_word;
         dend_lane_q  <= dend_lane;
         close_word_q <= close_word;
+        close_lane_q <= close_lane;
       end
     end
   end

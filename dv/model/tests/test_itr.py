@@ -409,6 +409,29 @@ def test_sync_error_limit(errors, found):
         assert close[0]["ctl"]["empty"]
 
 
+def test_flush_word_with_the_last_tail_bit_closes_normally():
+    """Aborts around the last tail bit at tau 1.37: whenever the close word holds that bit, padded or
+    full, the close is a normal one."""
+    written = sector_bits(sync_at=196)
+    tail = 212 + 128 + 31
+    returned = [(17 + w, returned_word(0, written[8 * w:8 * w + 8])) for w in range(len(written) // 8)]
+    padded = 0
+    for length in range(58, 70):
+        model = itr.Itr([bank(tau=1.37)] * 3)
+        words = sample_words(np.zeros(8 * length, dtype=int))
+        words.append((length, ctl(abort=1, empty=1), [0] * 8))
+        out = model.run(words, returned)
+        closes = [w for w in out if w["ctl"]["close"]]
+        assert len(closes) == 1 and out[-1] is closes[0]
+        status = {name for name, value in closes[0]["ctl"]["status"].items() if value}
+        if tail in closes[0]["bits"]:
+            assert status == set(), f"{length} words: close status {status}"
+            padded += len(closes[0]["bits"]) < 8
+        else:
+            assert status == {"abort_rg"} and max(closes[0]["bits"]) < tail, f"{length} words"
+    assert padded >= 1
+
+
 def test_abort_flushes_with_padding():
     x = np.arange(8 * 30) % 17
     words = sample_words(x)

@@ -1,3 +1,4 @@
+import itertools
 import random
 
 import cocotb
@@ -884,3 +885,105 @@ async def servo_after_sync_and_saturation(dut):
     want = expected_words(model.z, "flush")
     assert [w[2] for w in data] == want, "samples differ from the reference"
     assert max(max(w) for w in want) == 127 and min(min(w) for w in want) == -128
+
+
+# CLOSES THAT MEET A FLUSH OR THE SYNC DECISION
+
+
+def planted_bits(rng, mark_end, errors, max_err, stop):
+    """Random bits whose first match within ``max_err`` ends at ``mark_end``, or that have none when ``mark_end`` is None."""
+    mark = [(SYNC_PATTERN >> (SYNC_LEN - 1 - i)) & 1 for i in range(SYNC_LEN)]
+    for _ in range(1000):
+        bits = [rng.randint(0, 1) for _ in range(600)]
+        if mark_end is not None:
+            bits[mark_end - SYNC_LEN + 1:mark_end + 1] = mark
+            for i in rng.sample(range(SYNC_LEN), errors):
+                bits[mark_end - SYNC_LEN + 1 + i] ^= 1
+        if first_match(bits, 192, stop, max_err) == mark_end:
+            return bits
+    raise AssertionError("no clean bit sequence found")
+
+
+async def pulse_reset(dut):
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def tail_bit_in_the_flush_word(dut):
+    """Read gate or servo gate ends the sector around the last tail bit at several tau: the close is
+    normal whenever the word that holds the tail bit is formed, padded or full."""
+    rng = random.Random(31)
+    cases = {"padded": 0, "full": 0, "held": 0, "short": 0}
+    problems = []
+    first = True
+    for tau, mark_end in itertools.product((1.02, 1.13, 1.37, 1.55, 1.71, 1.92), (229, 234, 239)):
+        tau30 = int(tau * TAU_ONE)
+        tail = mark_end + 1 + 16 * 8 + 31
+        if first:
+            await reset(dut, itr_par(tau=tau30, window=120), data_words=16)
+            first = False
+        else:
+            for bank in range(3):
+                getattr(dut, f"itr_par{bank}").value = itr_par(tau=tau30, window=120)
+            await pulse_reset(dut)
+        bits = planted_bits(rng, mark_end, 0, 0, 192 + 120)
+        samples = random_words(rng, int(tail * tau / LANES) + 8)
+        model = Itr(tau30)
+        decided = []
+        for smp in samples:
+            model.push(smp)
+            decided.append(len(model.z))
+        # the flush decides the pending word with a zero look-ahead
+        after_flush = []
+        for length in range(len(samples)):
+            trial = Itr(tau30)
+            for smp in samples[:length]:
+                trial.push(smp)
+            trial.push([0] * LANES)
+            after_flush.append(len(trial.z))
+        lengths = [m for m in range(1, len(samples)) if tail - 8 <= after_flush[m] and decided[m - 1] < tail + 8]
+        for length in lengths:
+            for gate in ("abort", "servo"):
+                await pulse_reset(dut)
+                run = Run(dut)
+                reference = Itr(tau30)
+                await run.step(x_word(sos=1, bank_load=1))
+                for n, smp in enumerate(samples[:length]):
+                    reference.push(smp)
+                    fb = fb_word(sos=1, empty=1) if n == 0 else decided_word(bits, n - 1)
+                    await run.step(x_word(smp), fb)
+                reference.push([0] * LANES)
+                await run.step(x_word(**{gate: 1}), decided_word(bits, length - 1))
+                await run.idle(16)
+
+                # expected from the bits of the reference and the close rules
+                before, total = decided[length - 1], len(reference.z)
+                want = expected_words(reference.z, "flush")
+                kind = "earlier"
+                if tail >= total:
+                    kind = "short"
+                elif tail // LANES == total // LANES:
+                    kind = "held" if tail < before else "padded"
+                elif tail // LANES >= before // LANES:
+                    kind = "full"
+                if tail < total:
+                    want = want[:tail // LANES + 1]
+                cases[kind] = cases.get(kind, 0) + 1
+                what = f"tau {tau}, tail bit {tail}, {length} words, {gate}, tail {kind}"
+                data = [w for w in run.words if not w[1]["empty"]]
+                closes = [w for w in run.words if w[1]["close"]]
+                flag = "abort_rg" if gate == "abort" else "abort_sg"
+                if [w[2] for w in data] != want:
+                    problems.append(f"{what}: words differ from the reference")
+                elif len(closes) != 1 or closes[0] is not run.words[-1]:
+                    problems.append(f"{what}: {len(closes)} closes")
+                elif closes[0][1]["status"][flag] != int(tail >= total) or len(run.syncs) != 1:
+                    problems.append(f"{what}: {total} bits decided, {flag} "
+                                    f"{closes[0][1]['status'][flag]}, {len(run.syncs)} sync pulses")
+    dut._log.info("cases: %s", cases)
+    assert not problems, f"{len(problems)} wrong closes:\n" + "\n".join(problems)
+    assert cases["padded"] >= 8 and cases["full"] >= 8 and cases["short"] >= 8, f"cases {cases}"
