@@ -41,6 +41,7 @@ module swr_itr
   logic            [       SWR_SEQ_W-1:0]                pack_close_seq;
   logic                                                  sync_found;
   logic                                                  sync_none;
+  logic            [       SWR_SEQ_W-1:0]                sync_seq;
   swr_itr_bit_t                                          sync_data_start;
 
   swr_itr_seq u_seq (
@@ -53,6 +54,7 @@ module swr_itr
       .pack_close_seq      (pack_close_seq),
       .sync_found          (sync_found),
       .sync_none           (sync_none),
+      .sync_seq            (sync_seq),
       .seq_nco_push        (seq_nco_push),
       .seq_nco_clear       (seq_nco_clear),
       .seq_nco_zero        (seq_nco_zero),
@@ -196,7 +198,8 @@ module swr_itr
       .itr_fmt_sync_found(itr_fmt_sync_found),
       .sync_found        (sync_found),
       .sync_data_start   (sync_data_start),
-      .sync_none         (sync_none)
+      .sync_none         (sync_none),
+      .sync_seq          (sync_seq)
   );
 
   // LOOP

@@ -12,6 +12,7 @@ module swr_itr_seq
     input  logic            [       SWR_SEQ_W-1:0]                pack_close_seq,
     input  logic                                                  sync_found,
     input  logic                                                  sync_none,
+    input  logic            [       SWR_SEQ_W-1:0]                sync_seq,
     // history and zero-phase start, at the end of this cycle
     output logic                                                  seq_nco_push,
     output logic                                                  seq_nco_clear,
@@ -65,8 +66,11 @@ module swr_itr_seq
   logic            decide_next;
   swr_itr_flush_t  flush_next;
   logic            closed_elsewhere;
+  logic            synced;
 
-  assign closed_elsewhere = nco_overrun || sync_none ||
+  // A sync decision can belong to the sector before, which has closed at the input
+  assign synced = sync_found && (sync_seq == sector_q.seq);
+  assign closed_elsewhere = nco_overrun || (sync_none && (sync_seq == sector_q.seq)) ||
                             (pack_close && (pack_close_seq == sector_q.seq));
 
   always_comb begin
@@ -91,7 +95,7 @@ module swr_itr_seq
       suspended_next       = 1'b0;
       pending_next         = !ctl.empty && !ctl.servo;
     end else if (open_next && ctl.valid) begin
-      if (ctl.abort || (ctl.servo && sync_found)) begin
+      if (ctl.abort || (ctl.servo && synced)) begin
         // flush with a zero look-ahead word
         seq_nco_push = pending_q;
         seq_nco_zero = 1'b1;

@@ -26,7 +26,8 @@ module swr_itr_sync
     output logic                          itr_fmt_sync_found,
     output logic                          sync_found,
     output swr_itr_bit_t                  sync_data_start,
-    output logic                          sync_none
+    output logic                          sync_none,
+    output logic          [SWR_SEQ_W-1:0] sync_seq
 );
 
   localparam int unsigned HistW = 32 + SWR_LANES - 1;
@@ -38,6 +39,7 @@ module swr_itr_sync
   logic cap_use_q;
   logic cap_search_q;
   swr_itr_bit_t cap_bit_q;
+  logic [SWR_SEQ_W-1:0] cap_seq_q;
   logic [SWR_LANES-1:0][3:0] cap_slice_q;  // the sample against each pair of earlier bits
   logic [SWR_LANES-1:0] cap_erase_q;
   logic searched_q;  // a sync decision was made, or the window ended
@@ -75,6 +77,7 @@ module swr_itr_sync
       cap_use_q     <= 1'b0;
       cap_search_q  <= 1'b0;
       cap_bit_q     <= '0;
+      cap_seq_q     <= '0;
       cap_slice_q   <= '0;
       cap_erase_q   <= '0;
     end else begin
@@ -90,6 +93,7 @@ module swr_itr_sync
       cap_search_q <= fb_data;
       if (fb_data) begin
         cap_bit_q   <= fb_next_bit_q;
+        cap_seq_q   <= seq_sync_seq;
         cap_slice_q <= slice_c;
         cap_erase_q <= eq_loop_fb.ctl.erase;
       end
@@ -152,6 +156,8 @@ module swr_itr_sync
   logic                                     ends_q;
   logic                                     stage_q;
   swr_itr_bit_t                             stage_bit_q;
+  logic         [SWR_SEQ_W-1:0]             stage_seq_q;
+  logic         [          3:0]             stage_max_err_q;
 
   swr_itr_bit_t                             first_end;
   swr_itr_bit_t                             last_end;
@@ -161,15 +167,19 @@ module swr_itr_sync
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_q      <= '0;
-      eligible_q  <= '0;
-      ends_q      <= 1'b0;
-      stage_q     <= 1'b0;
-      stage_bit_q <= '0;
+      miss_q          <= '0;
+      eligible_q      <= '0;
+      ends_q          <= 1'b0;
+      stage_q         <= 1'b0;
+      stage_bit_q     <= '0;
+      stage_seq_q     <= '0;
+      stage_max_err_q <= '0;
     end else begin
-      stage_q     <= cap_search_q && !searched_q;
+      stage_q <= cap_search_q && !searched_q;
       stage_bit_q <= cap_bit_q;
-      ends_q      <= (last_end >= cap_bit_q) && (last_end < cap_bit_q + swr_itr_bit_t'(SWR_LANES));
+      stage_seq_q <= cap_seq_q;
+      stage_max_err_q <= par_max_err;
+      ends_q <= (last_end >= cap_bit_q) && (last_end < cap_bit_q + swr_itr_bit_t'(SWR_LANES));
       for (int l = 0; l < SWR_LANES; l++) begin
         logic [3:0][31:0] window;
         logic [31:0] erased;
@@ -199,7 +209,7 @@ module swr_itr_sync
     any_c   = 1'b0;
     first_c = '0;
     for (int l = 0; l < SWR_LANES; l++) begin
-      match_c[l] = eligible_q[l] && (miss_q[l] <= CountW'(par_max_err));
+      match_c[l] = eligible_q[l] && (miss_q[l] <= CountW'(stage_max_err_q));
     end
     for (int l = SWR_LANES - 1; l >= 0; l--) begin
       if (match_c[l]) begin
@@ -212,6 +222,10 @@ module swr_itr_sync
   swr_itr_bit_t data_start_c;
   assign data_start_c = stage_bit_q + swr_itr_bit_t'(first_c) + swr_itr_bit_t'(1);
 
+  // A word that counted keeps its decision even when the sector has closed at the
+  // input since. The decision carries the word's own sequence number and search
+  // limit, because the next sector can start and load its bank before it is made,
+  // and its state is cleared once the open sector is another one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       searched_q         <= 1'b0;
@@ -220,25 +234,28 @@ module swr_itr_sync
       sync_found         <= 1'b0;
       sync_data_start    <= '0;
       sync_none          <= 1'b0;
+      sync_seq           <= '0;
     end else begin
       itr_det_sync.valid <= 1'b0;
       itr_fmt_sync_found <= 1'b0;
       sync_none          <= 1'b0;
-      if (!seq_sync_open || !fb_sector_q) begin
-        searched_q <= 1'b0;
-        sync_found <= 1'b0;
-      end else if (stage_q && !searched_q && any_c) begin
+      if (stage_q && !searched_q && any_c) begin
         searched_q         <= 1'b1;
         sync_found         <= 1'b1;
         sync_data_start    <= data_start_c;
+        sync_seq           <= stage_seq_q;
         itr_det_sync.valid <= 1'b1;
-        itr_det_sync.seq   <= seq_sync_seq;
+        itr_det_sync.seq   <= stage_seq_q;
         itr_det_sync.word  <= SWR_WCNT_W'(data_start_c >> 3);
         itr_det_sync.lane  <= data_start_c[2:0];
         itr_fmt_sync_found <= 1'b1;
       end else if (stage_q && !searched_q && ends_q) begin
         searched_q <= 1'b1;
         sync_none  <= 1'b1;
+        sync_seq   <= stage_seq_q;
+      end else if (!seq_sync_open || !fb_sector_q || (sync_seq != seq_sync_seq)) begin
+        searched_q <= 1'b0;
+        sync_found <= 1'b0;
       end
     end
   end

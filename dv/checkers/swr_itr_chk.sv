@@ -44,13 +44,15 @@ module swr_itr_chk
   assign out_ctl = itr_eq_word.ctl;
 
   // OUTPUT FRAMING
-  logic out_closed_q;
-  logic synced_q;
+  logic       out_closed_q;
+  logic       synced_q;
+  logic [7:0] in_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_closed_q <= 1'b1;
       synced_q     <= 1'b0;
+      in_seq_q     <= '0;
     end else begin
       if (out_ctl.valid && out_ctl.sos) begin
         out_closed_q <= 1'b0;
@@ -59,7 +61,8 @@ module swr_itr_chk
       end
       if (in_ctl.valid && in_ctl.sos) begin
         synced_q <= 1'b0;
-      end else if (itr_det_sync.valid) begin
+        in_seq_q <= in_ctl.seq;
+      end else if (itr_det_sync.valid && (itr_det_sync.seq == in_seq_q)) begin
         synced_q <= 1'b1;
       end
     end
@@ -98,8 +101,10 @@ module swr_itr_chk
   sync_pulses_agree :
   assert property (@(posedge clk) disable iff (!rst_n) itr_det_sync.valid == itr_fmt_sync_found);
 
+  // A decision can land just after the next sector's start, so it is matched by seq
   one_sync_per_sector :
-  assert property (@(posedge clk) disable iff (!rst_n) itr_det_sync.valid |-> !synced_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    itr_det_sync.valid && (itr_det_sync.seq == in_seq_q) |-> !synced_q);
 
   markers_before_their_words :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -627,20 +627,26 @@ class Itr:
                 self._at(cycle + 3, lambda sector=self.sector: self._no_sync(cycle + 3, sector))
                 return
 
+    # A decision stands for a word that counted, even if the sector has closed at the
+    # input since or the next sector has started. Only a close already in the packer
+    # takes it away from the sector.
+
     def _sync(self, cycle, k0, sector):
-        if self.closed or sector is not self.sector:
+        self.sync_events.append({"cycle": cycle, "seq": sector["seq"], "word": k0 >> 3, "lane": k0 & 7})
+        if sector["done"]:
             return
         sector["sync_bit"] = k0
         sector["sync_cycle"] = cycle
-        self.sync_events.append({"cycle": cycle, "seq": self.sector["seq"], "word": k0 >> 3, "lane": k0 & 7})
 
     def _no_sync(self, cycle, sector):
-        if self.closed or sector is not self.sector:
+        if sector["done"]:
             return
         sector["status"]["no_sync"] = 1
-        sector["done"] = self.closed = True
+        sector["done"] = True
+        if sector is self.sector:
+            self.closed = True
         sector["packer"] = []
-        self.packer_in = {}
+        self.packer_in = {when: entry for when, entry in self.packer_in.items() if entry[2] is not sector}
         self._enqueue(cycle, {"ctl": self._ctl(sector, 1, close=1), "samples": [0] * LANES, "bits": []}, sector)
 
     def _track(self, cycle, first, word):

@@ -432,6 +432,40 @@ def test_flush_word_with_the_last_tail_bit_closes_normally():
     assert padded >= 1
 
 
+def late_abort_run(delta, match):
+    """The returned word of cycle f ends the sync search, read gate falls in cycle f + delta and the
+    next sector starts in the cycle after it."""
+    bits = sector_bits()
+    decided = list(bits)
+    if not match:
+        decided[200] ^= 1
+    f = 17 + 207 // 8
+    model = itr.Itr([bank(tau=1.0, sync_window=64 if match else 16)] * 3)
+    words = [(cycle, ctl(sos=int(cycle == 0), bank_load=int(cycle == 0)), [0] * 8) for cycle in range(f + delta)]
+    words.append((f + delta, ctl(abort=1, empty=1), [0] * 8))
+    words += [(f + delta + 1 + i, ctl(seq=1, sos=int(i == 0)), [0] * 8) for i in range(6)]
+    words.append((f + delta + 7, ctl(seq=1, abort=1, empty=1), [0] * 8))
+    returned = [(17 + w, returned_word(0, decided[8 * w:8 * w + 8])) for w in range(len(decided) // 8)]
+    return f, model, model.run(words, returned)
+
+
+@pytest.mark.parametrize("delta", [0, 1, 2])
+@pytest.mark.parametrize("match", [True, False])
+def test_sync_decision_as_read_gate_falls(delta, match):
+    """The word that ends the search counts, so its decision stands, and the next sector is not closed by it."""
+    f, model, out = late_abort_run(delta, match)
+    closes = {w["ctl"]["seq"]: w for w in out if w["ctl"]["close"]}
+    status = {seq: {name for name, value in w["ctl"]["status"].items() if value} for seq, w in closes.items()}
+    if match:
+        assert model.sync_events == [{"cycle": f + 3, "seq": 0, "word": 208 >> 3, "lane": 0}]
+        assert status[0] == {"abort_rg"} and not closes[0]["ctl"]["empty"]
+    else:
+        assert model.sync_events == []
+        assert status[0] == {"no_sync"} and closes[0]["ctl"]["empty"]
+    assert status[1] == {"abort_rg"}
+    assert sum(1 for w in out if w["ctl"]["close"]) == 2
+
+
 def test_abort_flushes_with_padding():
     x = np.arange(8 * 30) % 17
     words = sample_words(x)

@@ -987,3 +987,78 @@ async def tail_bit_in_the_flush_word(dut):
     dut._log.info("cases: %s", cases)
     assert not problems, f"{len(problems)} wrong closes:\n" + "\n".join(problems)
     assert cases["padded"] >= 8 and cases["full"] >= 8 and cases["short"] >= 8, f"cases {cases}"
+
+
+async def late_gate_case(dut, delta, match):
+    """The sector's sync search ends on the returned word of cycle f, read gate falls in cycle
+    f + delta and a sector on bank 1 starts in the next cycle."""
+    mark_end = 192 + 37
+    window = 120 if match else mark_end - 192 + 1
+    await reset(dut, itr_par(window=window, max_err=2), data_words=16)
+    dut.itr_par1.value = itr_par(window=120, max_err=0)
+    rng = random.Random(40 + delta)
+    bits = planted_bits(rng, mark_end if match else None, 2, 2, 192 + window)
+    bits_next = planted_bits(rng, mark_end, 0, 0, 192 + 120)
+    run = Run(dut)
+    other = SEQ + 1
+
+    # returned word w comes back in cycle w + 2
+    f = mark_end // LANES + 2
+    await run.step(x_word(sos=1, bank_load=1))
+    for cycle in range(1, f + delta):
+        fb = fb_word(sos=1, empty=1) if cycle == 1 else decided_word(bits, cycle - 2)
+        await run.step(x_word(random_words(rng, 1)[0]), fb)
+    await run.step(x_word(abort=1), decided_word(bits, f + delta - 2))
+
+    start = run.cycle
+    await run.step(x_word(sos=1, bank_load=1, bank=1, seq=other))
+    for n in range(40):
+        fb = fb_word(sos=1, empty=1, seq=other) if n == 0 else decided_word(bits_next, n - 1, other)
+        await run.step(x_word(random_words(rng, 1)[0], bank=1, seq=other), fb)
+    await run.step(x_word(abort=1, bank=1, seq=other))
+    await run.idle(16)
+
+    what = f"gate in f+{delta}, {'match' if match else 'no match'}"
+    problems = []
+    ours = [w for w in run.words if w[1]["seq"] == SEQ]
+    closes = [w for w in ours if w[1]["close"]]
+    syncs = [(c, p["word"], p["lane"]) for c, p in run.syncs if p["seq"] == SEQ]
+    if len(closes) != 1 or closes[0] is not ours[-1]:
+        problems.append(f"{what}: {len(closes)} closes")
+    status = {name: value for name, value in closes[0][1]["status"].items() if value} if closes else {}
+    if match:
+        k0 = first_match(bits, 192, 192 + window, 2) + 1
+        if syncs != [(f + 3, k0 >> 3, k0 & 7)]:
+            problems.append(f"{what}: sync pulses {syncs}, expected one in cycle {f + 3}")
+        if closes and (status != {"abort_rg": 1} or closes[0][1]["preamble"]):
+            problems.append(f"{what}: close status {status}, preamble {closes[0][1]['preamble']}")
+    else:
+        if syncs:
+            problems.append(f"{what}: sync pulses {syncs}")
+        if closes and (status != {"no_sync": 1} or not closes[0][1]["empty"]):
+            problems.append(f"{what}: close status {status}, empty {closes[0][1]['empty']}")
+
+    # the next sector runs on its own bank and decision
+    theirs = [w for w in run.words if w[1]["seq"] == other]
+    closes = [w for w in theirs if w[1]["close"]]
+    syncs = [(c, p["word"], p["lane"]) for c, p in run.syncs if p["seq"] == other]
+    k0 = mark_end + 1
+    if not theirs or not theirs[0][1]["sos"] or theirs[0][1]["bank"] != 1:
+        problems.append(f"{what}: the next sector did not start")
+    if [s[1:] for s in syncs] != [(k0 >> 3, k0 & 7)] or any(c <= start for c, _, _ in syncs):
+        problems.append(f"{what}: next sector's sync pulses {syncs}")
+    statuses = [{name: value for name, value in w[1]["status"].items() if value} for w in closes]
+    if statuses != [{"abort_rg": 1}]:
+        problems.append(f"{what}: next sector's closes {statuses}")
+    return problems
+
+
+@cocotb.test()
+async def sync_decided_as_read_gate_falls(dut):
+    """Read gate falls zero to two cycles after the returned word that ends the sync search: the
+    word keeps its decision, and the sector started next is not touched by it."""
+    problems = []
+    for match in (True, False):
+        for delta in (0, 1, 2):
+            problems += await late_gate_case(dut, delta, match)
+    assert not problems, "\n".join(problems)
