@@ -152,8 +152,11 @@ module swr_itr_chk
   assign load_age = (acq_bank < 2'd3) && (cfg_banks[acq_bank].itr.tau == tau_last_q[acq_bank]) ?
       tau_age_q[acq_bank] : 3'd0;
 
+  // With no active bank a sector runs on bank 0 with bank_miss, and bank 0 stays
+  // writable, so that load alone may meet a change of tau. Its data is not used.
   bank_tau_settled_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_load |-> load_age >= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_load && !(in_ctl.status.bank_miss && (acq_bank == '0)) |-> load_age >= 3'd4);
 
   // Block B's last word is multiplied by the normalization, and the load adds block A's phase.
   // Word 11's push forms the products of word 13's weights, the first of block B.

@@ -413,3 +413,53 @@ async def test_snapshot_every_gap(dut):
     dut._log.info(f"snapshots at gaps 0 to 24: {len(problems)} differences")
     assert not problems, "\n".join(problems[:40])
     await test_top.finish(env)
+
+
+# BANK 0 WITH NO ACTIVE BANK
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_bank0_tau_written_at_a_bank_miss_start(dut):
+    """No bank is active after reset, so sectors run on bank 0, which stays writable. Its TAU word is
+    written from one cycle before to six cycles after each sector start: every sector closes with
+    bank_miss, and a sector after bank 0's commit matches the chain model."""
+    env = await test_top.started(dut, 45)
+    bank = live_bank(0, 16)
+    words = bank_words(bank)
+    for offset, word in enumerate(words):
+        await env.write(topenv.BANK_BASE[0] + 4 * offset, word)
+    other = copy.deepcopy(bank)
+    other["itr"]["tau"] = int(round(1.0017 * 2**30))
+    tau_words = (words[3], bank_words(other)[3])
+    assert tau_words[0] != tau_words[1]
+
+    delays = range(-1, 7)
+    problems = []
+    for seq, delay in enumerate(delays):
+        plan = plan_on(0, 128, 430 + seq, gap=24)
+        start = env.cycle + 8
+        await start_at(env, start, plan, seq)
+        error = await write_at(env, start + delay, topenv.BANK_BASE[0] + 4 * 3, tau_words[(seq + 1) % 2])
+        if error:
+            problems.append(f"TAU write {delay} cycles after the start of sector {seq} refused")
+        await env.drained.wait()
+        await done_cycle(env, seq)
+    statuses = [status for _, status, _ in env.dones]
+    if any(not status & topenv.STATUS["bank_miss"] for status in statuses):
+        problems.append(f"sector statuses {[hex(s) for s in statuses]}, each should have bank_miss")
+
+    # bank 0 with its own TAU again, committed, then one sector checked against the model
+    await env.wait_beats_for(len(delays), limit=2000)
+    first_beat = len(env.beats)
+    await env.write(topenv.BANK_BASE[0] + 4 * 3, tau_words[0])
+    await env.command(0, complete=1)
+    env.driven.clear()
+    plan = plan_on(0, 128, 440)
+    await env.send(sector_rows(plan, len(delays)))
+    await env.wait_beats_for(len(delays) + 1, limit=2000)
+    expected = chain.run([bank, live_bank(1, 16), live_bank(2, 16)],
+                         model_rows(env.driven, [chain.sector_start(len(delays), 0, 1)]))
+    port, _ = port_sectors(env.beats[first_beat:])
+    problems += check_beats(port, expected, [0], "after the commit")
+    assert not problems, "\n".join(problems)
+    await test_top.finish(env)
