@@ -513,3 +513,33 @@ test.
      - The halves are kept nets. A tool that ignores the attribute loses the
        fix.
      - ``make synth``.
+   * - V16
+     - Read gate falls, or servo gate rises, just after the sample word with
+       the last tail bit, and the flush forms that bit in its padded word.
+       The sector closes with ``abort_rg`` or ``abort_sg`` although every
+       data word is complete.
+     - medium
+     - The padded word of a flush is compared with the close position as
+       the full word is, and a padded word with the last tail bit is a
+       normal close.
+     - ``itr_unit``: ``tail_bit_in_the_flush_word``. Passes.
+   * - V17
+     - Read gate falls zero or one cycle after the returned word that ends
+       the sync search. The decision is dropped, so a found mark gives no
+       sync position and a window end closes with ``abort_rg`` in place of
+       ``no_sync``.
+     - medium
+     - The decision of a word that counted stands. It carries its own
+       sequence number and search limit, and the sequencer ignores a
+       decision for another sector, so a sector started since keeps its own
+       search. The model had the same fault and now follows the same rule.
+     - ``itr_unit``: ``sync_decided_as_read_gate_falls``. Model:
+       ``test_sync_decision_as_read_gate_falls``. Passes.
+   * - V18
+     - With no active bank, firmware writes bank 0's TAU word up to four
+       cycles after a sector start. The checker stops the simulation on a
+       legal input.
+     - low
+     - The tau-settled property leaves out a ``bank_miss`` load of bank 0,
+       whose data is not used.
+     - ``top_hazard``: ``test_bank0_tau_written_at_a_bank_miss_start``. Passes.
