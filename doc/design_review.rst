@@ -522,7 +522,8 @@ test.
      - The padded word of a flush is compared with the close position as
        the full word is, and a padded word with the last tail bit is a
        normal close.
-     - ``itr_unit``: ``tail_bit_in_the_flush_word``. Passes.
+     - ``itr_unit``: ``tail_bit_in_the_flush_word``. ``top``:
+       ``test_gates_around_the_last_tail_bit``. Passes.
    * - V17
      - Read gate falls zero or one cycle after the returned word that ends
        the sync search. The decision is dropped, so a found mark gives no
@@ -533,7 +534,8 @@ test.
        sequence number and search limit, and the sequencer ignores a
        decision for another sector, so a sector started since keeps its own
        search. The model had the same fault and now follows the same rule.
-     - ``itr_unit``: ``sync_decided_as_read_gate_falls``. Model:
+     - ``itr_unit``: ``sync_decided_as_read_gate_falls``. ``top``:
+       ``test_read_gate_falls_as_the_sync_search_ends``. Model:
        ``test_sync_decision_as_read_gate_falls``. Passes.
    * - V18
      - With no active bank, firmware writes bank 0's TAU word up to four

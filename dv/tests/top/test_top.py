@@ -1,3 +1,5 @@
+import itertools
+
 import numpy as np
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -550,6 +552,69 @@ async def test_read_gate_drop_after_tail(dut):
     env, port = await error_then_normal(dut, 78, broken, "read_gate_postamble")
     assert port[0][-1].status == 0, f"status {port[0][-1].status:#x}"
     assert len(port[0]) == 128
+    await finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_gates_around_the_last_tail_bit(dut):
+    """Frozen loops at tau 1.37: read gate falls, or servo gate rises, from one word before to three
+    words after the word with the last tail bit's sample. Each sector closes as the chain model
+    says, and the counters agree with the close statuses."""
+    env = await started(dut, 79)
+    banks = three_banks(taus=(1.37, 1.002, 1.003), words=(16, 96, 60))
+    await env.commit(0, banks[0])
+    plans = []
+    for index, (extra, servo, _) in enumerate(itertools.product(range(-1, 4), (False, True), range(2))):
+        plan = on_bank(banks, 0, seed=120 + index, phase=0.05 + 0.043 * index, lead=2, gap=12)
+        row = data_word_row(plan, 128 + 31) - plan.lead + extra
+        if servo:
+            plan.servo = (row,)
+            plan.words = row + 1
+        else:
+            plan.drop_at = row
+        plans.append(plan)
+    await env.send(rows_of(plans))
+    await env.wait_beats_for(len(plans), limit=12000)
+    await env.wait_dones(len(plans))
+    _, port = assert_chain(env, banks, decisions_for((0,) * len(plans)))
+    statuses = [beats[-1].status for beats in port]
+    dut._log.info("close status by sector: %s", [hex(s) for s in statuses])
+    for name, address in (("abort_rg", topenv.CNT_ABORT_RG), ("abort_sg", topenv.CNT_ABORT_SG),
+                          ("no_sync", topenv.CNT_NO_SYNC)):
+        count = sum(1 for status in statuses if status & STATUS[name])
+        assert await env.read(address) == count, f"counter of {name}, {count} sectors closed with it"
+    await finish(env)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_read_gate_falls_as_the_sync_search_ends(dut):
+    """Read gate falls word by word around the cycle in which the returned word that ends the sync
+    search reaches timing recovery, once with the mark that ends it and once with a mark that never
+    matches. Each sector closes as the chain model says, and the counters agree with the statuses."""
+    env = await started(dut, 80)
+    banks = three_banks()
+    await env.commit(0, banks[0])
+    head, zone = BANK_IDS[0]
+    plans = []
+    for index, (match, delay) in enumerate(itertools.product((True, False), range(6, 30))):
+        if match:
+            plan = on_bank(banks, 0, bits=256, seed=140 + index, lead=2, gap=12)
+            last = -1
+        else:
+            plan = sector_plan(noiseless(0.05, tau=1.001, sync_pattern=0x1C3B), 256, 140 + index, head=head,
+                               zone=zone, lead=2, gap=12)
+            last = banks[0]["itr"]["sync_window"] - 16 - 1
+        plan.drop_at = data_word_row(plan, last) - plan.lead + delay
+        plans.append(plan)
+    await env.send(rows_of(plans))
+    await env.wait_beats_for(len(plans), limit=12000)
+    await env.wait_dones(len(plans))
+    _, port = assert_chain(env, banks, decisions_for((0,) * len(plans)))
+    statuses = [beats[-1].status for beats in port]
+    dut._log.info("close status by sector: %s", [hex(s) for s in statuses])
+    for name, address in (("abort_rg", topenv.CNT_ABORT_RG), ("no_sync", topenv.CNT_NO_SYNC)):
+        count = sum(1 for status in statuses if status & STATUS[name])
+        assert await env.read(address) == count, f"counter of {name}, {count} sectors closed with it"
     await finish(env)
 
 
