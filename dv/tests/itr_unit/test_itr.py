@@ -1,3 +1,4 @@
+import itertools
 import random
 
 import cocotb
@@ -884,3 +885,180 @@ async def servo_after_sync_and_saturation(dut):
     want = expected_words(model.z, "flush")
     assert [w[2] for w in data] == want, "samples differ from the reference"
     assert max(max(w) for w in want) == 127 and min(min(w) for w in want) == -128
+
+
+# CLOSES THAT MEET A FLUSH OR THE SYNC DECISION
+
+
+def planted_bits(rng, mark_end, errors, max_err, stop):
+    """Random bits whose first match within ``max_err`` ends at ``mark_end``, or that have none when ``mark_end`` is None."""
+    mark = [(SYNC_PATTERN >> (SYNC_LEN - 1 - i)) & 1 for i in range(SYNC_LEN)]
+    for _ in range(1000):
+        bits = [rng.randint(0, 1) for _ in range(600)]
+        if mark_end is not None:
+            bits[mark_end - SYNC_LEN + 1:mark_end + 1] = mark
+            for i in rng.sample(range(SYNC_LEN), errors):
+                bits[mark_end - SYNC_LEN + 1 + i] ^= 1
+        if first_match(bits, 192, stop, max_err) == mark_end:
+            return bits
+    raise AssertionError("no clean bit sequence found")
+
+
+async def pulse_reset(dut):
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def tail_bit_in_the_flush_word(dut):
+    """Read gate or servo gate ends the sector around the last tail bit at several tau: the close is
+    normal whenever the word that holds the tail bit is formed, padded or full."""
+    rng = random.Random(31)
+    cases = {"padded": 0, "full": 0, "held": 0, "short": 0}
+    problems = []
+    first = True
+    for tau, mark_end in itertools.product((1.02, 1.13, 1.37, 1.55, 1.71, 1.92), (229, 234, 239)):
+        tau30 = int(tau * TAU_ONE)
+        tail = mark_end + 1 + 16 * 8 + 31
+        if first:
+            await reset(dut, itr_par(tau=tau30, window=120), data_words=16)
+            first = False
+        else:
+            for bank in range(3):
+                getattr(dut, f"itr_par{bank}").value = itr_par(tau=tau30, window=120)
+            await pulse_reset(dut)
+        bits = planted_bits(rng, mark_end, 0, 0, 192 + 120)
+        samples = random_words(rng, int(tail * tau / LANES) + 8)
+        model = Itr(tau30)
+        decided = []
+        for smp in samples:
+            model.push(smp)
+            decided.append(len(model.z))
+        # the flush decides the pending word with a zero look-ahead
+        after_flush = []
+        for length in range(len(samples)):
+            trial = Itr(tau30)
+            for smp in samples[:length]:
+                trial.push(smp)
+            trial.push([0] * LANES)
+            after_flush.append(len(trial.z))
+        lengths = [m for m in range(1, len(samples)) if tail - 8 <= after_flush[m] and decided[m - 1] < tail + 8]
+        for length in lengths:
+            for gate in ("abort", "servo"):
+                await pulse_reset(dut)
+                run = Run(dut)
+                reference = Itr(tau30)
+                await run.step(x_word(sos=1, bank_load=1))
+                for n, smp in enumerate(samples[:length]):
+                    reference.push(smp)
+                    fb = fb_word(sos=1, empty=1) if n == 0 else decided_word(bits, n - 1)
+                    await run.step(x_word(smp), fb)
+                reference.push([0] * LANES)
+                await run.step(x_word(**{gate: 1}), decided_word(bits, length - 1))
+                await run.idle(16)
+
+                # expected from the bits of the reference and the close rules
+                before, total = decided[length - 1], len(reference.z)
+                want = expected_words(reference.z, "flush")
+                kind = "earlier"
+                if tail >= total:
+                    kind = "short"
+                elif tail // LANES == total // LANES:
+                    kind = "held" if tail < before else "padded"
+                elif tail // LANES >= before // LANES:
+                    kind = "full"
+                if tail < total:
+                    want = want[:tail // LANES + 1]
+                cases[kind] = cases.get(kind, 0) + 1
+                what = f"tau {tau}, tail bit {tail}, {length} words, {gate}, tail {kind}"
+                data = [w for w in run.words if not w[1]["empty"]]
+                closes = [w for w in run.words if w[1]["close"]]
+                flag = "abort_rg" if gate == "abort" else "abort_sg"
+                if [w[2] for w in data] != want:
+                    problems.append(f"{what}: words differ from the reference")
+                elif len(closes) != 1 or closes[0] is not run.words[-1]:
+                    problems.append(f"{what}: {len(closes)} closes")
+                elif closes[0][1]["status"][flag] != int(tail >= total) or len(run.syncs) != 1:
+                    problems.append(f"{what}: {total} bits decided, {flag} "
+                                    f"{closes[0][1]['status'][flag]}, {len(run.syncs)} sync pulses")
+    dut._log.info("cases: %s", cases)
+    assert not problems, f"{len(problems)} wrong closes:\n" + "\n".join(problems)
+    assert cases["padded"] >= 8 and cases["full"] >= 8 and cases["short"] >= 8, f"cases {cases}"
+
+
+async def late_gate_case(dut, delta, match):
+    """The sector's sync search ends on the returned word of cycle f, read gate falls in cycle
+    f + delta and a sector on bank 1 starts in the next cycle."""
+    mark_end = 192 + 37
+    window = 120 if match else mark_end - 192 + 1
+    await reset(dut, itr_par(window=window, max_err=2), data_words=16)
+    dut.itr_par1.value = itr_par(window=120, max_err=0)
+    rng = random.Random(40 + delta)
+    bits = planted_bits(rng, mark_end if match else None, 2, 2, 192 + window)
+    bits_next = planted_bits(rng, mark_end, 0, 0, 192 + 120)
+    run = Run(dut)
+    other = SEQ + 1
+
+    # returned word w comes back in cycle w + 2
+    f = mark_end // LANES + 2
+    await run.step(x_word(sos=1, bank_load=1))
+    for cycle in range(1, f + delta):
+        fb = fb_word(sos=1, empty=1) if cycle == 1 else decided_word(bits, cycle - 2)
+        await run.step(x_word(random_words(rng, 1)[0]), fb)
+    await run.step(x_word(abort=1), decided_word(bits, f + delta - 2))
+
+    start = run.cycle
+    await run.step(x_word(sos=1, bank_load=1, bank=1, seq=other))
+    for n in range(40):
+        fb = fb_word(sos=1, empty=1, seq=other) if n == 0 else decided_word(bits_next, n - 1, other)
+        await run.step(x_word(random_words(rng, 1)[0], bank=1, seq=other), fb)
+    await run.step(x_word(abort=1, bank=1, seq=other))
+    await run.idle(16)
+
+    what = f"gate in f+{delta}, {'match' if match else 'no match'}"
+    problems = []
+    ours = [w for w in run.words if w[1]["seq"] == SEQ]
+    closes = [w for w in ours if w[1]["close"]]
+    syncs = [(c, p["word"], p["lane"]) for c, p in run.syncs if p["seq"] == SEQ]
+    if len(closes) != 1 or closes[0] is not ours[-1]:
+        problems.append(f"{what}: {len(closes)} closes")
+    status = {name: value for name, value in closes[0][1]["status"].items() if value} if closes else {}
+    if match:
+        k0 = first_match(bits, 192, 192 + window, 2) + 1
+        if syncs != [(f + 3, k0 >> 3, k0 & 7)]:
+            problems.append(f"{what}: sync pulses {syncs}, expected one in cycle {f + 3}")
+        if closes and (status != {"abort_rg": 1} or closes[0][1]["preamble"]):
+            problems.append(f"{what}: close status {status}, preamble {closes[0][1]['preamble']}")
+    else:
+        if syncs:
+            problems.append(f"{what}: sync pulses {syncs}")
+        if closes and (status != {"no_sync": 1} or not closes[0][1]["empty"]):
+            problems.append(f"{what}: close status {status}, empty {closes[0][1]['empty']}")
+
+    # the next sector runs on its own bank and decision
+    theirs = [w for w in run.words if w[1]["seq"] == other]
+    closes = [w for w in theirs if w[1]["close"]]
+    syncs = [(c, p["word"], p["lane"]) for c, p in run.syncs if p["seq"] == other]
+    k0 = mark_end + 1
+    if not theirs or not theirs[0][1]["sos"] or theirs[0][1]["bank"] != 1:
+        problems.append(f"{what}: the next sector did not start")
+    if [s[1:] for s in syncs] != [(k0 >> 3, k0 & 7)] or any(c <= start for c, _, _ in syncs):
+        problems.append(f"{what}: next sector's sync pulses {syncs}")
+    statuses = [{name: value for name, value in w[1]["status"].items() if value} for w in closes]
+    if statuses != [{"abort_rg": 1}]:
+        problems.append(f"{what}: next sector's closes {statuses}")
+    return problems
+
+
+@cocotb.test()
+async def sync_decided_as_read_gate_falls(dut):
+    """Read gate falls zero to two cycles after the returned word that ends the sync search: the
+    word keeps its decision, and the sector started next is not touched by it."""
+    problems = []
+    for match in (True, False):
+        for delta in (0, 1, 2):
+            problems += await late_gate_case(dut, delta, match)
+    assert not problems, "\n".join(problems)
