@@ -76,17 +76,28 @@ module swr_itr_pack
 
   assign live = interp_slot.valid && !interp_slot.sos && !closed_q;
 
+  // The buffer and the total are read only in a live slot, so neither waits for
+  // live, whose fan-out would otherwise sit in front of the word count.
   always_comb begin
     buf_z     = held_z_q;
     buf_erase = held_erase_q;
     for (int j = 0; j < SWR_LANES; j++) begin
-      if (live && (j < 32'(interp_slot.count))) begin
+      if (j < 32'(interp_slot.count)) begin
         buf_z[32'(held_q)+j]     = interp_z[j];
         buf_erase[32'(held_q)+j] = interp_erase[j];
       end
     end
-    total = held_q + (live ? HeldW'(interp_slot.count) : '0);
+    total = held_q + HeldW'(interp_slot.count);
   end
+
+  // Word index after this cycle's full word, formed ahead from the register
+  word_idx_t words_inc;
+  logic      dend_inc;
+  logic      close_inc;
+
+  assign words_inc = words_q + word_idx_t'(1);
+  assign dend_inc  = words_inc == dend_word;
+  assign close_inc = words_inc == close_word;
 
   // WORDS OF THIS CYCLE
   swr_z_word_t [      1:0]              out_c;
@@ -167,7 +178,7 @@ module swr_itr_pack
 
       // flush of the remaining bits
       if (flush_c && !close_c) begin
-        tail_rest = marks && ((words_q + word_idx_t'(push_c[0])) == close_word) &&
+        tail_rest = marks && (push_c[0] ? close_inc : (words_q == close_word)) &&
             (held_next > HeldW'(close_lane));
         if (tail_rest) begin
           // The padded word holds the last tail bit, so the normal close takes it
@@ -180,7 +191,7 @@ module swr_itr_pack
             out_c[1].smp[j]       = (j < 32'(held_next)) ? rest_z[j] : '0;
             out_c[1].ctl.erase[j] = (j < 32'(held_next)) && rest_erase[j];
           end
-          if (marks && ((words_q + word_idx_t'(push_c[0])) == dend_word)) begin
+          if (marks && (push_c[0] ? dend_inc : (words_q == dend_word))) begin
             out_c[1].ctl.dend = 1'b1;
             out_c[1].ctl.lane = dend_lane;
           end
@@ -240,7 +251,7 @@ module swr_itr_pack
         closed_q <= 1'b1;
       end
       if (live) begin
-        words_q      <= words_q + word_idx_t'(push_c[0]);
+        words_q      <= push_c[0] ? words_inc : words_q;
         held_q       <= close_c ? '0 : held_next;
         held_z_q     <= push_c[0] ? rest_z : buf_z;
         held_erase_q <= push_c[0] ? rest_erase : buf_erase;
