@@ -78,6 +78,7 @@ module swr_itr_nco
   logic         [            Due-1:0][SWR_ITR_POS_W-1:0] jt_q;
   swr_itr_bit_t                                          acq_bits_q;
   swr_itr_bit_t                                          sector_bits_q;
+  logic         [SWR_ITR_COUNT_W-1:0]                    count_q;  // not yet in the bit counts
   swr_itr_bit_t                                          preamble_end_q;
   logic                                                  loaded_q;
   logic                                                  epoch_q;
@@ -131,9 +132,17 @@ module swr_itr_nco
     tau_n_next = SWR_ITR_STEP_W'(tau_sum >>> 6);
   end
 
+  // BIT COUNTS
+  // Both counters take a decision's count one cycle late, so the count never meets
+  // their carry chains. Every reader adds the waiting count from registers.
+  swr_itr_bit_t acq_bits;
+  swr_itr_bit_t sector_bits;
+
+  assign acq_bits    = acq_bits_q + swr_itr_bit_t'(count_q);
+  assign sector_bits = sector_bits_q + swr_itr_bit_t'(count_q);
+
   // LOOP AND LOAD
   logic                              load;
-  swr_itr_bit_t                      acq_bits_next;
   logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
   logic signed  [ SWR_ITR_UPD_W+1:0] delta_restart;
   logic signed  [        DeltaW-1:0] delta_next;
@@ -151,11 +160,10 @@ module swr_itr_nco
 
   always_comb begin
     for (int k = 0; k < Steps; k++) begin
-      load_step[k] = swr_itr_bit_t'(acq_bits_q + swr_itr_bit_t'(k)) >= swr_itr_bit_t'(LoadBit);
+      load_step[k] = swr_itr_bit_t'(acq_bits + swr_itr_bit_t'(k)) >= swr_itr_bit_t'(LoadBit);
     end
   end
 
-  assign acq_bits_next = acq_bits_q + (seq_nco_decide ? swr_itr_bit_t'(count) : '0);
   assign load = !loaded_q && (seq_nco_decide ? load_step[count] : load_step[0]);
 
   // Lower bound of freq, so that tau + freq never falls below one sample per bit
@@ -226,6 +234,7 @@ module swr_itr_nco
       tau_n_q        <= '0;
       acq_bits_q     <= '0;
       sector_bits_q  <= '0;
+      count_q        <= '0;
       preamble_end_q <= swr_itr_bit_t'(PreambleBits);
       loaded_q       <= 1'b0;
       epoch_q        <= 1'b0;
@@ -235,21 +244,23 @@ module swr_itr_nco
       freq_q         <= '0;
       tau_n_q        <= tau_n_start;
       acq_bits_q     <= '0;
-      sector_bits_q  <= seq_nco_sector_start ? '0 : sector_bits_q;
-      preamble_end_q <= (seq_nco_sector_start ? '0 : sector_bits_q) + swr_itr_bit_t'(PreambleBits);
+      sector_bits_q  <= seq_nco_sector_start ? '0 : sector_bits;
+      count_q        <= '0;
+      preamble_end_q <= (seq_nco_sector_start ? '0 : sector_bits) + swr_itr_bit_t'(PreambleBits);
       loaded_q       <= 1'b0;
       epoch_q        <= !epoch_q;
     end else begin
-      delta_q <= delta_next;
-      freq_q  <= freq_next;
+      delta_q       <= delta_next;
+      freq_q        <= freq_next;
+      acq_bits_q    <= acq_bits;
+      sector_bits_q <= sector_bits;
+      count_q       <= seq_nco_decide ? count : '0;
       if (load) begin
         loaded_q <= 1'b1;
       end
       if (seq_nco_decide) begin
-        pos_q         <= pos_next;
-        tau_n_q       <= tau_n_next;
-        acq_bits_q    <= acq_bits_next;
-        sector_bits_q <= sector_bits_q + swr_itr_bit_t'(count);
+        pos_q   <= pos_next;
+        tau_n_q <= tau_n_next;
       end
     end
   end
@@ -283,7 +294,7 @@ module swr_itr_nco
       nco_slot.sos     <= seq_nco_sos;
       nco_slot.epoch   <= epoch_q;
       nco_slot.count   <= seq_nco_decide ? count : '0;
-      nco_slot.acq_bit <= acq_bits_q;
+      nco_slot.acq_bit <= acq_bits;
       nco_slot.sector  <= seq_nco_sector;
       nco_overrun      <= seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && pos_behind;
       if (seq_nco_decide && (seq_nco_flush == SWR_ITR_FLUSH_NONE) && pos_behind) begin
