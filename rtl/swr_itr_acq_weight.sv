@@ -119,6 +119,8 @@ module swr_itr_acq_weight
   // -(a + b) is the sum of the four inverted vectors plus four, and a - b that of a's two,
   // b's two inverted and two. Five rows go to two in three levels, then a carry-select sum.
   localparam int unsigned Inverted = 4;
+  localparam int unsigned LowRW = SumRW / 2;
+  localparam int unsigned HighRW = SumRW - LowRW;
 
   function automatic logic [SumSW-1:0] reduce(input logic [SumSW-1:0] a, input logic [SumSW-1:0] b,
                                               input logic [SumSW-1:0] c, input logic [SumSW-1:0] d,
@@ -140,7 +142,9 @@ module swr_itr_acq_weight
 
   logic [SWR_LANES-1:0][SumFW-1:0] sum_f_c;
   logic [SWR_LANES-1:0][SumSW-1:0] sum_s_c;
-  logic [SWR_LANES-1:0][SumRW-1:0] sum_r_c;
+  logic [SWR_LANES-1:0][SumRW-1:0] sum_r_0_c;  // upper half without the carry
+  logic [SWR_LANES-1:0][SumRW-1:0] sum_r_1_c;  // and with it
+  logic [SWR_LANES-1:0]            carry_r_c;
 
   for (genvar j = 0; j < SWR_LANES; j++) begin : g_sum
     logic [SumSW-1:0] f_row[5];
@@ -179,13 +183,23 @@ module swr_itr_acq_weight
         .add_sum(sum_s_c[j])
     );
 
-    swr_itr_acq_add #(
-        .WIDTH(SumRW)
-    ) u_add_r (
-        .add_a  (SumRW'(reduce(r_row[0], r_row[1], r_row[2], r_row[3], r_row[4], 1'b0))),
-        .add_b  (SumRW'(reduce(r_row[0], r_row[1], r_row[2], r_row[3], r_row[4], 1'b1))),
-        .add_sum(sum_r_c[j])
-    );
+    // The r sum is kept as its two carry-select candidates, each is shifted, and the
+    // low half's carry picks one after the shifter, so the sign fill of the shift
+    // does not wait for the carry.
+    logic [ SumRW-1:0] r_a;
+    logic [ SumRW-1:0] r_b;
+    logic [   LowRW:0] r_low;
+    logic [HighRW-1:0] r_high_0;
+    logic [HighRW-1:0] r_high_1;
+
+    assign r_a          = SumRW'(reduce(r_row[0], r_row[1], r_row[2], r_row[3], r_row[4], 1'b0));
+    assign r_b          = SumRW'(reduce(r_row[0], r_row[1], r_row[2], r_row[3], r_row[4], 1'b1));
+    assign r_low        = {1'b0, r_a[LowRW-1:0]} + {1'b0, r_b[LowRW-1:0]};
+    assign r_high_0     = r_a[SumRW-1:LowRW] + r_b[SumRW-1:LowRW];
+    assign r_high_1     = r_a[SumRW-1:LowRW] + r_b[SumRW-1:LowRW] + HighRW'(1);
+    assign sum_r_0_c[j] = {r_high_0, r_low[LowRW-1:0]};
+    assign sum_r_1_c[j] = {r_high_1, r_low[LowRW-1:0]};
+    assign carry_r_c[j] = r_low[LowRW];
   end
 
   logic signed [SWR_LANES-1:0][SWR_ITR_WEIGHT_F_W-1:0] f_q;
@@ -204,7 +218,8 @@ module swr_itr_acq_weight
       for (int j = 0; j < SWR_LANES; j++) begin
         f_q[j] <= SWR_ITR_WEIGHT_F_W'($signed(sum_f_c[j]) >>> weight_shift);
         s_q[j] <= SWR_ITR_WEIGHT_S_W'($signed(sum_s_c[j]) >>> weight_shift);
-        r_q[j] <= SWR_ITR_WEIGHT_R_W'($signed(sum_r_c[j]) >>> shift_r);
+        r_q[j] <= carry_r_c[j] ? SWR_ITR_WEIGHT_R_W'($signed(sum_r_1_c[j]) >>> shift_r) :
+            SWR_ITR_WEIGHT_R_W'($signed(sum_r_0_c[j]) >>> shift_r);
       end
     end
   end
