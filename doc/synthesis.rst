@@ -95,10 +95,10 @@ Two timings are reported, and we read them differently:
   450 ps below the estimate, so we use it to rank units and find paths, not
   to sign off.
 
-Figures from ``make synth`` on the default build at the end of the second
+Figures from ``make synth`` on the default build at the end of the third
 round of timing fixes below. The last column gives the worst slack of the run
-at the start of that round, on RTL that already had the first round, the LTS
-redesign and the defect and monitor units.
+at the start of that round, on the RTL of the second round with the later unit
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -109,91 +109,92 @@ redesign and the defect and monitor units.
      - Worst slack, ideal clocks (ps)
      - Start of the round (ps)
    * - swr_fe
-     - 11,549
-     - 1,645.5
-     - 133.3
-     - 21.9
+     - 11,558
+     - 1,644.7
+     - 106.2
+     - 144.1
    * - swr_tad
-     - 3,220
-     - 474.1
-     - 102.7
-     - 95.9
+     - 3,200
+     - 473.3
+     - 17.9
+     - 50.6
    * - swr_itr
-     - 134,970
-     - 19,086.9
-     - -48.0
-     - -222.3
+     - 135,479
+     - 19,253.7
+     - -28.3
+     - -68.9
    * - swr_eq
-     - 64,983
-     - 9,620.7
-     - 34.2
-     - -211.7
+     - 65,104
+     - 9,624.8
+     - -22.0
+     - 2.1
    * - swr_det
-     - 277,487
-     - 54,934.0
+     - 276,827
+     - 54,826.1
+     - 49.4
      - -7.9
-     - -140.1
    * - swr_ddnp
-     - 602,410
-     - 80,112.0
+     - 606,436
+     - 80,676.9
      - 71.0
-     - -397.2
+     - 71.0
    * - swr_lts
-     - 56,651
-     - 7,776.2
-     - 100.5
-     - -207.9
+     - 57,041
+     - 7,806.3
+     - 74.1
+     - 108.5
    * - swr_mon
-     - 9,608
-     - 1,455.2
-     - 373.1
-     - 337.6
+     - 9,508
+     - 1,449.8
+     - 295.8
+     - 400.9
    * - swr_cfg
-     - 42,648
-     - 7,495.2
-     - 255.1
-     - 189.6
+     - 42,585
+     - 7,521.0
+     - 327.8
+     - 436.8
    * - swr_out
-     - 10,604
-     - 31,994.6
-     - 181.2
-     - 191.4
+     - 10,586
+     - 31,997.6
+     - 15.3
+     - 211.1
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
      - 1,880.7
    * - swr_top, own logic
-     - 7,697
-     - 386.1
-     - 477.4
-     - 369.2
+     - 7,666
+     - 382.5
+     - 474.4
+     - 475.2
    * - Total
-     - 1,221,830
-     - 214,981.2
-     - -48.0
-     - -397.2
+     - 1,225,993
+     - 215,657.6
+     - -28.3
+     - -68.9
 
-The design holds 173,076 register bits. Macros are counted as cells, and their
-area is included. The round added about 12,000 um2, most of it in swr_ddnp
-(every-bit adaptation, the sixth lane stage and registered digit products) and
-swr_lts (split adders and register copies).
+The design holds 173,508 register bits. Macros are counted as cells, and their
+area is included. The round added about 190 um2 to swr_itr (1 %). The other
+units did not change in the round, and their cells and area moved between the
+two runs by up to 540 um2 (swr_ddnp).
 
-By the layout estimate the clock is met with 78 ps to spare, against a miss of
-53 ps at the start of the round. The latest path is in the acquisition
-(``u_itr/u_acq/u_weight/f_sin_q`` to ``f_q``). The estimate's module paths still
-give three register-to-border items less than their share of the period:
-``ddnp_det_bm`` out of the lanes (-51.8 ps), ``det_ddnp_bm_req`` out of the
-engines (-22.1 ps) and the framer's ``nbits_q`` to the engines (-7.6 ps). Each
-is a register driving a module port with no logic behind it on that side.
+By the layout estimate the clock is met with 91 ps to spare, against 39 ps at
+the start of the round. The latest path is in the acquisition's coefficient
+unit (``u_itr/u_acq/u_coef/te_q`` to ``te_cf_high_q``). The estimate's module
+paths still give three register-to-border items less than their share of the
+period: ``ddnp_det_bm`` out of the lanes (-51.8 ps), ``det_ddnp_bm_req`` out of
+the engines (-23.5 ps) and the framer's ``nbits_q`` to the engines (-11.5 ps).
+Each is a register driving a module port with no logic behind it on that side.
 
-With ideal clocks eight endpoint groups miss, seven in the acquisition and
-NCO of swr_itr (``part_s_im_low_q`` -48.0, ``f_q`` -31.5, ``part_f_im_low_q``
--27.5, ``word_f_q`` -17.0, ``acc_f_q`` -14.7, ``delta_q`` -12.7,
-``part_s_im_high_q`` -8.0 ps) and one in the detector's backward unit
-(``rel_q``, -7.9 ps). The ideal-clock figures of unchanged RTL move by up to
+With ideal clocks eight endpoint groups miss. Six are in the acquisition of
+swr_itr (``word_f_q`` -28.3, ``part_s_re_low_q`` -25.6, ``acc_f_q`` -25.2,
+``te_cf_high_q`` -14.9, ``tht_high_q`` -9.7, ``part_f_re_high_q`` -4.2 ps) and
+two in the equalizer (``state_table`` -22.0, ``prod_p`` -4.0 ps), whose RTL the
+round did not change. The ideal-clock figures of unchanged RTL move by up to
 about 300 ps between runs, so single groups near zero are not settled by one
-run.
+run. In this round ``u_eq/prod_p`` read +2.1, -77.5 and -4.0 ps in three runs
+with the same equalizer RTL.
 
 The build aims at 90 % of the period (see ``tools/README.rst``), because at
 the full period synthesis spent the estimate's spare time on area and the
@@ -401,9 +402,71 @@ Split adders in swr_lts carry a ``keep`` attribute on their halves. Without
 it synthesis folded them back into one carry chain, and the class sums missed
 by 93 ps in a unit run.
 
+Third round of timing fixes
+---------------------------
+
+This round restructured the paths of swr_itr that led the ideal-clock timing.
+Every change keeps the value and cycle of every port of the unit, including the
+load's deadline and the NCO's decision arithmetic of the Timing recovery
+chapter. The unit and front-end chain testbenches and the noiseless-sector
+tests of the top-level testbench pass unchanged. Before is the run at the start of the round and after is the last
+run, both ``make synth``. "Better than" again gives the least slack of the
+twenty worst endpoint groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Change
+     - Before (ps)
+     - After (ps)
+   * - Normalization into the load products (``norm_pos_q``, ``norm_neg_q`` to
+       ``acc_s_q``, ``word_s_q``, ``acc_f_q``, ``word_f_q``)
+     - NR is registered as radix-4 digits, recoded from the table index in the
+       cycle that writes it, with a kept copy for each third of the rows of each
+       product. The rows go to two in a tree and a carry-select sum. The ones
+       that complete negated rows sit in free low bits of the next row.
+     - -68.9, -6.2, -10.1, -27.0
+     - better than 23.3, better than 23.3, -25.2, -28.3
+   * - NCO phase correction (``pos_q``, ``tht_q`` to ``delta_q``)
+     - The count drives fewer loads (below). In the loaded step ``-(tht << 5)``
+       is formed as ``(~tht << 5) + 32``, with the 32 in a second reduction
+       level, so no carry chain negates the block-A phase.
+     - -33.1
+     - 11.6
+   * - NCO bit counters (``pos_q`` to ``sector_bits_q``, ``acq_bits_q``)
+     - The decision's count is registered, and the counters add it one cycle
+       later. The load test, the slot's bit index and the preamble end add the
+       waiting count from registers.
+     - -61.3, -43.6
+     - better than 23.3
+   * - NCO position (``pos_q`` to ``pos_q``)
+     - No RTL change. The count drives fewer loads since the counters left it.
+     - -50.6
+     - better than 23.3
+   * - Packer word index (``interp`` slot to ``words_q``, ``queue_q``)
+     - The next index and its compares with the data-end and close words are
+       formed from the registers, and the full-word push only selects. The held
+       bits and their total no longer test the live flag (fan-out 128).
+     - -43.6, -5.9
+     - better than 23.3
+   * - Acquisition weight r (``r_cos_q`` to ``r_q``)
+     - Both carry-select candidates of the r sum are shifted, and the low
+       half's carry picks one after the shifter.
+     - -43.4
+     - better than 23.3
+
+The digit registers of NR carry a ``keep`` attribute, because synthesis joins
+registers that are equal from reset on, and the copies exist to split the
+fan-out. The two products of the frequency (``acc_f_q``, ``word_f_q``) keep
+a fourth reduction level. The top digit of -NR is negative, and the one that
+completes its row has no free bit in the other rows. Their final add cannot
+move into the load cycle either, because the load's sum feeds the NCO's
+saturation in the same cycle, and the load's deadline fixes both cycles.
+
 Run time
 --------
 
-The last run of the full design took 17 min of wall time, 346 s of CPU time
-and 1.9 GB of memory on the team machine (8 cores, shared with a CI run). The
+The last run of the full design took 199 s of wall time, 197 s of CPU time
+and 1.9 GB of memory on the team machine (8 cores, shared with other work). The
 step is a release step and does not run in CI.
