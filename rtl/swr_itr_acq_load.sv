@@ -89,41 +89,7 @@ module swr_itr_acq_load
   localparam int unsigned Copies = 3;
   localparam int unsigned CopyW = (ProdSW + Copies - 1) / Copies;
 
-  // A product's constant goes into the free low bits of its two top rows
-  localparam int unsigned TopFree = 2 * (Digits - 1);
-  localparam int unsigned NextFree = TopFree - 2;
-
-  typedef logic [NormW:0] constant_t;
-
-  typedef struct packed {
-    logic [TopFree-1:0]  top;
-    logic [NextFree-1:0] next;
-  } spill_t;
-
-  // Sum of the ones that complete the negated rows
-  function automatic constant_t completion(input digits_t digits);
-    constant_t ones;
-    ones = '0;
-    for (int i = 0; i < Digits; i++) begin
-      ones[2*i] = digits[i].neg;
-    end
-    return ones;
-  endfunction
-
-  function automatic spill_t spill(input constant_t value);
-    spill_t parts;
-    if (value > constant_t'((1 << TopFree) - 1)) begin
-      parts.top  = '1;
-      parts.next = NextFree'(value - constant_t'((1 << TopFree) - 1));
-    end else begin
-      parts.top  = TopFree'(value);
-      parts.next = '0;
-    end
-    return parts;
-  endfunction
-
   (* keep *) digits_t [Products-1:0][Copies-1:0] digits_q;
-  spill_t [Products-1:0] spill_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,20 +101,17 @@ module swr_itr_acq_load
     end
   end
 
-  // The frequency's products multiply ~SF by NR and add NR, which gives -NR SF. The
-  // top digit of -NR would be negative, and the one that completes its row has no
-  // free bit below it, so it would take a seventh row. The completion ones plus NR
-  // stay below 1,359, the room of the free bits, for every entry of the table.
+  // The frequency's products take -NR, the step's NR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       digits_q <= '0;
-      spill_q  <= '0;
     end else if (load_ratio_done && !norm_ready_q && !load_clear) begin
-      digits_q   <= {(Products * Copies) {recode(norm_c)}};
-      spill_q[0] <= spill(completion(recode(norm_c)) + constant_t'(norm_c));
-      spill_q[1] <= spill(completion(recode(norm_c)) + constant_t'(norm_c));
-      spill_q[2] <= spill(completion(recode(norm_c)));
-      spill_q[3] <= spill(completion(recode(norm_c)));
+      for (int c = 0; c < Copies; c++) begin
+        digits_q[0][c] <= recode(-norm_c);
+        digits_q[1][c] <= recode(-norm_c);
+        digits_q[2][c] <= recode(norm_c);
+        digits_q[3][c] <= recode(norm_c);
+      end
     end
   end
 
@@ -156,13 +119,19 @@ module swr_itr_acq_load
   // The accumulated words and the last word are multiplied apart, so the last word's
   // sum needs no add before its product, and the load adds the two. Each product takes
   // six rows of selected multiples, which go to two in three levels, then a
-  // carry-select sum.
-  function automatic row_t [Digits-1:0] digit_rows(input row_t value,
-                                                   input digits_t [Copies-1:0] copies,
-                                                   input spill_t constant);
-    row_t [Digits-1:0] rows;
+  // carry-select sum. The one that completes a negated row goes into a free low bit of
+  // the next row. The top digit's one has no such place, so the products with -NR take
+  // it as a seventh row in a fourth level. NR is positive, so its top digit is never
+  // negative.
+  localparam int unsigned Rows = Digits + 1;
+
+  // Bit b of every row takes the copy of its third
+  function automatic row_t [Rows-1:0] digit_rows(input row_t value,
+                                                 input digits_t [Copies-1:0] copies);
+    row_t [Rows-1:0] rows;
     row_t magnitude;
     row_t negate;
+    rows[Digits] = '0;
     for (int i = 0; i < Digits; i++) begin
       for (int b = 0; b < ProdSW; b++) begin
         magnitude[b] = (copies[b/CopyW][i].one && value[b]) ||
@@ -171,15 +140,18 @@ module swr_itr_acq_load
       end
       rows[i] = (magnitude ^ negate) << (2 * i);
     end
-    rows[Digits-1][TopFree-1:0]  = constant.top;
-    rows[Digits-2][NextFree-1:0] = constant.next;
+    for (int i = 0; i < Digits - 1; i++) begin
+      rows[i+1][2*i] = copies[0][i].neg;
+    end
+    rows[Digits][2*Digits-2] = copies[0][Digits-1].neg;
     return rows;
   endfunction
 
-  function automatic row_t [1:0] reduce(input row_t [Digits-1:0] rows);
+  function automatic row_t [1:0] reduce(input row_t [Rows-1:0] rows, input logic top);
     row_t [3:0] level1;
     row_t [2:0] level2;
     row_t [1:0] level3;
+    row_t [1:0] level4;
     level1[0] = rows[0] ^ rows[1] ^ rows[2];
     level1[1] = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
     level1[2] = rows[3] ^ rows[4] ^ rows[5];
@@ -189,20 +161,22 @@ module swr_itr_acq_load
     level2[2] = level1[3];
     level3[0] = level2[0] ^ level2[1] ^ level2[2];
     level3[1] = ((level2[0] & level2[1]) | (level2[0] & level2[2]) | (level2[1] & level2[2])) << 1;
-    return level3;
+    level4[0] = level3[0] ^ level3[1] ^ rows[Digits];
+    level4[1] = ((level3[0] & level3[1]) | ((level3[0] | level3[1]) & rows[Digits])) << 1;
+    return top ? level4 : level3;
   endfunction
 
-  row_t [Products-1:0][Digits-1:0] rows_c;
-  row_t [Products-1:0][       1:0] pair_c;
-  row_t [Products-1:0]             product_c;
+  row_t [Products-1:0][Rows-1:0] rows_c;
+  row_t [Products-1:0][     1:0] pair_c;
+  row_t [Products-1:0]           product_c;
 
-  assign rows_c[0] = digit_rows(~row_t'(load_acc_f), digits_q[0], spill_q[0]);
-  assign rows_c[1] = digit_rows(~row_t'(load_word_f), digits_q[1], spill_q[1]);
-  assign rows_c[2] = digit_rows(row_t'(load_acc_s), digits_q[2], spill_q[2]);
-  assign rows_c[3] = digit_rows(row_t'(load_word_s), digits_q[3], spill_q[3]);
+  assign rows_c[0] = digit_rows(row_t'(load_acc_f), digits_q[0]);
+  assign rows_c[1] = digit_rows(row_t'(load_word_f), digits_q[1]);
+  assign rows_c[2] = digit_rows(row_t'(load_acc_s), digits_q[2]);
+  assign rows_c[3] = digit_rows(row_t'(load_word_s), digits_q[3]);
 
   for (genvar p = 0; p < Products; p++) begin : g_product
-    assign pair_c[p] = reduce(rows_c[p]);
+    assign pair_c[p] = reduce(rows_c[p], p < 2);
 
     swr_itr_acq_add #(
         .WIDTH(ProdSW)
