@@ -193,8 +193,9 @@ swr_itr (``word_f_q`` -28.3, ``part_s_re_low_q`` -25.6, ``acc_f_q`` -25.2,
 two in the equalizer (``state_table`` -22.0, ``prod_p`` -4.0 ps), whose RTL the
 round did not change. The ideal-clock figures of unchanged RTL move by up to
 about 300 ps between runs, so single groups near zero are not settled by one
-run. In this round ``u_eq/prod_p`` read +2.1, -77.5 and -4.0 ps in three runs
-with the same equalizer RTL.
+run. Synthesis gives the same netlist for the same RTL, but in this round
+``u_eq/prod_p`` read +2.1, -77.5 and -4.0 ps in three runs that changed only
+swr_itr.
 
 The build aims at 90 % of the period (see ``tools/README.rst``), because at
 the full period synthesis spent the estimate's spare time on area and the
@@ -464,9 +465,14 @@ completes its row has no free bit in the other rows. Their final add cannot
 move into the load cycle either, because the load's sum feeds the NCO's
 saturation in the same cycle, and the load's deadline fixes both cycles.
 
+The NCO's path from ``pos_q`` through the count and the load test to
+``delta_q`` and ``freq_q`` has the least margin in the NCO. The load select
+drives 51 register inputs behind the count, and its ideal-clock slack moves by
+tens of ps with changes elsewhere in swr_itr.
+
 Run time
 --------
 
-The last run of the full design took 199 s of wall time, 197 s of CPU time
+The last run of the full design took 251 s of wall time, 225 s of CPU time
 and 1.9 GB of memory on the team machine (8 cores, shared with other work). The
 step is a release step and does not run in CI.
