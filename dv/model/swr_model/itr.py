@@ -24,6 +24,8 @@ BLOCK_GAIN = 53404            # 2^24 (2/pi) (24/48) / 100
 MIN_M2 = 1 << 13
 RATIO_FIRST = 21              # SR >>> 21 of a ratio of 0.5
 RATIO_LAST = 85
+TRACK_HELD = 3                # lanes of the previous used word that the tracking terms read
+LARGE_ERROR = 16              # one target unit of the returned error
 FOLD_SWAP = {0: lambda r, i: (r, i), 1: lambda r, i: (i, -r), 2: lambda r, i: (-r, -i), 3: lambda r, i: (-i, r)}
 
 
@@ -72,6 +74,11 @@ def reference_frequency(tau30):
     r0 = RT7[(tau30 >> 23) & 127]
     e = (tau16 * r0) >> 14
     return ((r0 * ((1 << 19) - e)) >> 17) << 5
+
+
+def large_error(err):
+    """A returned error of one target unit or more, err >>> 4 neither 0 nor -1."""
+    return not -LARGE_ERROR <= err < LARGE_ERROR
 
 
 def reference_index(n, freq):
@@ -241,6 +248,7 @@ class Itr:
         self.dropped = []
         self.decided_bits = 0
         self.edge_d, self.edge_freq = {}, {}
+        self.track_held = ([0] * TRACK_HELD, [0] * TRACK_HELD)
         self._zero_phase()
 
     # SECTOR STATE
@@ -290,7 +298,6 @@ class Itr:
         self.returned_erased = {}
         self.returned_words = 0
         self.search_done = False
-        self.track_prev = None
         self._zero_phase()
 
     # CYCLE LOOP
@@ -547,12 +554,12 @@ class Itr:
         if active:
             self._loop_update(cycle + 7, total, self.params.acq_kp_shift, self.params.acq_ki_shift)
 
-    def _loop_update(self, edge, error, kp_shift, ki_shift, gain_p=14, gain_i=16):
+    def _loop_update(self, edge, error, kp_shift, ki_shift, gain_p=14, gain_i=16, source="preamble"):
         if kp_shift:
             self.edge_d[edge] = self.edge_d.get(edge, 0) - floor_shift(error << gain_p, kp_shift)
         if ki_shift:
             self.edge_freq.setdefault(edge, []).append(-floor_shift(error << gain_i, ki_shift))
-        self.updates.append({"edge": edge, "error": error, "seq": self.sector["seq"]})
+        self.updates.append({"edge": edge, "error": error, "seq": self.sector["seq"], "source": source})
 
     def _fsat(self, value):
         return min(max(value, -(1 << 23), (1 << 30) - self.params.tau30), (1 << 23) - 1)
@@ -644,14 +651,16 @@ class Itr:
         self._enqueue(cycle, {"ctl": self._ctl(sector, 1, close=1), "samples": [0] * LANES, "bits": []}, sector)
 
     def _track(self, cycle, first, word):
-        errors = [sat(e, 9) for e in word["err"]]
-        levels = [sat(y, 8) - e for y, e in zip(word["y"], errors)]
+        # lanes 5 to 7 of the previous used word, then this word's lanes
+        errors = self.track_held[0] + [sat(e, 9) for e in word["err"]]
+        samples = self.track_held[1] + [sat(y, 8) for y in word["y"]]
+        self.track_held = (errors[-TRACK_HELD:], samples[-TRACK_HELD:])
         total, active = 0, False
-        for lane in range(LANES):
-            previous = (errors[lane - 1], levels[lane - 1]) if lane else self.track_prev
-            if first + lane >= self.pb + 1 and previous is not None:
-                total += previous[0] * levels[lane] - errors[lane] * previous[1]
+        for lane in range(-1, LANES - 1):
+            i = TRACK_HELD + lane
+            if first + lane >= self.pb + 1:
                 active = True
-        self.track_prev = (errors[-1], levels[-1])
+                if not any(large_error(e) for e in errors[i - 2:i + 2]):
+                    total += errors[i - 1] * samples[i] - errors[i] * samples[i - 1]
         if active:
-            self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift)
+            self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift, source="returned")

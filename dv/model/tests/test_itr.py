@@ -493,3 +493,91 @@ def test_snapshot_holds_the_frequency_at_the_next_sos(gap):
     assert [s["seq"] for s in model.snapshots] == [1]
     assert model.snapshots[0]["freq"] == settled
     assert model.snapshots[0]["cycle"] == close["cycle"] + 1
+
+
+# TRACKING TERMS
+
+
+def tracked_run(err_words, y_words, erase=None, cycles=90):
+    """Zero samples at tau 1.25 and one returned word a cycle from cycle 17, word w at cycle 17 + w."""
+    model = itr.Itr([bank(tau=1.25, trk=(0, 4), sync_window=1000)] * 3)
+    words = [(cycle, ctl(seq=1, sos=int(cycle == 0), bank_load=int(cycle == 0)), [0] * 8) for cycle in range(cycles)]
+    returned = []
+    for w, (err, y) in enumerate(zip(err_words, y_words)):
+        fields = dict(seq=1, erase=(erase or {}).get(w, 0))
+        returned.append((17 + w, {"ctl": ctl(**fields), "ahat": 0, "y": list(y), "err": list(err)}))
+    model.run(words, returned)
+    return model
+
+
+def word_sums(model):
+    """Returned-error sums by the returned word that gave them."""
+    return {u["edge"] - 21: u["error"] for u in model.updates if u["source"] == "returned"}
+
+
+def screened_sums(err, y, first_bit, words):
+    """Word sums written from the rule: bits 8w-1 to 8w+6, from PB+1, zero where an error of k-2 to k+1 is large."""
+    small = (err >= -16) & (err <= 15)
+    sums = {}
+    for w in words:
+        total = 0
+        for k in range(8 * w - 1, 8 * w + 7):
+            if k >= first_bit and small[k - 2:k + 2].all():
+                total += int(err[k - 1]) * int(y[k]) - int(err[k]) * int(y[k - 1])
+        sums[w] = total
+    return sums
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_tracking_terms_screen_large_errors(seed):
+    rng = np.random.default_rng(seed)
+    words = 60
+    err = rng.integers(-12, 12, 8 * words)
+    err[rng.choice(np.arange(190, 8 * words), 30, replace=False)] = rng.choice([-40, -17, -16, 15, 16, 90], 30)
+    y = rng.integers(-128, 128, 8 * words)
+    model = tracked_run(err.reshape(-1, 8), y.reshape(-1, 8))
+    expected = screened_sums(err, y, 193, range(24, words))
+    got = word_sums(model)
+    assert sorted(got) == list(range(24, words))
+    assert got == expected
+
+
+def test_a_large_error_drops_the_four_terms_that_read_it():
+    words = 40
+    err = np.full(8 * words, 3)
+    y = np.tile([40, -30, 35, 20, -45, 30, -25, 10], words)
+    clean = tracked_run(err.reshape(-1, 8), y.reshape(-1, 8))
+    err[8 * 30 + 7] = 16
+    marked = tracked_run(err.reshape(-1, 8), y.reshape(-1, 8))
+    before, after = word_sums(clean), word_sums(marked)
+    changed = sorted(w for w in before if before[w] != after[w])
+    # the error of bit 247 is read by the terms of bits 246 to 249, and word 30 carries only the first
+    assert changed == [30, 31]
+    terms = {k: 3 * int(y[k]) - 3 * int(y[k - 1]) for k in range(246, 250)}
+    assert before[30] - after[30] == terms[246]
+    assert before[31] - after[31] == terms[247] + terms[248] + terms[249]
+
+
+def test_last_lane_term_comes_with_the_next_word():
+    words = 40
+    err = np.zeros(8 * words, dtype=np.int64)
+    y = np.zeros(8 * words, dtype=np.int64)
+    err[8 * 30 + 6], y[8 * 30 + 7] = 5, 60
+    model = tracked_run(err.reshape(-1, 8), y.reshape(-1, 8))
+    sums = word_sums(model)
+    assert sums[30] == 0 and sums[31] == 5 * 60
+
+
+def test_erased_word_is_skipped_and_the_held_lanes_stay():
+    words = 40
+    rng = np.random.default_rng(9)
+    err = rng.integers(-10, 10, 8 * words)
+    y = rng.integers(-100, 100, 8 * words)
+    model = tracked_run(err.reshape(-1, 8), y.reshape(-1, 8), erase={30: 0x10})
+    sums = word_sums(model)
+    assert 30 not in sums
+    # word 31 reads lanes 5 to 7 of word 29 in place of those of word 30
+    used = np.concatenate([np.arange(0, 8 * 30), np.arange(8 * 31, 8 * words)])
+    joined_err, joined_y = err[used], y[used]
+    expected = screened_sums(joined_err, joined_y, 193, [30])[30]
+    assert sums[31] == expected
