@@ -4,12 +4,13 @@ SUITE ?=
 BUILD := build
 FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
-.PHONY: help test sim-test model-test lts-study lint elab formal coverage mutants synth pnr ci clean
+.PHONY: help test sim-test model-test lts-study loop-study lint elab formal coverage mutants synth pnr ci clean
 
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
+	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
 	@echo "make lint                                lint of every shipped build"
 	@echo "make elab                                synthesis read with latch, loop and driver checks"
 	@echo "make formal                              every formal/*.sby job"
@@ -32,6 +33,9 @@ model-test:
 
 lts-study:
 	cd dv/model && $(PYTHON) lts_study.py --jobs $(NPROC)
+
+loop-study:
+	cd dv/model && $(PYTHON) loop_study.py --jobs $(NPROC)
 
 # STATIC CHECKS
 lint:

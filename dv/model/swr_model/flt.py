@@ -72,6 +72,7 @@ class FltConfig:
     trk_kp: float = 2.0**-9
     trk_ki: float = 2.0**-18
     trk_delay_words: int = 21        # error to NCO through the equalizer
+    trk_screen: float = 1.0          # a term is dropped when an error of bits k-2 to k+1 is this large, None keeps all
     preamble_len: int = channel.PREAMBLE_BITS
     frozen: bool = False             # timing loop holds its phase and frequency
     trk_hold_bit: int = None         # tracking stops at this bit after the preamble
@@ -407,8 +408,15 @@ class FloatChain:
                     step = readback.tau_true
                 # the expected sample v = y - e carries the transition-shift correction
                 k = np.arange(equalized - lookahead - LANES, equalized - lookahead)
+                if config.trk_screen is not None:
+                    # the screen reads error[k + 1], so the word's terms are those of its bits -1 to 6
+                    k = k - 1
                 expect = y[k] - error[k]
-                timing = np.sum(error[k - 1] * expect - error[k] * (y[k - 1] - error[k - 1]))
+                terms = error[k - 1] * expect - error[k] * (y[k - 1] - error[k - 1])
+                if config.trk_screen is not None:
+                    window = np.abs(error[k[:, None] + np.arange(-2, 2)[None, :]])
+                    terms = np.where(np.all(window < config.trk_screen, axis=1), terms, 0.0)
+                timing = np.sum(terms)
                 if config.trk_hold_bit is not None and first_label >= preamble_end + config.trk_hold_bit:
                     timing = 0.0
                 trk_pipe.append(timing)
