@@ -532,15 +532,19 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
   erased instant makes no update.
 * After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
   v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
+  ``e_k`` is zero when any of ``err_(k-2)``, ``err_(k-1)``, ``err_k`` and
+  ``err_(k+1)`` is large, that is when ``err >>> 4`` is neither 0 nor -1 (outside
+  -16 to 15, one target unit). See Lock at the operating point.
 
 For the preamble error, a decision's terms are added in two groups of four lanes
 at the end of d+5. For the returned error, the products of two errors cancel, so
 the loop forms ``err_(k-1) * y_k - err_k * y_(k-1)``, which is the same value.
-The products of a word on ``eq_loop_fb`` in cycle f are registered at the end of
-f, their differences at f+1 and the sums of lanes 0-3 and 4-7 at f+2. The total
-``m`` and its updates are registered at the end of d+6 or f+3 and land at the
-end of d+7 or f+4. With the acquisition shifts in the preamble and the tracking
-shifts after it, the updates are
+Because the screen reads ``err_(k+1)``, a used word w carries the terms of bits
+8w-1 to 8w+6. A word taken from ``eq_loop_fb`` in cycle f is registered at the
+end of f, its terms at f+1 and their sum at f+2. The total ``m`` and its updates
+are registered at the end of d+6 or f+3 and land at the end of d+7 or f+4. With
+the acquisition shifts in the preamble and the tracking shifts after it, the
+updates are
 
 * the phase update ``-((m <<< GP) >>> kp_shift)``, or zero when ``kp_shift``
   is zero,
@@ -577,9 +581,196 @@ so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
 sector's and the sector has not closed at the input. The sync search reads every
 counted word, and the loop reads those whose ``ctl.erase`` bits are all clear.
 The returned error runs from bit PB+1, where PB is the bit index of preamble bit
-192 after the last zero-phase start. Lane 0 of a word pairs with lane 7 of the
-previous used word. The loop delay is 8 cycles in the preamble and about 21
-after it.
+192 after the last zero-phase start. The loop treats the lanes of its used words
+as one sequence, in which lane 0 of a word follows lane 7 of the previous used
+word, so it holds lanes 5 to 7 of the previous used word. These are kept across
+sectors, and reset clears them. The loop delay is 8 cycles in the preamble and
+about 21 after it.
+
+Lock at the operating point
+---------------------------
+
+A wrong tentative decision makes the returned errors of the bits it reaches
+through the target large, and the terms that read it have a mean of one sign.
+The decision-feedback slicer makes its wrong decisions in bursts, and once the
+instants are early by a tenth of a bit or more, the decisions follow the
+samples' own signs. Without the screen the mean term then says late at every
+phase, so the loop moves the instants further early, and a loop that has lost
+its phase runs to the lower bound of ``freq`` instead of slipping and locking
+again. On the default channel at 20.83 dB this happened in every sector with a
+target fitted at 0.3 code of noise without jitter, about (1, 1.58, 0.69), and in
+a few sectors with the target fitted at the operating noise, whose feed-forward
+frequency was about 1,000 ppm off.
+
+A right decision rarely leaves an error of one target unit at this noise, so the
+screen keeps nearly every term of a locked loop. It needs ``err_(k+1)`` and
+``err_(k-2)`` as well as the term's own two errors, because a wrong decision
+reaches the neighbouring bits through g1 and g2.
+
+The floating-point chain holds the same rule (``trk_screen``). For the figures
+below, ``make loop-study`` fits the FIR and target without jitter at 0.3 code of
+noise and at 20.83 dB, and runs the chain on the default channel at 20.83 dB
+with LMS and target adaptation held. With the loop frozen at a fixed
+sampling offset it gives the mean term per bit over 6,000 bits in target units
+squared, without and with the screen, and the fraction of terms that the screen
+keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (T)
+     - fit at 0.3 code, without
+     - fit at 0.3 code, with
+     - kept
+     - fit at 20.83 dB, without
+     - fit at 20.83 dB, with
+     - kept
+   * - -0.4
+     - +1.696
+     - -0.087
+     - 0.285
+     - +0.411
+     - -0.200
+     - 0.654
+   * - -0.3
+     - +1.224
+     - -0.261
+     - 0.408
+     - -0.012
+     - -0.377
+     - 0.778
+   * - -0.2
+     - +0.524
+     - -0.365
+     - 0.619
+     - -0.253
+     - -0.386
+     - 0.907
+   * - -0.1
+     - +0.100
+     - -0.279
+     - 0.813
+     - -0.196
+     - -0.228
+     - 0.972
+   * - 0.0
+     - +0.125
+     - +0.000
+     - 0.913
+     - +0.011
+     - +0.006
+     - 0.990
+   * - +0.1
+     - +0.466
+     - +0.334
+     - 0.906
+     - +0.264
+     - +0.246
+     - 0.983
+   * - +0.2
+     - +0.862
+     - +0.478
+     - 0.783
+     - +0.517
+     - +0.432
+     - 0.939
+   * - +0.3
+     - +1.252
+     - +0.382
+     - 0.582
+     - +0.731
+     - +0.460
+     - 0.834
+   * - +0.4
+     - +1.577
+     - +0.177
+     - 0.391
+     - +0.870
+     - +0.319
+     - 0.685
+
+Positive is late. Without the screen the low-noise fit's term is positive at
+every offset, and the other fit's turns positive beyond about -0.3 T. With it
+both curves cross zero at zero offset and again near 0.45 T either side.
+
+With the fit at 0.3 code the loop then tracks sectors of 40,000 bits from a
+random phase, three per case, and the Euclidean detector reads them beside a
+reference that reads the same ADC codes interpolated at the true bit centres. A
+sector slips when any data bit's instant lands on a neighbouring bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tau
+     - offset
+     - sectors that slip, without
+     - sectors that slip, with
+     - errors with the screen
+     - reference errors
+   * - 1.001
+     - +1,000 ppm
+     - 3
+     - 0
+     - 293
+     - 152
+   * - 1.001
+     - -1,000 ppm
+     - 3
+     - 0
+     - 266
+     - 146
+   * - 1.3
+     - +1,000 ppm
+     - 3
+     - 1
+     - 1,675
+     - 88
+   * - 1.3
+     - -1,000 ppm
+     - 3
+     - 1
+     - 361
+     - 75
+
+The sectors that still slip at tau 1.3 start with a feed-forward frequency that
+is more than 1,000 ppm short. The screened curve's early side peaks at -0.365,
+which cannot hold that drift, so the phase slips during the pull-in. Its late
+side is stronger than its early side (the mean over the offsets is +0.04), so a
+loop that keeps slipping drifts toward a shorter step. On this channel, with
+0.08 T of jitter, the feed-forward frequency is far more often that far off at
+tau 1.3 than at tau 1.001 (``make loop-study``, 40 short sectors a case):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tau
+     - offset
+     - RMS error of the feed-forward frequency
+     - sectors more than 1,000 ppm off
+   * - 1.001
+     - +1,000 ppm
+     - 496 ppm
+     - 1
+   * - 1.001
+     - -1,000 ppm
+     - 432 ppm
+     - 0
+   * - 1.3
+     - +1,000 ppm
+     - 909 ppm
+     - 10
+   * - 1.3
+     - -1,000 ppm
+     - 928 ppm
+     - 9
+
+With the low-noise fit more tentative decisions are wrong even in a locked loop
+(the screen drops 9 % of the terms at zero offset), and its phase wanders more
+than with a target fitted at the operating noise, so the errors stay above the
+reference's. At tau 1.001 and
++1,000 ppm the true rate is the lower bound of ``freq``. The bound clips the
+integrator's noise on one side, so ``freq`` stays above the true rate on average
+and the instants run a little late.
 
 Sync mark
 ---------
