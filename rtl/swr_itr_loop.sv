@@ -38,26 +38,45 @@ module swr_itr_loop
   typedef logic signed [SWR_ITR_UPD_W-1:0] upd_t;
 
   // PRODUCTS AND TERMS
-  // The timing error of a lane is err_prev * level - err * level_prev with
-  // level = y - err. The err * err_prev terms cancel, which leaves
-  // err_prev * y - err * y_prev. The returned word is held as it comes in, with the
-  // previous word's last lane in place 0, and both products and their difference are
-  // formed in the term stage. The samples then leave the input port through a register
-  // alone, which keeps a multiply off the port's share of the cycle.
-  swr_e_t [SWR_LANES:0] fb_err_q;
-  swr_y_t [SWR_LANES:0] fb_y_q;
+  // The err * err products of err(k-1) * level(k) - err(k) * level(k-1) cancel, which
+  // leaves err(k-1) * y(k) - err(k) * y(k-1). A term is dropped when an error of bits
+  // k-2 to k+1 is large, because such an error follows a wrong tentative decision and
+  // the terms around one have a mean of one sign. The screen reads err(k+1), so a word
+  // carries the terms of its bits -1 to 6. The word leaves the input port through a
+  // register alone, which keeps a multiply off the port's share of the cycle.
+  localparam int unsigned Held = 3;
+  localparam int unsigned ErrSpan = SWR_LANES + Held;  // bits 8w-3 to 8w+7
+  localparam int unsigned YSpan = SWR_LANES + Held - 1;  // bits 8w-2 to 8w+7
+  localparam int unsigned LargeShift = 4;  // one target unit
+
+  swr_e_t [ErrSpan-1:0] fb_err_q;
+  swr_y_t [  YSpan-1:0] fb_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fb_err_q <= '0;
       fb_y_q   <= '0;
     end else if (sync_fb_take) begin
-      fb_err_q[0] <= fb_err_q[SWR_LANES];
-      fb_y_q[0]   <= fb_y_q[SWR_LANES];
-      for (int l = 0; l < SWR_LANES; l++) begin
-        fb_err_q[l+1] <= eq_loop_err[l];
-        fb_y_q[l+1]   <= eq_loop_y[l];
+      for (int i = 0; i < Held; i++) begin
+        fb_err_q[i] <= fb_err_q[SWR_LANES+i];
       end
+      for (int i = 0; i < Held - 1; i++) begin
+        fb_y_q[i] <= fb_y_q[SWR_LANES+i];
+      end
+      for (int l = 0; l < SWR_LANES; l++) begin
+        fb_err_q[Held+l] <= eq_loop_err[l];
+        fb_y_q[Held-1+l] <= eq_loop_y[l];
+      end
+    end
+  end
+
+  // An error is small when err >>> 4 is 0 or -1.
+  logic [ErrSpan-1:0] err_small;
+
+  always_comb begin
+    for (int i = 0; i < ErrSpan; i++) begin
+      err_small[i] = (fb_err_q[i][SWR_E_W-1:LargeShift] == '0) ||
+          (fb_err_q[i][SWR_E_W-1:LargeShift] == '1);
     end
   end
 
@@ -72,13 +91,13 @@ module swr_itr_loop
       term_valid_q <= sync_fb_use && !seq_loop_zps;
       if (sync_fb_use) begin
         for (int l = 0; l < SWR_LANES; l++) begin
-          swr_itr_bit_t k;
-          prod_t        prod_new;  // err_prev * y
-          prod_t        prod_old;  // err * y_prev
-          k        = sync_fb_bit + swr_itr_bit_t'(l);
-          prod_new = fb_err_q[l] * fb_y_q[l+1];
-          prod_old = fb_err_q[l+1] * fb_y_q[l];
-          if (k > nco_preamble_end) begin
+          swr_itr_bit_t next_bit;  // k + 1 for the term of bit k
+          prod_t        prod_new;  // err(k-1) * y(k)
+          prod_t        prod_old;  // err(k) * y(k-1)
+          next_bit = sync_fb_bit + swr_itr_bit_t'(l);
+          prod_new = fb_err_q[l+1] * fb_y_q[l+1];
+          prod_old = fb_err_q[l+2] * fb_y_q[l];
+          if (next_bit > nco_preamble_end + swr_itr_bit_t'(1) && (&err_small[l+:4])) begin
             term_q[l] <= term_t'(prod_new) - term_t'(prod_old);
           end else begin
             term_q[l] <= '0;

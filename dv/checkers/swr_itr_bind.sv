@@ -31,5 +31,8 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .pack_held_fill    (u_pack.held_fill),
     .pack_sector_seq   (seq_seq),
     .pack_snap_take    (u_pack.snap_take),
-    .pack_snap_current (u_pack.snap_current)
+    .pack_snap_current (u_pack.snap_current),
+    .loop_use          (u_loop.sync_fb_use),
+    .loop_err          (u_loop.fb_err_q),
+    .loop_term         (u_loop.term_q)
 );

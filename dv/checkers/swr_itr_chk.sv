@@ -3,39 +3,42 @@ module swr_itr_chk
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input swr_x_word_t          fe_itr_word,
-    input swr_z_word_t          itr_eq_word,
-    input swr_sync_pos_t        itr_det_sync,
-    input logic                 itr_fmt_sync_found,
-    input logic                 seq_open,
-    input swr_itr_slot_t        nco_slot,
-    input logic                 nco_load,
-    input logic                 nco_restart,
-    input logic                 nco_decide,
-    input logic                 acq_nco_enable,
-    input logic                 acq_nco_ready,
-    input swr_banks_t           cfg_banks,
-    input logic                 acq_load,
-    input logic          [ 1:0] acq_bank,
-    input logic                 acq_norm_ready,
-    input logic                 acq_phase_ready,
-    input logic                 acq_b_last,
-    input logic                 acq_push,
-    input logic          [ 4:0] acq_word,
-    input logic                 acq_comp_valid,
-    input logic          [ 4:0] pack_held,
-    input logic          [ 1:0] pack_fill,
-    input logic          [ 1:0] pack_push,
-    input logic                 pack_marks_new,
-    input logic          [16:0] pack_words,
-    input logic          [16:0] pack_dend_word,
-    input swr_itr_par_t         par_in_use,
-    input logic                 pack_held_fill,
-    input logic          [ 7:0] pack_sector_seq,
-    input logic                 pack_snap_take,
-    input logic                 pack_snap_current
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input swr_x_word_t                             fe_itr_word,
+    input swr_z_word_t                             itr_eq_word,
+    input swr_sync_pos_t                           itr_det_sync,
+    input logic                                    itr_fmt_sync_found,
+    input logic                                    seq_open,
+    input swr_itr_slot_t                           nco_slot,
+    input logic                                    nco_load,
+    input logic                                    nco_restart,
+    input logic                                    nco_decide,
+    input logic                                    acq_nco_enable,
+    input logic                                    acq_nco_ready,
+    input swr_banks_t                              cfg_banks,
+    input logic                                    acq_load,
+    input logic          [ 1:0]                    acq_bank,
+    input logic                                    acq_norm_ready,
+    input logic                                    acq_phase_ready,
+    input logic                                    acq_b_last,
+    input logic                                    acq_push,
+    input logic          [ 4:0]                    acq_word,
+    input logic                                    acq_comp_valid,
+    input logic          [ 4:0]                    pack_held,
+    input logic          [ 1:0]                    pack_fill,
+    input logic          [ 1:0]                    pack_push,
+    input logic                                    pack_marks_new,
+    input logic          [16:0]                    pack_words,
+    input logic          [16:0]                    pack_dend_word,
+    input swr_itr_par_t                            par_in_use,
+    input logic                                    pack_held_fill,
+    input logic          [ 7:0]                    pack_sector_seq,
+    input logic                                    pack_snap_take,
+    input logic                                    pack_snap_current,
+    input logic                                    loop_use,
+    input swr_e_t        [10:0]                    loop_err,
+    input logic          [ 7:0][SWR_E_W+SWR_Y_W:0] loop_term
 );
 
   swr_ctl_t in_ctl;
@@ -188,5 +191,22 @@ module swr_itr_chk
     in_ctl.valid && !in_ctl.empty && !in_ctl.sos && seq_open && !in_ctl.status.bank_miss
         && (in_ctl.bank < SWR_BANK_W'(SWR_BANKS))
     |-> par_in_use == cfg_banks[in_ctl.bank].itr);
+
+  // TRACKING SCREEN
+  // Held lanes 0 to 2 and new lanes 3 to 10 of the errors, bits 8w-3 to 8w+7. The term
+  // of lane l, bit 8w-1+l, reads the errors of entries l to l+3.
+  logic [10:0] err_large;
+
+  always_comb begin
+    for (int i = 0; i < 11; i++) begin
+      err_large[i] = (loop_err[i] > 9'sd15) || (loop_err[i] < -9'sd16);
+    end
+  end
+
+  for (genvar l = 0; l < SWR_LANES; l++) begin : g_screen
+    large_error_drops_term :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      loop_use && (|err_large[l+:4]) |=> loop_term[l] == '0);
+  end
 
 endmodule

@@ -185,34 +185,50 @@ async def frozen_tau_fraction(dut):
     check_stream(run, model.z, {"abort_rg": 1})
 
 
-async def phase_steps(dut, steps):
-    """tau 1.0 with tracking steps from returned words, applied at chosen words."""
-    kp = 6
+def screened_sums(fb_words, words, first_bit=193):
+    """Returned-error sum of each returned word, written from the chapter's rule.
+
+    Returned word w follows the control-only sos word and holds bits 8(w-1) to
+    8(w-1)+7. It carries the terms of the bits one before those to one before its
+    last, from bit PB+1 on, and a term is zero when an error of bits k-2 to k+1 lies
+    outside -16 to 15.
+    """
+    err = np.zeros(8 * words, dtype=np.int64)
+    y = np.zeros(8 * words, dtype=np.int64)
+    for w, (word_err, word_y) in fb_words.items():
+        err[8 * (w - 1):8 * w] = word_err
+        y[8 * (w - 1):8 * w] = word_y
+    sums = {}
+    for w in range(2, words):
+        total = 0
+        first = 8 * (w - 1)
+        for k in range(first - 1, first + 7):
+            if k >= first_bit and all(-16 <= e <= 15 for e in err[k - 2:k + 2]):
+                total += int(err[k - 1] * y[k] - err[k] * y[k - 1])
+        if total:
+            sums[w] = total
+    return sums
+
+
+async def returned_steps(dut, kp, fb_words):
+    """tau 1.0 with phase steps from the errors of chosen returned words; the count of nine-instant words."""
     await reset(dut, itr_par(trk_kp=kp))
     rng = random.Random(3)
     model = Itr(TAU_ONE)
     run = Run(dut)
     samples = random_words(rng, 60)
-    fb = {0: fb_word(sos=1, empty=1)}
-    updates = {}
-    for fb_index, (e, v) in steps.items():
-        y = [0] * LANES
-        err = [0] * LANES
-        err[3], y[3], y[4] = e, e, v
-        fb[fb_index] = fb_word(y=y, err=err)
-        m = e * v
-        updates[fb_index] = -((m << 14) >> kp)
+    updates = {w: -((m << 14) >> kp) for w, m in screened_sums(fb_words, 40).items()}
     # returned word w goes out in cycle 2 + w; its update lands before the decision in cycle w + 7
-    fb_cycle = {}
+    fb_cycle = {1: fb_word(sos=1, empty=1)}
     for w in range(1, 40):
-        fb_cycle[1 + w] = fb.get(w, fb_word())
-    fb_cycle[1] = fb[0]
+        word_err, word_y = fb_words.get(w, ([0] * LANES, [0] * LANES))
+        fb_cycle[1 + w] = fb_word(y=list(word_y), err=list(word_err))
     await run.step(x_word(sos=1, bank_load=1), fb_cycle.get(0, 0))
     nines = 0
     for n, smp in enumerate(samples):
         cycle = n + 1
-        for fb_index, delta in updates.items():
-            if cycle == (1 + fb_index) + 4:
+        for w, delta in updates.items():
+            if cycle == (1 + w) + 4:
                 model.adjust(d_delta=delta)
         if model.push(smp) == 8 and model.p < 0:
             nines += 1
@@ -224,23 +240,59 @@ async def phase_steps(dut, steps):
     return nines
 
 
+async def phase_steps(dut, steps):
+    """Steps from one term each: err in lane 3 and y in lanes 3 and 4 of the chosen words.
+
+    The tracking screen drops a term beside an error of one target unit or more, so
+    the errors stay small and kp is 1, which makes each step about half a sample.
+    """
+    fb_words = {}
+    for w, (e, v) in steps.items():
+        err = [0] * LANES
+        y = [0] * LANES
+        err[3], y[3], y[4] = e, e, v
+        fb_words[w] = (err, y)
+    return await returned_steps(dut, 1, fb_words)
+
+
 @cocotb.test()
 async def tau_one_phase_steps(dut):
     """Backward then forward phase step at tau 1.0: nine instants fall in one word and carry."""
-    nines = await phase_steps(dut, {26: (255, 127), 32: (255, -127)})
+    nines = await phase_steps(dut, {26: (8, 127), 32: (8, -127)})
     assert nines > 0, "the backward step never produced a carried instant"
+
+
+def screen_word(edge):
+    """A step term in lane 4 with an error of the given size in lane 5, which its screen reads."""
+    return [0, 0, 0, 8, 0, edge, 0, 0], [0, 0, 0, 8, 127, 0, 0, 0]
+
+
+@cocotb.test()
+async def tracking_screen_keeps_errors_inside_the_range(dut):
+    """Errors of 15 and -16 beside a step term leave every term in."""
+    fb_words = {26: screen_word(15), 32: screen_word(-16)}
+    assert sorted(screened_sums(fb_words, 40)) == [26, 32]
+    await returned_steps(dut, 3, fb_words)
+
+
+@cocotb.test()
+async def tracking_screen_drops_terms_near_a_large_error(dut):
+    """Errors of 16 and -17 beside a step term drop every term that reads them, so nothing moves."""
+    fb_words = {26: screen_word(16), 32: screen_word(-17)}
+    assert screened_sums(fb_words, 40) == {}
+    await returned_steps(dut, 3, fb_words)
 
 
 @cocotb.test()
 async def overrun_closes(dut):
     """Backward phase steps on every word at tau 1.0 make the carry grow until the sector closes."""
-    kp = 6
+    kp = 1
     await reset(dut, itr_par(trk_kp=kp))
     rng = random.Random(4)
     model = Itr(TAU_ONE)
     run = Run(dut)
     samples = random_words(rng, 60)
-    e, v = 255, 127
+    e, v = 8, 127
     y = [0] * LANES
     err = [0] * LANES
     err[3], y[3], y[4] = e, e, v
@@ -752,12 +804,12 @@ async def reset_mid_sector(dut):
 @cocotb.test()
 async def freq_floor_at_tau_one(dut):
     """A large negative frequency update at tau 1.0 stops at tau + freq = 1.0, so nothing overruns."""
-    ki = 7
+    ki = 1
     await reset(dut, itr_par(trk_ki=ki))
     rng = random.Random(11)
     model = Itr(TAU_ONE)
     run = Run(dut)
-    e, v = 255, 127
+    e, v = 8, 127
     y = [0] * LANES
     err = [0] * LANES
     err[3], y[3], y[4] = e, e, v
