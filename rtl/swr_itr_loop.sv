@@ -127,6 +127,28 @@ module swr_itr_loop
   end
 
   // LOOP FILTER
+  // The shifters take a copy of the bank's shifts made a cycle late, which keeps the
+  // bank register's fan-out off the filter's path. A bank loads only with a zero-phase
+  // start, and no update can be formed in the cycle after one.
+  logic [3:0] acq_kp_q;
+  logic [3:0] acq_ki_q;
+  logic [3:0] trk_kp_q;
+  logic [3:0] trk_ki_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_kp_q <= '0;
+      acq_ki_q <= '0;
+      trk_kp_q <= '0;
+      trk_ki_q <= '0;
+    end else begin
+      acq_kp_q <= par_acq_kp;
+      acq_ki_q <= par_acq_ki;
+      trk_kp_q <= par_trk_kp;
+      trk_ki_q <= par_trk_ki;
+    end
+  end
+
   function automatic upd_t gain(input upd_t error, input int unsigned headroom,
                                 input logic [3:0] shift);
     if (shift == 4'd0) begin
@@ -154,10 +176,10 @@ module swr_itr_loop
       loop_nco_freq_pre  <= '0;
       loop_nco_freq_trk  <= '0;
     end else begin
-      loop_nco_phase_pre <= gain(pre_error, PreGp, par_acq_kp);
-      loop_nco_phase_trk <= gain(trk_error, TrkGp, par_trk_kp);
-      loop_nco_freq_pre  <= gain(pre_error, PreGi, par_acq_ki);
-      loop_nco_freq_trk  <= gain(trk_error, TrkGi, par_trk_ki);
+      loop_nco_phase_pre <= gain(pre_error, PreGp, acq_kp_q);
+      loop_nco_phase_trk <= gain(trk_error, TrkGp, trk_kp_q);
+      loop_nco_freq_pre  <= gain(pre_error, PreGi, acq_ki_q);
+      loop_nco_freq_trk  <= gain(trk_error, TrkGi, trk_ki_q);
     end
   end
 
