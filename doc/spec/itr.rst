@@ -80,7 +80,9 @@ sector without ``bank_load``.
    * - field
      - use
    * - ``itr.tau``
-     - nominal T/Ts, unsigned, 2^-30 (``tau30``). Must lie in [1.0, 2.0).
+     - nominal T/Ts, unsigned, 2^-30 (``tau30``). Must lie in [1.0, 2.0). A bit
+       rate 1,000 ppm above nominal needs tau of 1.002 or more (see Lock at the
+       operating point).
    * - ``itr.acq_kp_shift``, ``itr.acq_ki_shift``
      - preamble loop gains. A nonzero ``acq_kp_shift`` also enables the
        feed-forward load.
@@ -531,20 +533,26 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
   The first decision of that kind is the load decision. A decision with an
   erased instant makes no update.
 * After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
-  v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
-  ``e_k`` is zero when any of ``err_(k-2)``, ``err_(k-1)``, ``err_k`` and
-  ``err_(k+1)`` is large, that is when ``err >>> 4`` is neither 0 nor -1 (outside
-  -16 to 15, one target unit). See Lock at the operating point.
+  v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample and
+  k is a position in the read sequence (below). ``e_k`` is zero unless every
+  ``err`` of positions k-2 to k+1 lies in -16 to 15. See Lock at the operating
+  point.
 
 For the preamble error, a decision's terms are added in two groups of four lanes
 at the end of d+5. For the returned error, the products of two errors cancel, so
 the loop forms ``err_(k-1) * y_k - err_k * y_(k-1)``, which is the same value.
-Because the screen reads ``err_(k+1)``, a used word w carries the terms of bits
-8w-1 to 8w+6. A word taken from ``eq_loop_fb`` in cycle f is registered at the
-end of f, its terms at f+1 and their sum at f+2. The total ``m`` and its updates
-are registered at the end of d+6 or f+3 and land at the end of d+7 or f+4. With
-the acquisition shifts in the preamble and the tracking shifts after it, the
-updates are
+The loop reads the counted words whose ``ctl.erase`` bits are all clear (see
+below), and the lanes of these words form one sequence, in which lane 0 of a
+read word follows lane 7 of the previous read word. The term of position k is
+formed with the read word that holds position k+1, because its screen reads
+``err_(k+1)``. A read word therefore carries the term of the previous read
+word's lane 7 in its lane 0 and the terms of its own lanes 0 to 6 in its lanes 1
+to 7, and the loop holds lanes 5 to 7 of the previous read word. These are kept
+across sectors, and reset clears them. A word read in cycle f is registered at
+the end of f, its terms at f+1 and their sum at f+2. The total ``m`` and its
+updates are registered at the end of d+6 or f+3 and land at the end of d+7 or
+f+4. With the acquisition shifts in the preamble and the tracking shifts after
+it, the updates are
 
 * the phase update ``-((m <<< GP) >>> kp_shift)``, or zero when ``kp_shift``
   is zero,
@@ -580,12 +588,11 @@ so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
 ``ctl.valid`` is set, ``ctl.empty`` is clear, its ``ctl.seq`` is the open
 sector's and the sector has not closed at the input. The sync search reads every
 counted word, and the loop reads those whose ``ctl.erase`` bits are all clear.
-The returned error runs from bit PB+1, where PB is the bit index of preamble bit
-192 after the last zero-phase start. The loop treats the lanes of its used words
-as one sequence, in which lane 0 of a word follows lane 7 of the previous used
-word, so it holds lanes 5 to 7 of the previous used word. These are kept across
-sectors, and reset clears them. The loop delay is 8 cycles in the preamble and
-about 21 after it.
+The term that read word w carries in lane l counts when 8w + l > PB + 1, where PB
+is the bit index of preamble bit 192 after the last zero-phase start. When the
+previous read word is w-1, that term is the one of bit 8w-1+l, so the returned
+error runs from bit PB+1. The loop delay is 8 cycles in the preamble and about
+21 after it.
 
 Lock at the operating point
 ---------------------------
@@ -602,8 +609,9 @@ target fitted at 0.3 code of noise without jitter, about (1, 1.58, 0.69), and in
 a few sectors with the target fitted at the operating noise, whose feed-forward
 frequency was about 1,000 ppm off.
 
-A right decision rarely leaves an error of one target unit at this noise, so the
-screen keeps nearly every term of a locked loop. It needs ``err_(k+1)`` and
+A wrong decision leaves errors of about one target unit (16) or more in the bits
+that it reaches, and a right decision rarely does at this noise, so the screen
+keeps nearly every term of a locked loop. It needs ``err_(k+1)`` and
 ``err_(k-2)`` as well as the term's own two errors, because a wrong decision
 reaches the neighbouring bits through g1 and g2.
 
@@ -734,9 +742,14 @@ sector slips when any data bit's instant lands on a neighbouring bit:
 
 The sectors that still slip at tau 1.3 start with a feed-forward frequency that
 is more than 1,000 ppm short. The screened curve's early side peaks at -0.365,
-which cannot hold that drift, so the phase slips during the pull-in. Its late
-side is stronger than its early side (the mean over the offsets is +0.04), so a
-loop that keeps slipping drifts toward a shorter step. On this channel, with
+which cannot hold that drift, so the phase slips during the pull-in. The late
+side is stronger than the early side (the mean over the offsets is +0.04), so a
+loop that slips through whole cycles moves ``freq`` toward a shorter step. A
+loop whose step was too long therefore drifts toward its true rate and locks
+again after a few slips. A loop whose step was too short does not: it keeps
+slipping and runs to the lower bound of ``freq``, as the unscreened loop did,
+only more slowly, and the sector closes with status 0 and its bits wrong from
+the first slip on. On this channel, with
 0.08 T of jitter, the feed-forward frequency is far more often that far off at
 tau 1.3 than at tau 1.001 (``make loop-study``, 40 short sectors a case):
 
@@ -767,10 +780,16 @@ tau 1.3 than at tau 1.001 (``make loop-study``, 40 short sectors a case):
 With the low-noise fit more tentative decisions are wrong even in a locked loop
 (the screen drops 9 % of the terms at zero offset), and its phase wanders more
 than with a target fitted at the operating noise, so the errors stay above the
-reference's. At tau 1.001 and
-+1,000 ppm the true rate is the lower bound of ``freq``. The bound clips the
-integrator's noise on one side, so ``freq`` stays above the true rate on average
-and the instants run a little late.
+reference's.
+
+The lower bound of ``freq`` sets the lowest tau that takes the largest offset.
+At tau 1.001 and +1,000 ppm the true rate is the bound itself. The bound clips
+the integrator's noise on one side, so ``freq`` stays above the true rate on
+average and the instants run late. The loop holds lock there, but the detector
+reads more errors than at tau 1.002. Below tau 1.001 the true rate lies under
+the bound, the proportional path must then supply a phase step on every word,
+and a long sector slips and overruns. A zone that must take 1,000 ppm above its
+nominal rate therefore needs tau of 1.002 or more.
 
 Sync mark
 ---------

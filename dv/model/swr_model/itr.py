@@ -25,7 +25,7 @@ MIN_M2 = 1 << 13
 RATIO_FIRST = 21              # SR >>> 21 of a ratio of 0.5
 RATIO_LAST = 85
 TRACK_HELD = 3                # lanes of the previous used word that the tracking terms read
-LARGE_ERROR = 16              # one target unit of the returned error
+LARGE_ERROR = 16              # returned errors from -16 to 15 are small
 FOLD_SWAP = {0: lambda r, i: (r, i), 1: lambda r, i: (i, -r), 2: lambda r, i: (-r, -i), 3: lambda r, i: (-i, r)}
 
 
@@ -77,7 +77,7 @@ def reference_frequency(tau30):
 
 
 def large_error(err):
-    """A returned error of one target unit or more, err >>> 4 neither 0 nor -1."""
+    """A returned error outside -16 to 15, that is err >>> 4 neither 0 nor -1."""
     return not -LARGE_ERROR <= err < LARGE_ERROR
 
 
