@@ -218,17 +218,18 @@ bits per point, in sectors of 40,000 bits, on fixed seeds
      - 21.0
      - 22.0
    * - floating-point BER
-     - 2.63e-3
-     - 1.40e-3
-     - 1.17e-3
-     - 1.02e-3
-     - 0.96e-3
-     - 0.975e-3
-     - 0.93e-3
-     - 0.465e-3
+     - 2.01e-3
+     - 1.34e-3
+     - 1.195e-3
+     - 1.05e-3
+     - 1.005e-3
+     - 0.995e-3
+     - 0.935e-3
+     - 0.41e-3
 
-The crossing lies between 20.81 and 20.84 dB, so the tests use 20.83 dB
-(``channel.OPERATING_SNR_DB``). The acquisition figure is measured there with
+The crossing lies between 20.84 and 20.88 dB. The tests use 20.83 dB
+(``channel.OPERATING_SNR_DB``), where the chain reads slightly more than 1e-3,
+so the accuracy limit taken there is the stricter one. The acquisition figure is measured there with
 +1,000 and -1,000 ppm and a random phase per sector. The floating-point chain's
 timing loop slips bits in some sectors at 0 ppm (1 of 40 at 20.83 dB, and 5 of
 80 on the earlier channel at 18.5 dB), never at +1,000 or -1,000 ppm in 80

@@ -27,7 +27,8 @@ DEFAULT_SYNC_LEN = 16
 _ERF_SCALE = 2.0 * np.sqrt(np.log(2.0))
 
 # The floating-point chain with Euclidean metrics reads the default channel at a
-# BER of 1e-3 here (flt.snr_for_ber(low=16, high=24, steps=8) crossed at 20.828 dB).
+# BER of about 1e-3 here. flt.snr_for_ber(low=16, high=24, steps=8) crosses at
+# 20.859 dB, so this point reads slightly more and is the stricter one.
 OPERATING_SNR_DB = 20.83
 
 
