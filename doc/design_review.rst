@@ -381,6 +381,95 @@ the requirements, the plan, the DDNP chapter and the proposed change.
        chapter restates the rate and settling.
      - ``top_accuracy`` programs those start values.
 
+Review of the timing-loop lock change
+-------------------------------------
+
+The screen on the returned tracking terms was reviewed before its RTL, together
+with a proposal to hold the returned error until the sync decision, by one
+reviewer who had only the requirements, the proposals and the timing recovery,
+equalizer and stream chapters. Figures marked as top-level lock runs come from
+the top-level lock tests at the operating point (low-noise fit, three
+40,000-bit sectors) and with the mark 16 bits past PB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - L1
+     - Holding the returned error until the sync decision leaves the loop open
+       for up to ``sync_window`` + 22 bits past PB. At tau 1.3, with a
+       feed-forward step 1,000 ppm short and the mark at the window's end, the
+       phase starts about 0.12 T further early. The screen already zeroes every
+       term of the slicer's one-bit-late state on a run-on 2T preamble, because
+       each window holds two errors of about 2 g1.
+     - high
+     - No hold. The returned error starts at PB+1 and the screen removes the
+       late state's terms.
+     - Top-level lock runs with the mark 16 bits past PB: tau 1.001 and 1.421
+       at +1,000 and -1,000 ppm, 384 sectors each, no error (one sector at
+       tau 1.421 slipped before the screen), and the noiseless test with every
+       loop on. In the
+       floating-point chain, moving the start 30 or 117 bits later left the
+       same 7 of 24 sectors lost at tau 1.3.
+   * - L2
+     - Tau 1.0 at +1,000 ppm: the true rate lies below the lower bound of
+       ``freq``, the proportional path must step the phase on every word, and
+       a long sector slips and then overruns. At tau 1.001 the true rate is the
+       bound itself.
+     - medium
+     - The Parameters table gives tau of 1.002 or more for a bit rate 1,000 ppm
+       above nominal, and the design note explains the bound. Tau 1.001 at
+       +1,000 ppm stays a known limit.
+     - Top-level lock runs at +1,000 ppm: every sector locked, 1.77, 1.28 and
+       1.13 times the ideally timed detector's errors at tau 1.001, 1.002 and
+       1.003. The test at tau 1.001 misses its 1.3 limit.
+   * - L3
+     - A loop that slips with its step too short does not lock again: the
+       screened term's mean over a cycle (+0.04) moves ``freq`` toward a
+       shorter step, so the sector runs to the bound with status 0, more
+       slowly than before.
+     - medium
+     - None in the design. The design note states that only a loop whose step
+       was too long relocks. A lock indicator from the count of kept terms would
+       need a change of its own.
+     - ``make loop-study``: 2 of 6 sectors at tau 1.3 slip with the screen, one
+       of them for good, all 6 without it.
+   * - L4
+     - Word p read, word p+1 erased, word p+2 read. A rule written on bit
+       indices puts the first terms of word p+2 on bits whose neighbours lie in
+       the erased word, while the held registers hold word p's lanes.
+     - low
+     - The rule is written once on the read sequence, and the start test on the
+       word that carries the term, as the RTL does it.
+     - Model test ``test_erased_word_is_skipped_and_the_held_lanes_stay``.
+       Passes.
+   * - L5
+     - The screen was stated both as "one target unit or more" and as
+       ``err >>> 4`` in {0, -1}, which differ at -16.
+     - low
+     - Only the interval -16 to 15 is given.
+     - ``itr_unit``: ``tracking_screen_keeps_errors_inside_the_range`` (15 and
+       -16), ``tracking_screen_drops_terms_near_a_large_error`` (16 and -17).
+       Checker ``large_error_drops_term``. Passes.
+   * - L6
+     - With the hold, a servo word between the match and the decision lets the
+       loop track the restarted epoch's preamble from its first word.
+     - low
+     - No hold, so the start test uses PB of the last zero-phase start, as
+       before.
+     - None, the case needs the hold.
+   * - L7
+     - The two proposals rewrote the same paragraphs of the Loop section
+       differently.
+     - low
+     - One text, with the read-sequence rule at its core.
+     - The timing recovery chapter.
+
 Faults found in design and verification
 ---------------------------------------
 
