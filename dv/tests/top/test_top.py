@@ -11,14 +11,14 @@ from swr_model.fixed import PKG
 ACCURACY_SNR_DB = channel.OPERATING_SNR_DB
 
 
-def calibrated(snr_db):
+def calibrated(snr_db, **channel_options):
     """FIR and target codes from the floating-point calibration of the default channel at snr_db,
-    with the calibration itself.
+    or of the channel with the given options, with the calibration itself.
 
     The float model works in units of A, which the front end delivers at 4 * adc_peak
     codes, and y is coded at 16 per target unit, so a tap scales by 256 * 16 / (4 * adc_peak).
     """
-    config = channel.ChannelConfig(snr_db=snr_db)
+    config = channel.ChannelConfig(snr_db=snr_db, **channel_options)
     settings = flt.calibrate(config)
     scale = 256.0 * 16.0 / (4.0 * config.adc_peak)
     fir = np.clip(np.round(np.array(settings.fir) * scale), -512, 511).astype(int)
