@@ -52,6 +52,12 @@ Testbenches
      - LTS tracking over three 40,000-bit sectors with every loop on, on one
        class, on several and with a common offset, under front-end drift, and
        the sync mark at 0.15 T on every class
+   * - ``top_lock``
+     - ``swr_top``
+     - timing lock at the operating point with a low-noise least-squares
+       target, and with the sync mark 16 bits past PB, at tau 1.001 and inside
+       the bank's range, +1,000 and -1,000 ppm, and noiseless sectors with every
+       loop on
    * - ``top_accuracy_all``
      - ``swr_top``
      - BER with every DDNP adaptation on against the floating-point reference
@@ -122,8 +128,33 @@ Top-level cases
   and a record cut at a done before read gate falls (``top_tad``).
 * The LTS step shift at and beyond both ends of its range, and alternating
   data at the clamp (``cfg``, ``lts_unit``).
+* Timing lock at the operating point: three 40,000-bit sectors with the FIR
+  and target fitted at 0.3 code of white noise, at tau 1.001 and +1,000 ppm
+  (``top_lock``).
+* The same at tau 1.001 and -1,000 ppm.
+* The same at tau 1.3 and +1,000 ppm.
+* The same at tau 1.3 and -1,000 ppm.
+* Timing lock with a 208-bit written preamble, so that the sync mark starts 16
+  bits past PB: 384 sectors of 2,048 data bits at 0.5 code noise, 0.02 T
+  jitter and LMS on, at tau 1.001 and +1,000 ppm (``top_lock``).
+* The same at tau 1.001 and -1,000 ppm.
+* The same at tau 1.421 and +1,000 ppm.
+* The same at tau 1.421 and -1,000 ppm.
+* Eight noiseless sectors of 3,200 data bits with a 208-bit preamble, channel
+  gain 0.9 to 1.1, a DC offset within half a code and every loop on, at tau
+  1.442 with -867 and -287 ppm among them. Each decodes error-free with status
+  0 (``top_lock``).
 * The deliberate test bug ``l001`` of ``mutants/llr_bugs.tsv`` (one loser per
   state) fails the LLR quality test.
+
+In the timing-lock tests every sector must close with status 0. The errors
+over all sectors of a test may be at most 1.3 times those of a floating-point
+Euclidean detector on the same ADC codes, interpolated at the channel's true bit
+centres and equalized with the floating-point FIR and target that the bank's
+codes were rounded from. Where that reference makes no error, none is allowed.
+The FIR and target of the operating-point tests are fitted to the default
+channel without jitter, which gives a target near (1, 1.57, 0.68). Those of the
+other tests are fitted to their own channel (0.5 code noise and 0.02 T jitter).
 
 The DDNP figures are measured at 20.75 dB. There the floating-point DDNP SOVA in
 the shipped configuration (variances adapting on every bit in steps of 1/64,

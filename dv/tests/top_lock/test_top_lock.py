@@ -183,8 +183,8 @@ def sector_table(port, plans, freqs, tau, settings):
     return rows
 
 
-def log_rows(dut, name, rows):
-    for index, row in enumerate(rows):
+def log_rows(dut, name, rows, indices=None):
+    for index, row in zip(indices or range(len(rows)), rows):
         dut._log.info(f"{name}: sector {index} status {row['status']:#x} errors {row['errors']} "
                       f"(first {row['first_error']}, longest run {row['longest_run']}, lost from "
                       f"{row['lost_from']}) reference {row.get('reference_errors')} freq {row['freq']} "
@@ -253,7 +253,7 @@ async def test_lock_operating_point_tau_13_minus_1000_ppm(dut):
 
 # CASE 2: THE MARK 16 BITS PAST PB
 
-LATE_MARK_SECTORS = 64
+LATE_MARK_SECTORS = 384
 
 
 async def late_mark(dut, name, tau, ppm, seed, sectors=LATE_MARK_SECTORS):
@@ -276,31 +276,32 @@ async def late_mark(dut, name, tau, ppm, seed, sectors=LATE_MARK_SECTORS):
                    reference_errors=reference, limit_ratio=RATIO_LIMIT, lost_sectors=lost,
                    lost=[dict(sector=index, **rows[index]) for index in lost],
                    statuses=[row["status"] for row in rows], freq=[row["freq"] for row in rows])
-    log_rows(dut, name, [rows[index] for index in lost] if lost else rows[:2])
+    shown = lost or [0, 1]
+    log_rows(dut, name, [rows[index] for index in shown], shown)
     misses = misses_against_reference(rows, bits)
     await test_top.finish(env)
     assert not misses, "; ".join(misses)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_lock_late_mark_tau_1001_plus_1000_ppm(dut):
     """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.001, +1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1001_plus_1000_ppm", 1.001, 1000.0, 421)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_lock_late_mark_tau_1001_minus_1000_ppm(dut):
     """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.001, -1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1001_minus_1000_ppm", 1.001, -1000.0, 422)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_lock_late_mark_tau_1421_plus_1000_ppm(dut):
     """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.421, +1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1421_plus_1000_ppm", 1.421, 1000.0, 423)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_lock_late_mark_tau_1421_minus_1000_ppm(dut):
     """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.421, -1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1421_minus_1000_ppm", 1.421, -1000.0, 424)
