@@ -6,8 +6,8 @@ NCO places the bit instants, eight interpolators compute the samples at the
 oldest eight pending instants of each sample word, and a packer forms 8-bit words
 for the equalizer. A second-order loop with a Mueller-Muller detector keeps the
 instants on the bit centres. On the preamble the unit acquires phase and
-frequency from the incoming samples, and after the sync decision it tracks on the
-error that the equalizer returns. The unit also finds the sync mark in the returned
+frequency from the incoming samples, and after the preamble it tracks on the error
+that the equalizer returns. The unit also finds the sync mark in the returned
 tentative decisions and places the preamble, data-end and close markers.
 
 With every loop gain at zero the unit runs at the bank's tau from a zero phase,
@@ -410,12 +410,12 @@ next decision's first bit is 153 or later. At that edge
 * ``D = sat(((-NR * SS) >>> 5) - tht, 27)``,
 
 in place of any loop update (none can land there, because the preamble loop
-starts with the load decision and the returned error after the sync
-decision). The load decision then holds bit 160 or an earlier bit, and the new
-frequency is used from the third decision after the load (see NCO). The load is
-skipped when ``acq_kp_shift`` is zero, when ``M2 < 2^13``, or when any sample of
-a word of block A or B carries an erasure flag, and block B's sums then do not
-matter. Block A's alignment is kept in every case.
+starts with the load decision and the returned error after bit 192). The load
+decision then holds bit 160 or an earlier bit, and the new frequency is used
+from the third decision after the load (see NCO). The load is skipped when
+``acq_kp_shift`` is zero, when ``M2 < 2^13``, or when any sample of a word of
+block A or B carries an erasure flag, and block B's sums then do not matter.
+Block A's alignment is kept in every case.
 
 The decision just before the load decision is made for word 19 or a later word,
 so the load comes at least two cycles after word 19 enters and three after word
@@ -530,9 +530,8 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
   153 or later, for bits up to 191: ``e_k = z_(k-1) * a_k - z_k * a_(k-1)``.
   The first decision of that kind is the load decision. A decision with an
   erased instant makes no update.
-* After the sync decision, on the returned words: ``e_k = err_(k-1) * v_k -
-  err_k * v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected
-  sample.
+* After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
+  v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
 
 For the preamble error, a decision's terms are added in two groups of four lanes
 at the end of d+5. For the returned error, the products of two errors cancel, so
@@ -576,30 +575,16 @@ Returned words are counted from the returned ``sos`` word of the open sector,
 so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
 ``ctl.valid`` is set, ``ctl.empty`` is clear, its ``ctl.seq`` is the open
 sector's and the sector has not closed at the input. The sync search reads every
-counted word. The loop reads the counted words whose ``ctl.erase`` bits are all
-clear, and it uses those among them that come in or after the cycle in which
-``itr_det_sync.valid`` is set. Lane 0 of a word pairs with lane 7 of the last
-word the loop read, used or not, which is zero after reset.
-
-Between the last update of the preamble loop and the first used word no update
-lands, and the NCO runs on the frequency that the preamble loop left. A sector
-without a sync decision never tracks. At one returned word a cycle the first used
-word is the third after the word that holds the mark's last bit, so its lane 0
-holds one of data bits 16 to 23, depending on the lane of data bit 0. The loop
-delay is 8 cycles in the preamble and about 21 after it.
-
-The loop waits for the sync decision because the written preamble may run on
-past bit PB. On the 2T pattern the equalizer's slicer has a second
-self-consistent state, one bit late, whenever g2 > 1/2, and the start phase of
-the sector decides which state it takes. In that state the error has a large mean
-of one sign, and its first sums would move D and ``freq`` by far more than a
-settled update.
+counted word, and the loop reads those whose ``ctl.erase`` bits are all clear.
+The returned error runs from bit PB+1, where PB is the bit index of preamble bit
+192 after the last zero-phase start. Lane 0 of a word pairs with lane 7 of the
+previous used word. The loop delay is 8 cycles in the preamble and about 21
+after it.
 
 Sync mark
 ---------
 
-PB is the bit index of preamble bit 192 after the last zero-phase start. The
-search runs on the returned samples ``y`` of bits PB to PB + ``sync_window`` - 1.
+The search runs on the returned samples ``y`` of bits PB to PB + ``sync_window`` - 1.
 The pattern's bit ``sync_len`` - 1 is sent first and bit 0 last. For a bit k,
 each of the last ``sync_len`` samples ending at k is sliced as if the pattern
 had been written there, with the pattern's own two earlier bits as the decision
