@@ -258,7 +258,6 @@ class FloatChain:
         count = 0
         equalized = 0
         preamble_end = config.preamble_len
-        mark_last = readback.sync.stop - 1
 
         def kernel():
             central = np.array([1.0, 1.0 + target[1], target[1] + target[2], target[2]])
@@ -409,11 +408,7 @@ class FloatChain:
                 # the expected sample v = y - e carries the transition-shift correction
                 k = np.arange(equalized - lookahead - LANES, equalized - lookahead)
                 expect = y[k] - error[k]
-                terms = error[k - 1] * expect - error[k] * (y[k - 1] - error[k - 1])
-
-                # tracking waits for the sync decision, three words after the mark's last
-                track_first = LANES * ((mark_last - label_offset) // LANES + 3)
-                timing = np.sum(terms[k >= track_first])
+                timing = np.sum(error[k - 1] * expect - error[k] * (y[k - 1] - error[k - 1]))
                 if config.trk_hold_bit is not None and first_label >= preamble_end + config.trk_hold_bit:
                     timing = 0.0
                 trk_pipe.append(timing)

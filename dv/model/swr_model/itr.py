@@ -237,8 +237,6 @@ class Itr:
         self.instants = []
         self.acq = []
         self.updates = []
-        self.track_words = []         # (cycle, first bit) of each returned word the loop used
-        self.track_prev = (0, 0)      # error and level of the last lane the loop read, kept across sectors
         self.due_counts = []
         self.dropped = []
         self.decided_bits = 0
@@ -292,7 +290,7 @@ class Itr:
         self.returned_erased = {}
         self.returned_words = 0
         self.search_done = False
-        self.track_from = None
+        self.track_prev = None
         self._zero_phase()
 
     # CYCLE LOOP
@@ -622,7 +620,6 @@ class Itr:
                 misses = sum(a != b or e for a, b, e in zip(window, pattern, erased))
                 if None not in window and misses <= params.sync_max_err:
                     self.search_done = True
-                    self.track_from = cycle + 3
                     self._at(cycle + 3, lambda k0=k + 1, sector=self.sector: self._sync(cycle + 3, k0, sector))
                     return
             if k == end:
@@ -647,16 +644,14 @@ class Itr:
         self._enqueue(cycle, {"ctl": self._ctl(sector, 1, close=1), "samples": [0] * LANES, "bits": []}, sector)
 
     def _track(self, cycle, first, word):
-        """Returned error of one word, from the cycle of the sync decision on."""
         errors = [sat(e, 9) for e in word["err"]]
         levels = [sat(y, 8) - e for y, e in zip(word["y"], errors)]
-        previous = self.track_prev
-        self.track_prev = (errors[-1], levels[-1])
-        if self.track_from is None or cycle < self.track_from:
-            return
-        total = 0
+        total, active = 0, False
         for lane in range(LANES):
-            before = (errors[lane - 1], levels[lane - 1]) if lane else previous
-            total += before[0] * levels[lane] - errors[lane] * before[1]
-        self.track_words.append((cycle, first))
-        self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift)
+            previous = (errors[lane - 1], levels[lane - 1]) if lane else self.track_prev
+            if first + lane >= self.pb + 1 and previous is not None:
+                total += previous[0] * levels[lane] - errors[lane] * previous[1]
+                active = True
+        self.track_prev = (errors[-1], levels[-1])
+        if active:
+            self._loop_update(cycle + 4, total, self.params.trk_kp_shift, self.params.trk_ki_shift)

@@ -409,37 +409,6 @@ def test_sync_error_limit(errors, found):
         assert close[0]["ctl"]["empty"]
 
 
-def test_tracking_starts_in_the_cycle_of_the_sync_decision():
-    """A 208-bit preamble: the words between bit 192 and the sync decision make no update."""
-    model, _ = run_with_returns(sector_bits(sync_at=208), 224)
-    event = model.sync_events[0]
-    assert 8 * event["word"] + event["lane"] == 224
-    first_cycle, first_bit = model.track_words[0]
-    assert first_cycle == event["cycle"] == 17 + (223 >> 3) + 3
-    assert first_bit == 240
-    assert [cycle for cycle, _ in model.track_words] == list(range(first_cycle, first_cycle + len(model.track_words)))
-
-
-def test_tracking_mark_in_the_word_of_bit_192():
-    """A mark that ends in the word of bit 192 starts tracking three words after that word."""
-    bits = sector_bits(sync_at=192)
-    model = itr.Itr([bank(tau=1.0, sync_pattern=0b1110, sync_len=4, data_words=16)] * 3)
-    samples = np.zeros(8 * (len(bits) // 8 + 4), dtype=int)
-    returned = [(17 + w, returned_word(0, bits[8 * w:8 * w + 8])) for w in range(len(bits) // 8)]
-    model.run(sample_words(samples), returned)
-    event = model.sync_events[0]
-    assert 8 * event["word"] + event["lane"] == 196
-    assert model.track_words[0] == (17 + 24 + 3, 8 * 27)
-
-
-def test_no_tracking_without_a_sync():
-    """No sync decision, no returned-error update, whatever the returned words carry."""
-    bits = sector_bits(sync_at=208)
-    model, out = run_with_returns(bits, 224, flip=range(209, 215, 2))
-    assert not model.sync_events and model.track_words == []
-    assert [w for w in out if w["ctl"]["close"]][0]["ctl"]["status"]["no_sync"]
-
-
 def test_abort_flushes_with_padding():
     x = np.arange(8 * 30) % 17
     words = sample_words(x)
@@ -477,11 +446,9 @@ def test_servo_in_preamble_restarts_acquisition():
 def aborted_run(restart_gap=None, trk=(0, 4)):
     """Zero samples, returned words with a steady error, and an abort after 60 words.
 
-    A one-bit mark matches at bit 192, so the loop tracks from returned word 27 on.
-
     With ``restart_gap`` the next sector starts that many cycles after the abort.
     """
-    model = itr.Itr([bank(tau=1.25, trk=trk, sync_pattern=1, sync_len=1, sync_window=1000, data_words=64)] * 3)
+    model = itr.Itr([bank(tau=1.25, trk=trk, sync_window=1000)] * 3)
     words = [(cycle, ctl(seq=1, snap_en=1, sos=int(cycle == 0), bank_load=int(cycle == 0)), [0] * 8)
              for cycle in range(60)]
     words.append((60, ctl(seq=1, snap_en=1, abort=1, empty=1), [0] * 8))
