@@ -772,6 +772,17 @@ reference's. At tau 1.001 and
 integrator's noise on one side, so ``freq`` stays above the true rate on average
 and the instants run a little late.
 
+The screen also holds the loop on a preamble written past PB, which the sync
+window allows. On the 2T pattern the slicer has a second self-consistent state,
+one bit late, whenever g2 > 1/2, and the phase at the start of the sector
+decides which state it takes. In that state the returned errors are 2 g1 and
+2 (1 - g2) in alternate bits, so with g1 above 1/2 every window of four bits
+holds two errors outside -16 to 15, and the loop takes no term until the mark
+ends the state. Without the screen these terms have a large mean of one sign,
+and a run-on of two words moves D and ``freq`` far enough to lose a sector whose
+feed-forward frequency is already low. A target with g2 above 1/2 and g1 below
+1/2 would escape the screen.
+
 Sync mark
 ---------
 
