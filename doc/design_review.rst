@@ -381,6 +381,51 @@ the requirements, the plan, the DDNP chapter and the proposed change.
        chapter restates the rate and settling.
      - ``top_accuracy`` programs those start values.
 
+Review of the timing loop change
+--------------------------------
+
+Two changes to the timing loop, a screen on the returned tracking terms and a
+start of tracking at the sync decision for a preamble written past PB, were
+reviewed together before their RTL by one reviewer who had only the
+requirements, both proposals and the chapters they cite. The rows below are the
+findings on the start of tracking.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - L1
+     - Both changes merged, tau 1.3, a feed-forward step 1,000 ppm short and
+       the mark at the end of a 96-bit window: tracking would start up to
+       117 bits later than from PB + 1, and the phase reaches about -0.37 T
+       before the first update, where the screened term is weak. The start at
+       the sync decision also cost accuracy at the operating point, because
+       sectors with a poor acquisition ran open loop for longer.
+     - high
+     - The start at the sync decision is dropped and tracking keeps its start
+       at PB + 1. The screen zeroes every term while the slicer reads a
+       preamble written past PB one bit late (errors of 2 g1 in every other
+       bit), so it mends the run-on without a hold. The chapter says so in
+       Lock at the operating point.
+     - Model: ``test_itr_preamble_end`` (208 and 272-bit preambles read one
+       bit late). ``top_accuracy``: ``test_accuracy_plain_viterbi``.
+       ``top_lock``: the late-mark tests at tau 1.001 and 1.421 and the
+       noiseless late-mark test with every loop on.
+   * - L6
+     - A servo word between the match and the sync decision suspends the
+       sector although the decision follows, and a loop gated by the
+       decision would then track the restarted preamble from its first word.
+     - low
+     - Goes with the dropped start at the sync decision. With tracking from
+       PB + 1, a zero-phase start moves PB, so the restarted preamble is left
+       out as before.
+     - ``itr_unit``: ``servo_in_preamble``, ``acquisition_after_servo_gate``.
+
 Faults found in design and verification
 ---------------------------------------
 
