@@ -283,6 +283,36 @@ async def tracking_screen_drops_terms_near_a_large_error(dut):
     await returned_steps(dut, 3, fb_words)
 
 
+def late_run_on(words, g1=351, g2=141):
+    """Returned words of a 2T preamble that runs on past PB, read by a slicer one bit late.
+
+    The samples are the target (1, g1/256, g2/256) on the written bits at 16 per
+    target unit. The decisions follow the written bits one bit late, a state that
+    the slicer holds on the 2T pattern when g2 is above one half.
+    """
+    def level(k):
+        return 1 if k % 4 < 2 else -1
+
+    def sample(levels, k):
+        return int(np.floor((256 * levels(k) + g1 * levels(k - 1) + g2 * levels(k - 2)) / 16 + 0.5))
+
+    y = [sample(level, k) for k in range(8 * words)]
+    err = [y[k] - sample(lambda j: level(j - 1), k) for k in range(8 * words)]
+    return {w: (err[8 * (w - 1):8 * w], y[8 * (w - 1):8 * w]) for w in range(1, words + 1)}
+
+
+@cocotb.test()
+async def tracking_screen_holds_on_a_late_run_on(dut):
+    """A preamble read one bit late from PB on: every term is screened, although each word's sum would be large."""
+    fb_words = late_run_on(39)
+    assert screened_sums(fb_words, 40) == {}
+    err = [e for w in range(1, 40) for e in fb_words[w][0]]
+    y = [v for w in range(1, 40) for v in fb_words[w][1]]
+    unscreened = [sum(err[k - 1] * y[k] - err[k] * y[k - 1] for k in range(8 * w - 9, 8 * w - 1)) for w in range(26, 40)]
+    assert min(abs(m) for m in unscreened) > 2000, f"word sums without the screen {unscreened}"
+    await returned_steps(dut, 2, fb_words)
+
+
 @cocotb.test()
 async def overrun_closes(dut):
     """Backward phase steps on every word at tau 1.0 make the carry grow until the sector closes."""
