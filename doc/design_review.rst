@@ -413,9 +413,14 @@ the top-level lock tests at the operating point (low-noise fit, three
      - Top-level lock runs with the mark 16 bits past PB: tau 1.001 and 1.421
        at +1,000 and -1,000 ppm, 384 sectors each, no error (one sector at
        tau 1.421 slipped before the screen), and the noiseless test with every
-       loop on. In the
-       floating-point chain, moving the start 30 or 117 bits later left the
-       same 7 of 24 sectors lost at tau 1.3.
+       loop on. In the floating-point chain, moving the start 30 or 117 bits
+       later left the same 7 of 24 sectors lost at tau 1.3. Model test
+       ``test_itr_preamble_end`` and ``itr_unit``:
+       ``tracking_screen_holds_on_a_late_run_on`` (a preamble read one bit
+       late past PB makes no update, while its words unscreened sum to 6,396
+       to 8,528). With the hold the top-level plain Viterbi accuracy test read
+       279 errors in 204,800 bits, over its limit, against 258 before and 248
+       with the screen alone.
    * - L2
      - Tau 1.0 at +1,000 ppm: the true rate lies below the lower bound of
        ``freq``, the proportional path must step the phase on every word, and
