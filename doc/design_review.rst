@@ -400,7 +400,7 @@ the top-level lock tests at the operating point (low-noise fit, three
      - severity
      - fix or reason for none
      - covered by
-   * - L1
+   * - T1
      - Holding the returned error until the sync decision leaves the loop open
        for up to ``sync_window`` + 22 bits past PB. At tau 1.3, with a
        feed-forward step 1,000 ppm short and the mark at the window's end, the
@@ -421,7 +421,7 @@ the top-level lock tests at the operating point (low-noise fit, three
        to 8,528). With the hold the top-level plain Viterbi accuracy test read
        279 errors in 204,800 bits, over its limit, against 258 before and 248
        with the screen alone.
-   * - L2
+   * - T2
      - Tau 1.0 at +1,000 ppm: the true rate lies below the lower bound of
        ``freq``, the proportional path must step the phase on every word, and
        a long sector slips and then overruns. At tau 1.001 the true rate is the
@@ -433,7 +433,7 @@ the top-level lock tests at the operating point (low-noise fit, three
      - Top-level lock runs at +1,000 ppm: every sector locked, 1.77, 1.28 and
        1.13 times the ideally timed detector's errors at tau 1.001, 1.002 and
        1.003. The test at tau 1.001 misses its 1.3 limit.
-   * - L3
+   * - T3
      - A loop that slips with its step too short does not lock again: the
        screened term's mean over a cycle (+0.04) moves ``freq`` toward a
        shorter step, so the sector runs to the bound with status 0, more
@@ -444,7 +444,7 @@ the top-level lock tests at the operating point (low-noise fit, three
        need a change of its own.
      - ``make loop-study``: 2 of 6 sectors at tau 1.3 slip with the screen, one
        of them for good, all 6 without it.
-   * - L4
+   * - T4
      - Word p read, word p+1 erased, word p+2 read. A rule written on bit
        indices puts the first terms of word p+2 on bits whose neighbours lie in
        the erased word, while the held registers hold word p's lanes.
@@ -453,7 +453,7 @@ the top-level lock tests at the operating point (low-noise fit, three
        word that carries the term, as the RTL does it.
      - Model test ``test_erased_word_is_skipped_and_the_held_lanes_stay``.
        Passes.
-   * - L5
+   * - T5
      - The screen was stated both as "one target unit or more" and as
        ``err >>> 4`` in {0, -1}, which differ at -16.
      - low
@@ -461,14 +461,14 @@ the top-level lock tests at the operating point (low-noise fit, three
      - ``itr_unit``: ``tracking_screen_keeps_errors_inside_the_range`` (15 and
        -16), ``tracking_screen_drops_terms_near_a_large_error`` (16 and -17).
        Checker ``large_error_drops_term``. Passes.
-   * - L6
+   * - T6
      - With the hold, a servo word between the match and the decision lets the
        loop track the restarted epoch's preamble from its first word.
      - low
      - No hold, so the start test uses PB of the last zero-phase start, as
        before.
      - None, the case needs the hold.
-   * - L7
+   * - T7
      - The two proposals rewrote the same paragraphs of the Loop section
        differently.
      - low
