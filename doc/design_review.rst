@@ -92,7 +92,7 @@ First review
      - high
      - Timing and LMS errors use the LTS-corrected expected sample. Estimates are
        relative to the preamble's run-2 transitions, whose mean is held at zero.
-     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The several-class case fails on the default channel and the common-offset case on the low-jitter channel, listed as known failures.
+     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on the low-jitter channel, listed as a known failure.
    * - R11
      - A head switch deferred after a short sector leaves the next sector on the
        wrong bank.
@@ -210,7 +210,7 @@ with them:
      - None. The cause is the bias that the loops' tentative decisions and the
        timing loop's phase wander put on the common shift of the two run-1
        classes. It is listed as a missed target.
-     - ``make lts-study``. ``top_lts``: ``test_lts_several_classes`` (known failure).
+     - ``make lts-study``. ``top_lts``: ``test_lts_several_classes`` passes at the top with the timing loop's screen (0.0141 T).
    * - L2
      - The study feeds the LTS loop the written bits, not the detector's
        decisions, and runs one three-sector case per row.

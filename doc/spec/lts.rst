@@ -561,11 +561,14 @@ selection that can pull every class towards zero. These figures are therefore
 a best case for the loop as built. The rerun with the floating-point detector,
 and with several seeds per case, has not been made.
 
-The loop as built misses the requirement's figure. In the top-level tests the
-several-class case misses on the default channel. On the low-jitter channel at
-tau 1.3, with its own calibration, the common-offset case misses, and class 7
-carries the largest error in all four cases there, also where no shift is
-injected on it. The miss stands as a known issue with the measured figures.
+The loop as built misses the requirement's figure in one case. In the
+top-level tests all four cases come within 0.02 T on the default channel. On
+the low-jitter channel at tau 1.3, with its own calibration, the common-offset
+case misses, and class 7 carries the largest error in all four cases there,
+also where no shift is injected on it. The miss stands as a known issue with
+the measured figures. The floating-point figures of this section were taken
+before the timing loop screened its tracking terms and have not been rerun
+since.
 
 .. list-table:: Worst class error after three sectors (T), design
    :header-rows: 1
