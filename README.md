@@ -29,7 +29,10 @@ Units in brackets are optional at build time.
 - Interpolated timing recovery with eight 6-tap, 64-phase interpolators, a
   second-order Mueller-Muller loop, zero-phase start and two-block feed-forward
   frequency acquisition on the 192-bit preamble, normalized so that a gain
-  change between the blocks is not taken as a frequency error. Sync-mark
+  change between the blocks is not taken as a frequency error. The tracking
+  loop drops every term next to a large equalizer error, so bursts of wrong
+  tentative decisions do not pull it off lock. A bank's tau must be 1.002 or
+  more to take a bit rate 1,000 ppm above nominal. Sync-mark
   detection slices each mark bit with the mark's own bits as feedback and
   tolerates a programmed number of bit errors.
 - 10-tap, 8-parallel FIR with 10-bit coefficients, LMS toward a 3-tap monic GPR
@@ -92,16 +95,16 @@ the test plan also describes.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x 1e-3 | 1.26 x (1.26e-3); every sector the first after a switch 1.14 x | `make test SUITE=top_accuracy` |
-| BER, shipped DDNP configuration and LTS loop on, three settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.10 x (1.10e-3; on the same sectors the floating-point DDNP SOVA reads 7.91e-4 and floating-point plain Viterbi 1.24e-3) | `make test SUITE=top_accuracy` |
-| BER, the same, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.32 x (1.32e-3; floating-point DDNP 1.07e-3, plain Viterbi 1.56e-3 on the same sectors), missed | `make test SUITE=top_accuracy` |
-| BER with means, predictors and variances all adapting, against the floating-point reference with the same enables on the same sectors | at most 1.3 x | 1.19 x (1.80e-3 against 1.51e-3; plain Viterbi 1.20e-3) | `make test SUITE=top_accuracy_all` |
-| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00117, missed | `make test SUITE=top_accuracy` |
+| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x 1e-3 | 1.21 x (1.21e-3; the floating-point chain reads 1.28e-3 on the same sectors); every sector the first after a switch 1.11 x | `make test SUITE=top_accuracy` |
+| BER, shipped DDNP configuration and LTS loop on, three settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.00 x (1.00e-3; on the same sectors the floating-point DDNP SOVA reads 8.59e-4 and floating-point plain Viterbi 1.27e-3) | `make test SUITE=top_accuracy` |
+| BER, the same, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.17 x (1.17e-3; floating-point DDNP 1.10e-3, plain Viterbi 1.59e-3 on the same sectors) | `make test SUITE=top_accuracy` |
+| BER with means, predictors and variances all adapting, against the floating-point reference with the same enables on the same sectors | at most 1.3 x | 1.13 x (1.88e-3 against 1.67e-3; plain Viterbi 1.24e-3) | `make test SUITE=top_accuracy_all` |
+| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00132, missed | `make test SUITE=top_accuracy` |
 | the DDNP figures on the reduced build | as above | the same figures | `make test SUITE=top_accuracy_reduced` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
 | acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0117 T, 0.0156 T, 0.0297 T (missed), 0.0125 T; low-jitter channel at tau 1.3: 0.0195 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +78 ps / -48 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,221,830 cells, 214,981 um2 | `make synth` |
 
@@ -122,18 +125,18 @@ with 589 passed, 0 failed, with the eight tests listed in
   takes the predictors' gain. The recommended start values therefore leave
   mean and predictor adaptation off, so the shipped detector does not use its
   noise predictors. The DDNP chapter gives the study.
-- On the 0.08 T channel the DDNP figure of the first sector after a switch
-  misses (1.32 x 1e-3 against 1.3 x), and so does the LLR quality test (loss of
-  mutual information 0.00117 against 0.000975), in both builds. The RTL reads
-  1.23 to 1.39 times the floating-point reference on the same sectors. The LLR
-  limit comes from one five-sector measurement of the point at 1.3e-3, which
-  read 1.19e-3, so it may be tighter than meant; it is kept as it stands. While
-  the LLR test fails on the design, the deliberate test bug `l001` shows
-  nothing.
-- The plain Viterbi accuracy figure is 1.26 x, close to its limit. The
-  floating-point chain's timing loop slips bits in some sectors at 0 ppm (1 of
-  40 at 20.83 dB), so its figure on the test's sectors reads 2.2e-2 because of
-  one sector. The DDNP operating-point search leaves slipped sectors out.
+- On the 0.08 T channel the LLR quality test misses (loss of mutual
+  information 0.00132 against 0.000975) in both builds. The RTL's DDNP figures
+  read 1.06 to 1.17 times the floating-point reference on the same sectors.
+  The LLR limit comes from one five-sector measurement of the point at 1.3e-3,
+  which read 1.19e-3, so it may be tighter than meant; it is kept as it
+  stands. While the LLR test fails on the design, the deliberate test bug
+  `l001` shows nothing.
+- The operating points (20.83 dB plain, 20.75 dB DDNP) were searched with the
+  floating-point chain before its tracking loop screened its terms. With the
+  screen the plain crossing reads 20.86 dB, and the DDNP search has not been
+  rerun. The figures above keep the earlier points, where the limit is slightly
+  stricter.
 - At some taus of the bank's range the acquisition misses 0.05 T (0.059 T at
   TAU 1.9 with no noise).
 - On the 0.08 T channel the acquisition with a 0.8 gain step at +1,000 ppm
@@ -144,24 +147,48 @@ with 589 passed, 0 failed, with the eight tests listed in
   A gain change inside block B's last two words is not removed, amplitude
   ratios outside 0.5 to 2 are clipped, and a bank's tau must be settled five
   cycles before its first word reaches timing recovery.
-- The LTS tracking target (0.02 T after three 40,000-bit sectors) is missed.
-  The worst class error measured is 0.0297 T, in the several-class case on the
-  default channel (`make test SUITE=top_lts`). On the low-jitter channel at
-  tau 1.3, which has its own calibration, the common-offset case misses. The
-  two failing tests are known failures (`top_lts`: `test_lts_several_classes`
-  and `test_lts_common_offset_low_jitter`). Class 7 carries the largest error
-  in all four cases on that channel (0.013 T to 0.022 T late), also where no
-  shift is injected on it, and its cause is not found. The case with one run-1
-  class passes there by only 0.0005 T. Each case runs on one fixed seed, so
-  the spread over seeds is not measured. In floating point the loops'
-  tentative decisions and the timing loop's phase wander bias the common shift
-  of the run-1 classes on the default channel. The LTS chapter holds the study
-  (`make lts-study`).
+- The LTS tracking target (0.02 T after three 40,000-bit sectors) is missed
+  in one case. On the default channel all four cases come within it, but on
+  the low-jitter channel at tau 1.3, which has its own calibration, the
+  common-offset case reads 0.0219 T (`make test SUITE=top_lts`,
+  `test_lts_common_offset_low_jitter`, a known failure). Class 7 carries the
+  largest error in all four cases on that channel (0.013 T to 0.022 T late),
+  also where no shift is injected on it, and its cause is not found. Each case
+  runs on one fixed seed, so the spread over seeds is not measured. The LTS
+  chapter's floating-point study (`make lts-study`) was taken before the
+  tracking screen and has not been rerun.
 - The kernel correction calibrated for the low-jitter channel has 35/64 on
   tap 1, which the signed 6-bit field cannot hold, so its bank carries 31/64.
-- Under the drift the front-end chapter states, the drift test fails (class
-  error up to 0.045 T), and sector 2 ends with a timing-recovery overrun
-  (`top_lts`: `test_lts_with_front_end_drift`, a known failure).
+- The timing loop keeps lock at tau 1.001 and +1,000 ppm, but the true rate
+  then lies on the lower bound of `freq`, so the loop's frequency noise is
+  clipped on one side and the instants run late. The lock test there reads
+  1.77 times the errors of the ideally timed detector against 1.3 (`top_lock`:
+  `test_lock_operating_point_tau_1001_plus_1000_ppm`, a known failure). Below
+  tau 1.001 a bit rate 1,000 ppm above nominal lies beyond the bound and the
+  sector overruns.
+- A tracking loop whose feed-forward step came out too short (by more than
+  about 1,050 ppm at tau 1.3) slips during the pull-in and does not lock again.
+  It drifts to the lower bound of `freq`, and the sector closes with status 0
+  and its bits wrong from the first slip. On the 0.08 T channel at 20.83 dB,
+  5 of 40 sectors at each offset have a feed-forward error above 1,000 ppm at
+  tau 1.3, and `make loop-study` shows 2 of 6 sectors at tau 1.3 slipping with
+  the screen, one of them for good. Only a loop whose step was too long locks
+  again. No lock indicator flags such a sector.
+- The screen holds the loop on a written preamble that runs past bit 192 only
+  while the slicer's late state leaves large errors, which needs g1 of about
+  1/2 or more. A target with g2 above 1/2 and g1 below 1/2 would let that
+  state through. This was found by reasoning and is not measured.
+- The sync search needs read gate to rise at least 194 bits before the mark.
+  With exactly 192 preamble bits after the rise, some noiseless sectors close
+  with `no_sync`, because the settled bit grid can sit one bit behind the
+  written bits.
+- The timing recovery checker does not check the tau-settled rule for a
+  bank-miss load of bank 0, and its one-sync-per-sector property does not
+  follow a sector once the next one has started. A sync decision that lands
+  after its sector closed takes its data length from the bank loaded at that
+  time, which the abort's flush always makes unseen; no test reaches it. The
+  unit test of a last tail bit formed in the flush never hit the case of a
+  bit decided before the flush.
 - Open findings of the review of the LTS redesign (L2, L6 to L14 in the review
   table): the study uses the written bits, preamble-flagged words adapt at the
   preamble steps until the sync decision, dense data holds gain and baseline,
