@@ -80,7 +80,9 @@ sector without ``bank_load``.
    * - field
      - use
    * - ``itr.tau``
-     - nominal T/Ts, unsigned, 2^-30 (``tau30``). Must lie in [1.0, 2.0).
+     - nominal T/Ts, unsigned, 2^-30 (``tau30``). Must lie in [1.0, 2.0). A bit
+       rate 1,000 ppm above nominal needs tau of 1.002 or more (see Lock at the
+       operating point).
    * - ``itr.acq_kp_shift``, ``itr.acq_ki_shift``
      - preamble loop gains. A nonzero ``acq_kp_shift`` also enables the
        feed-forward load.
@@ -533,16 +535,26 @@ The Mueller-Muller timing error of bit k is positive when the instants are late.
   The first decision of that kind is the load decision. A decision with an
   erased instant makes no update.
 * After the preamble, on the returned words: ``e_k = err_(k-1) * v_k - err_k *
-  v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample.
+  v_(k-1)``, where ``v = y - err`` (s10) is the equalizer's expected sample and
+  k is a position in the read sequence (below). ``e_k`` is zero unless every
+  ``err`` of positions k-2 to k+1 lies in -16 to 15. See Lock at the operating
+  point.
 
 For the preamble error, a decision's terms are added in two groups of four lanes
 at the end of d+5. For the returned error, the products of two errors cancel, so
 the loop forms ``err_(k-1) * y_k - err_k * y_(k-1)``, which is the same value.
-The products of a word on ``eq_loop_fb`` in cycle f are registered at the end of
-f, their differences at f+1 and the sums of lanes 0-3 and 4-7 at f+2. The total
-``m`` and its updates are registered at the end of d+6 or f+3 and land at the
-end of d+7 or f+4. With the acquisition shifts in the preamble and the tracking
-shifts after it, the updates are
+The loop reads the counted words whose ``ctl.erase`` bits are all clear (see
+below), and the lanes of these words form one sequence, in which lane 0 of a
+read word follows lane 7 of the previous read word. The term of position k is
+formed with the read word that holds position k+1, because its screen reads
+``err_(k+1)``. A read word therefore carries the term of the previous read
+word's lane 7 in its lane 0 and the terms of its own lanes 0 to 6 in its lanes 1
+to 7, and the loop holds lanes 5 to 7 of the previous read word. These are kept
+across sectors, and reset clears them. A word read in cycle f is registered at
+the end of f, its terms at f+1 and their sum at f+2. The total ``m`` and its
+updates are registered at the end of d+6 or f+3 and land at the end of d+7 or
+f+4. With the acquisition shifts in the preamble and the tracking shifts after
+it, the updates are
 
 * the phase update ``-((m <<< GP) >>> kp_shift)``, or zero when ``kp_shift``
   is zero,
@@ -578,10 +590,219 @@ so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
 ``ctl.valid`` is set, ``ctl.empty`` is clear, its ``ctl.seq`` is the open
 sector's and the sector has not closed at the input. The sync search reads every
 counted word, and the loop reads those whose ``ctl.erase`` bits are all clear.
-The returned error runs from bit PB+1, where PB is the bit index of preamble bit
-192 after the last zero-phase start. Lane 0 of a word pairs with lane 7 of the
-previous used word. The loop delay is 8 cycles in the preamble and about 21
-after it.
+The term that read word w carries in lane l counts when 8w + l > PB + 1, where PB
+is the bit index of preamble bit 192 after the last zero-phase start. When the
+previous read word is w-1, that term is the one of bit 8w-1+l, so the returned
+error runs from bit PB+1. The loop delay is 8 cycles in the preamble and about
+21 after it.
+
+Lock at the operating point
+---------------------------
+
+A wrong tentative decision makes the returned errors of the bits it reaches
+through the target large, and the terms that read it have a mean of one sign.
+The decision-feedback slicer makes its wrong decisions in bursts, and once the
+instants are early by a tenth of a bit or more, the decisions follow the
+samples' own signs. Without the screen the mean term then says late at every
+phase, so the loop moves the instants further early, and a loop that has lost
+its phase runs to the lower bound of ``freq`` instead of slipping and locking
+again. On the default channel at 20.83 dB this happened in every sector with a
+target fitted at 0.3 code of noise without jitter, about (1, 1.58, 0.69), and in
+a few sectors with the target fitted at the operating noise, whose feed-forward
+frequency was about 1,000 ppm off.
+
+A wrong decision leaves errors of about one target unit (16) or more in the bits
+that it reaches, and a right decision rarely does at this noise, so the screen
+keeps nearly every term of a locked loop. It needs ``err_(k+1)`` and
+``err_(k-2)`` as well as the term's own two errors, because a wrong decision
+reaches the neighbouring bits through g1 and g2.
+
+The floating-point chain holds the same rule (``trk_screen``). For the figures
+below, ``make loop-study`` fits the FIR and target without jitter at 0.3 code of
+noise and at 20.83 dB, and runs the chain on the default channel at 20.83 dB
+with LMS and target adaptation held. With the loop frozen at a fixed
+sampling offset it gives the mean term per bit over 6,000 bits in target units
+squared, without and with the screen, and the fraction of terms that the screen
+keeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (T)
+     - fit at 0.3 code, without
+     - fit at 0.3 code, with
+     - kept
+     - fit at 20.83 dB, without
+     - fit at 20.83 dB, with
+     - kept
+   * - -0.4
+     - +1.696
+     - -0.087
+     - 0.285
+     - +0.411
+     - -0.200
+     - 0.654
+   * - -0.3
+     - +1.224
+     - -0.261
+     - 0.408
+     - -0.012
+     - -0.377
+     - 0.778
+   * - -0.2
+     - +0.524
+     - -0.365
+     - 0.619
+     - -0.253
+     - -0.386
+     - 0.907
+   * - -0.1
+     - +0.100
+     - -0.279
+     - 0.813
+     - -0.196
+     - -0.228
+     - 0.972
+   * - 0.0
+     - +0.125
+     - +0.000
+     - 0.913
+     - +0.011
+     - +0.006
+     - 0.990
+   * - +0.1
+     - +0.466
+     - +0.334
+     - 0.906
+     - +0.264
+     - +0.246
+     - 0.983
+   * - +0.2
+     - +0.862
+     - +0.478
+     - 0.783
+     - +0.517
+     - +0.432
+     - 0.939
+   * - +0.3
+     - +1.252
+     - +0.382
+     - 0.582
+     - +0.731
+     - +0.460
+     - 0.834
+   * - +0.4
+     - +1.577
+     - +0.177
+     - 0.391
+     - +0.870
+     - +0.319
+     - 0.685
+
+Positive is late. Without the screen the low-noise fit's term is positive at
+every offset, and the other fit's turns positive beyond about -0.3 T. With it
+both curves cross zero at zero offset and again near 0.45 T either side.
+
+With the fit at 0.3 code the loop then tracks sectors of 40,000 bits from a
+random phase, three per case, and the Euclidean detector reads them beside a
+reference that reads the same ADC codes interpolated at the true bit centres. A
+sector slips when any data bit's instant lands on a neighbouring bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tau
+     - offset
+     - sectors that slip, without
+     - sectors that slip, with
+     - errors with the screen
+     - reference errors
+   * - 1.001
+     - +1,000 ppm
+     - 3
+     - 0
+     - 293
+     - 152
+   * - 1.001
+     - -1,000 ppm
+     - 3
+     - 0
+     - 266
+     - 146
+   * - 1.3
+     - +1,000 ppm
+     - 3
+     - 1
+     - 1,675
+     - 88
+   * - 1.3
+     - -1,000 ppm
+     - 3
+     - 1
+     - 361
+     - 75
+
+The sectors that still slip at tau 1.3 start with a feed-forward frequency that
+is more than 1,000 ppm short. The screened curve's early side peaks at -0.365,
+which cannot hold that drift, so the phase slips during the pull-in. The late
+side is stronger than the early side (the mean over the offsets is +0.04), so a
+loop that slips through whole cycles moves ``freq`` toward a shorter step. A
+loop whose step was too long therefore drifts toward its true rate and locks
+again after a few slips. A loop whose step was too short does not: it keeps
+slipping and runs to the lower bound of ``freq``, as the unscreened loop did,
+only more slowly, and the sector closes with status 0 and its bits wrong from
+the first slip on. On this channel, with
+0.08 T of jitter, the feed-forward frequency is far more often that far off at
+tau 1.3 than at tau 1.001 (``make loop-study``, 40 short sectors a case):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tau
+     - offset
+     - RMS error of the feed-forward frequency
+     - sectors more than 1,000 ppm off
+   * - 1.001
+     - +1,000 ppm
+     - 496 ppm
+     - 1
+   * - 1.001
+     - -1,000 ppm
+     - 432 ppm
+     - 0
+   * - 1.3
+     - +1,000 ppm
+     - 909 ppm
+     - 10
+   * - 1.3
+     - -1,000 ppm
+     - 928 ppm
+     - 9
+
+With the low-noise fit more tentative decisions are wrong even in a locked loop
+(the screen drops 9 % of the terms at zero offset), and its phase wanders more
+than with a target fitted at the operating noise, so the errors stay above the
+reference's.
+
+The lower bound of ``freq`` sets the lowest tau that takes the largest offset.
+At tau 1.001 and +1,000 ppm the true rate is the bound itself. The bound clips
+the integrator's noise on one side, so ``freq`` stays above the true rate on
+average and the instants run late. The loop holds lock there, but the detector
+reads more errors than at tau 1.002. Below tau 1.001 the true rate lies under
+the bound, the proportional path must then supply a phase step on every word,
+and a long sector slips and overruns. A zone that must take 1,000 ppm above its
+nominal rate therefore needs tau of 1.002 or more.
+
+The screen also holds the loop on a preamble written past PB, which the sync
+window allows. On the 2T pattern the slicer has a second self-consistent state,
+one bit late, whenever g2 > 1/2, and the phase at the start of the sector
+decides which state it takes. In that state the returned errors are 2 g1 and
+2 (1 - g2) in alternate bits, so with g1 above 1/2 every window of four bits
+holds two errors outside -16 to 15, and the loop takes no term until the mark
+ends the state. Without the screen these terms have a large mean of one sign,
+and a run-on of two words moves D and ``freq`` far enough to lose a sector whose
+feed-forward frequency is already low. A target with g2 above 1/2 and g1 below
+1/2 would escape the screen.
 
 Sync mark
 ---------
