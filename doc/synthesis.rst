@@ -109,54 +109,54 @@ changes.
      - Worst slack, ideal clocks (ps)
      - Start of the round (ps)
    * - swr_fe
-     - 11,558
-     - 1,644.7
-     - 106.2
+     - 11,568
+     - 1,646.4
+     - 142.1
      - 144.1
    * - swr_tad
-     - 3,200
-     - 473.3
-     - 17.9
+     - 3,222
+     - 474.8
+     - 62.6
      - 50.6
    * - swr_itr
-     - 135,479
-     - 19,253.7
-     - -28.3
+     - 135,554
+     - 19,278.8
+     - -40.4
      - -68.9
    * - swr_eq
-     - 65,104
-     - 9,624.8
-     - -22.0
+     - 65,042
+     - 9,622.4
+     - 61.2
      - 2.1
    * - swr_det
-     - 276,827
-     - 54,826.1
-     - 49.4
+     - 279,400
+     - 54,999.9
+     - 24.7
      - -7.9
    * - swr_ddnp
-     - 606,436
-     - 80,676.9
+     - 606,535
+     - 80,637.7
      - 71.0
      - 71.0
    * - swr_lts
-     - 57,041
-     - 7,806.3
-     - 74.1
+     - 56,767
+     - 7,794.7
+     - 46.7
      - 108.5
    * - swr_mon
-     - 9,508
-     - 1,449.8
-     - 295.8
+     - 9,503
+     - 1,450.1
+     - 279.8
      - 400.9
    * - swr_cfg
-     - 42,585
-     - 7,521.0
-     - 327.8
+     - 42,932
+     - 7,534.1
+     - 376.7
      - 436.8
    * - swr_out
-     - 10,586
-     - 31,997.6
-     - 15.3
+     - 10,598
+     - 32,002.1
+     - 364.2
      - 211.1
    * - swr_reset_sync
      - 3
@@ -164,34 +164,34 @@ changes.
      - 1,880.7
      - 1,880.7
    * - swr_top, own logic
-     - 7,666
-     - 382.5
-     - 474.4
+     - 7,552
+     - 379.8
+     - 484.2
      - 475.2
    * - Total
-     - 1,225,993
-     - 215,657.6
-     - -28.3
+     - 1,228,676
+     - 215,821.5
+     - -40.4
      - -68.9
 
-The design holds 173,508 register bits. Macros are counted as cells, and their
-area is included. The round added about 190 um2 to swr_itr (1 %). The other
-units did not change in the round, and their cells and area moved between the
-two runs by up to 540 um2 (swr_ddnp).
+The design holds 173,546 register bits. Macros are counted as cells, and their
+area is included. swr_itr grew by about 220 um2 (1 %) over the round. The other
+units did not change, and their cells and area moved between the two runs by
+up to 510 um2 (swr_ddnp).
 
-By the layout estimate the clock is met with 91 ps to spare, against 39 ps at
-the start of the round. The latest path is in the acquisition's coefficient
-unit (``u_itr/u_acq/u_coef/te_q`` to ``te_cf_high_q``). The estimate's module
+By the layout estimate the clock is met with 71 ps to spare, against 39 ps at
+the start of the round. The latest path is the word sum of acquisition block B
+(``u_itr/u_acq/u_corr_b/part_sum_q`` to ``word_q``). The estimate's module
 paths still give three register-to-border items less than their share of the
 period: ``ddnp_det_bm`` out of the lanes (-51.8 ps), ``det_ddnp_bm_req`` out of
-the engines (-23.5 ps) and the framer's ``nbits_q`` to the engines (-11.5 ps).
+the engines (-23.5 ps) and the framer's ``nbits_q`` to the engines (-8.5 ps).
 Each is a register driving a module port with no logic behind it on that side.
 
-With ideal clocks eight endpoint groups miss. Six are in the acquisition of
-swr_itr (``word_f_q`` -28.3, ``part_s_re_low_q`` -25.6, ``acc_f_q`` -25.2,
-``te_cf_high_q`` -14.9, ``tht_high_q`` -9.7, ``part_f_re_high_q`` -4.2 ps) and
-two in the equalizer (``state_table`` -22.0, ``prod_p`` -4.0 ps), whose RTL the
-round did not change. The ideal-clock figures of unchanged RTL move by up to
+With ideal clocks seven endpoint groups miss, all in swr_itr. Three are in the
+timing loop (``loop_nco_phase_trk`` -40.4, ``loop_nco_freq_trk`` -29.5,
+``term_q`` -7.6 ps), whose RTL the round did not change. The others are block
+B's word sum (``u_corr_b/word_q`` -34.1 ps), the NCO's ``delta_q`` (-17.6 ps)
+and the step's load products (``word_s_q`` -16.2, ``acc_s_q`` -0.5 ps). The ideal-clock figures of unchanged RTL move by up to
 about 300 ps between runs, so single groups near zero are not settled by one
 run. Synthesis gives the same netlist for the same RTL, but in this round
 ``u_eq/prod_p`` read +2.1, -77.5 and -4.0 ps in three runs that changed only
@@ -428,34 +428,34 @@ twenty worst endpoint groups.
        product. The rows go to two in a tree and a carry-select sum. The ones
        that complete negated rows sit in free low bits of the next row.
      - -68.9, -6.2, -10.1, -27.0
-     - better than 23.3, better than 23.3, -25.2, -28.3
+     - -0.5, -16.2, 18.6, better than 31.8
    * - NCO phase correction (``pos_q``, ``tht_q`` to ``delta_q``)
      - The count drives fewer loads (below). In the loaded step ``-(tht << 5)``
        is formed as ``(~tht << 5) + 32``, with the 32 in a second reduction
        level, so no carry chain negates the block-A phase.
      - -33.1
-     - 11.6
+     - -17.6
    * - NCO bit counters (``pos_q`` to ``sector_bits_q``, ``acq_bits_q``)
      - The decision's count is registered, and the counters add it one cycle
        later. The load test, the slot's bit index and the preamble end add the
        waiting count from registers.
      - -61.3, -43.6
-     - better than 23.3
+     - better than 31.8
    * - NCO position (``pos_q`` to ``pos_q``)
      - No RTL change. The count drives fewer loads since the counters left it.
      - -50.6
-     - better than 23.3
+     - 31.8
    * - Packer word index (``interp`` slot to ``words_q``, ``queue_q``)
      - The next index and its compares with the data-end and close words are
        formed from the registers, and the full-word push only selects. The held
        bits and their total no longer test the live flag (fan-out 128).
      - -43.6, -5.9
-     - better than 23.3
+     - better than 31.8
    * - Acquisition weight r (``r_cos_q`` to ``r_q``)
      - Both carry-select candidates of the r sum are shifted, and the low
        half's carry picks one after the shifter.
      - -43.4
-     - better than 23.3
+     - 23.7
 
 The digit registers of NR carry a ``keep`` attribute, because synthesis joins
 registers that are equal from reset on, and the copies exist to split the
@@ -465,14 +465,15 @@ completes its row has no free bit in the other rows. Their final add cannot
 move into the load cycle either, because the load's sum feeds the NCO's
 saturation in the same cycle, and the load's deadline fixes both cycles.
 
+The ideal-clock slack of these paths moves by tens of ps with changes elsewhere
+in swr_itr.
 The NCO's path from ``pos_q`` through the count and the load test to
 ``delta_q`` and ``freq_q`` has the least margin in the NCO. The load select
-drives 51 register inputs behind the count, and its ideal-clock slack moves by
-tens of ps with changes elsewhere in swr_itr.
+drives 51 register inputs behind the count.
 
 Run time
 --------
 
-The last run of the full design took 251 s of wall time, 225 s of CPU time
+The last run of the full design took 207 s of wall time, 212 s of CPU time
 and 1.9 GB of memory on the team machine (8 cores, shared with other work). The
 step is a release step and does not run in CI.
