@@ -191,11 +191,11 @@ With ideal clocks seven endpoint groups miss, all in swr_itr. Three are in the
 timing loop (``loop_nco_phase_trk`` -40.4, ``loop_nco_freq_trk`` -29.5,
 ``term_q`` -7.6 ps), whose RTL the round did not change. The others are block
 B's word sum (``u_corr_b/word_q`` -34.1 ps), the NCO's ``delta_q`` (-17.6 ps)
-and the step's load products (``word_s_q`` -16.2, ``acc_s_q`` -0.5 ps). The ideal-clock figures of unchanged RTL move by up to
-about 300 ps between runs, so single groups near zero are not settled by one
-run. Synthesis gives the same netlist for the same RTL, but in this round
-``u_eq/prod_p`` read +2.1, -77.5 and -4.0 ps in three runs that changed only
-swr_itr.
+and the step's load products (``word_s_q`` -16.2, ``acc_s_q`` -0.5 ps). The
+ideal-clock figures of unchanged RTL move by up to about 300 ps between runs,
+so single groups near zero are not settled by one run. Synthesis gives the
+same netlist for the same RTL, but in this round ``u_eq/prod_p`` read +2.1,
+-77.5 and -4.0 ps in three runs that changed only swr_itr.
 
 The build aims at 90 % of the period (see ``tools/README.rst``), because at
 the full period synthesis spent the estimate's spare time on area and the
