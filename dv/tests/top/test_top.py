@@ -556,6 +556,15 @@ async def test_read_gate_drop_after_tail(dut):
     await finish(env)
 
 
+async def check_close_counters(dut, env, port, counters):
+    """Each close counter agrees with the number of port sectors whose status carries its bit."""
+    statuses = [beats[-1].status for beats in port]
+    dut._log.info("close status by sector: %s", [hex(s) for s in statuses])
+    for name, address in counters:
+        count = sum(1 for status in statuses if status & STATUS[name])
+        assert await env.read(address) == count, f"counter of {name}, {count} sectors closed with it"
+
+
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_gates_around_the_last_tail_bit(dut):
     """Frozen loops at tau 1.37: read gate falls, or servo gate rises, from one word before to three
@@ -578,12 +587,9 @@ async def test_gates_around_the_last_tail_bit(dut):
     await env.wait_beats_for(len(plans), limit=12000)
     await env.wait_dones(len(plans))
     _, port = assert_chain(env, banks, decisions_for((0,) * len(plans)))
-    statuses = [beats[-1].status for beats in port]
-    dut._log.info("close status by sector: %s", [hex(s) for s in statuses])
-    for name, address in (("abort_rg", topenv.CNT_ABORT_RG), ("abort_sg", topenv.CNT_ABORT_SG),
-                          ("no_sync", topenv.CNT_NO_SYNC)):
-        count = sum(1 for status in statuses if status & STATUS[name])
-        assert await env.read(address) == count, f"counter of {name}, {count} sectors closed with it"
+    await check_close_counters(dut, env, port, (("abort_rg", topenv.CNT_ABORT_RG),
+                                                ("abort_sg", topenv.CNT_ABORT_SG),
+                                                ("no_sync", topenv.CNT_NO_SYNC)))
     await finish(env)
 
 
@@ -611,11 +617,8 @@ async def test_read_gate_falls_as_the_sync_search_ends(dut):
     await env.wait_beats_for(len(plans), limit=12000)
     await env.wait_dones(len(plans))
     _, port = assert_chain(env, banks, decisions_for((0,) * len(plans)))
-    statuses = [beats[-1].status for beats in port]
-    dut._log.info("close status by sector: %s", [hex(s) for s in statuses])
-    for name, address in (("abort_rg", topenv.CNT_ABORT_RG), ("no_sync", topenv.CNT_NO_SYNC)):
-        count = sum(1 for status in statuses if status & STATUS[name])
-        assert await env.read(address) == count, f"counter of {name}, {count} sectors closed with it"
+    await check_close_counters(dut, env, port, (("abort_rg", topenv.CNT_ABORT_RG),
+                                                ("no_sync", topenv.CNT_NO_SYNC)))
     await finish(env)
 
 
