@@ -105,8 +105,8 @@ the test plan also describes.
 | acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
-| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +78 ps / -48 ps (missed with ideal clocks) | `make synth` |
-| cells and area of the default build | | 1,221,830 cells, 214,981 um2 | `make synth` |
+| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +71 ps / -40.4 ps (missed with ideal clocks) | `make synth` |
+| cells and area of the default build | | 1,228,676 cells, 215,822 um2 | `make synth` |
 
 On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
 landed mutants with their equivalence proofs) took about 17 minutes and ended
@@ -197,12 +197,15 @@ with 589 passed, 0 failed, with the eight tests listed in
   measured, the kernel calibration is not specified, and the bit-slip rate is
   not measured. No directed test loads a different LTS step shift right before
   a window end.
-- 480 MHz is met by the layout estimate (+78 ps) but missed with ideal clocks
-  after the second attempt: seven endpoint groups in the acquisition and NCO
-  of swr_itr (worst -48.0 ps, `part_s_im_low_q`) and one in the detector's
-  backward unit (-7.9 ps). The estimate's module paths give three
+- 480 MHz is met by the layout estimate (+71 ps) but missed with ideal clocks
+  after the third round: seven endpoint groups of swr_itr, three in the timing
+  loop's filter and term stage (worst -40.4 ps, `loop_nco_phase_trk`), block
+  B's word sum (-34.1 ps), the NCO's `delta_q` (-17.6 ps) and the step's load
+  products (-16.2 ps). The estimate's module paths give three
   register-to-border items less than their share (`ddnp_det_bm` -51.8 ps,
-  `det_ddnp_bm_req` -22.1 ps, framer `nbits_q` -7.6 ps). Ideal-clock figures of
+  `det_ddnp_bm_req` -23.5 ps, framer `nbits_q` -8.5 ps). The estimate's
+  slack is 7 ps below the +78 ps of the run before the tracking screen and
+  this round, while the ideal-clock figure gained 7.6 ps. Ideal-clock figures of
   unchanged RTL move by up to about 300 ps between runs, the build aims at
   90 % of the period, and the LTS loop's split adders rely on kept nets that
   another synthesis tool might fold back. `doc/synthesis.rst` has the list.
