@@ -56,9 +56,9 @@ Testbenches
    * - ``top_lock``
      - ``swr_top``
      - timing lock at the operating point with a low-noise least-squares
-       target, and with the sync mark 16 bits past PB, at tau 1.001 and inside
-       the bank's range, +1,000 and -1,000 ppm, and noiseless sectors with every
-       loop on
+       target, and with the sync mark anywhere in the search window past PB, at
+       tau 1.001 and inside the bank's range, +1,000 and -1,000 ppm, and
+       noiseless sectors with every loop on
    * - ``top_accuracy_all``
      - ``swr_top``
      - BER with every DDNP adaptation on against the floating-point reference
@@ -133,16 +133,21 @@ Top-level cases
   and target fitted at 0.3 code of white noise, at tau 1.001 and +1,000 ppm
   (``top_lock``).
 * The same at tau 1.001 and -1,000 ppm.
+* The same at tau 1.002 and +1,000 ppm, the lowest tau for a zone taking
+  +1,000 ppm.
 * The same at tau 1.3 and +1,000 ppm.
 * The same at tau 1.3 and -1,000 ppm.
-* Timing lock with a 208-bit written preamble, so that the sync mark starts 16
-  bits past PB: 384 sectors of 2,048 data bits at 0.5 code noise, 0.02 T
-  jitter and LMS on, at tau 1.001 and +1,000 ppm (``top_lock``).
+* Timing lock with the sync mark past PB: 128 sectors of 2,048 data bits with
+  a written preamble drawn per sector from 194 to 272 bits, so that the mark
+  starts anywhere from 2 to 80 bits past PB. The NRZ level is 18 codes, the
+  mark is 0xB38F with ``sync_max_err`` 2, the noise is 0.5 code RMS, the jitter
+  0.02 T and LMS is on, at tau 1.001 and +1,000 ppm (``top_lock``).
 * The same at tau 1.001 and -1,000 ppm.
 * The same at tau 1.421 and +1,000 ppm.
 * The same at tau 1.421 and -1,000 ppm.
-* Eight noiseless sectors of 3,200 data bits with a 208-bit preamble, channel
-  gain 0.9 to 1.1, a DC offset within half a code and every loop on, at tau
+* Eight noiseless sectors of 3,200 data bits with a 208-bit preamble, an NRZ
+  level of 18 codes and the mark 0xB38F, channel gain 0.9 to 1.1, a DC offset
+  within half a code and every loop on, at tau
   1.442 with -867 and -287 ppm among them. Each decodes error-free with status
   0 (``top_lock``).
 * The deliberate test bug ``l001`` of ``mutants/llr_bugs.tsv`` (one loser per
@@ -155,7 +160,8 @@ centres and equalized with the floating-point FIR and target that the bank's
 codes were rounded from. Where that reference makes no error, none is allowed.
 The FIR and target of the operating-point tests are fitted to the default
 channel without jitter, which gives a target near (1, 1.57, 0.68). Those of the
-other tests are fitted to their own channel (0.5 code noise and 0.02 T jitter).
+other tests are fitted to their own channel (NRZ level 18 codes, 0.5 code noise
+and 0.02 T jitter).
 
 The DDNP figures are measured at 20.75 dB. There the floating-point DDNP SOVA in
 the shipped configuration (variances adapting on every bit in steps of 1/64,

@@ -39,10 +39,16 @@ LONG_SECTOR_BITS = 40000
 LONG_SECTORS = 3
 
 # LATE-MARK CASE
+# These sectors carry an NRZ level of 18 codes and the mark 0xB38F, in the
+# channel and in the bank alike.
 
+MARK_ADC_PEAK = 18.0
+MARK_PATTERN = 0xB38F
+MARK_PREAMBLE_BITS = (194, 272)  # read gate at least 194 bits ahead, mark ends by PB + 95
 SHORT_JITTER_T = 0.02
-SHORT_SNR_DB = snr_for_codes(0.5)
-SHORT_FIR, SHORT_TARGET, SHORT_FIT = test_top.calibrated(SHORT_SNR_DB, jitter_rms=SHORT_JITTER_T)
+SHORT_SNR_DB = snr_for_codes(0.5, MARK_ADC_PEAK)
+SHORT_FIR, SHORT_TARGET, SHORT_FIT = test_top.calibrated(SHORT_SNR_DB, jitter_rms=SHORT_JITTER_T,
+                                                         adc_peak=MARK_ADC_PEAK, sync_pattern=MARK_PATTERN)
 SHORT_SECTOR_BITS = 2048
 NOISELESS_SECTOR_BITS = 3200
 LTS_SHIFT = 12
@@ -53,17 +59,17 @@ SHORT_KERNEL = [int(np.clip(round(64 * d), -32, 31)) for d in SHORT_FIT.lts_kern
 # BANKS
 
 
-def lock_bank(fir, target, tau, data_bits):
+def lock_bank(fir, target, tau, data_bits, mark=channel.DEFAULT_SYNC):
     """Gain, baseline and timing loops on; LMS, target, DDNP and LTS held."""
     bank = make_bank(fir, target, head=HEAD, zone=ZONE, data_words=data_bits // 8, tau=tau,
                      sync_window=SYNC_WINDOW)
     bank["fe"].update(gain_en=1, base_en=1, gain_shift=6, base_shift=4, gain_shift_data=3, base_shift_data=3)
-    bank["itr"]["sync_max_err"] = 2
+    bank["itr"].update(sync_max_err=2, sync_pattern=mark, sync_len=channel.DEFAULT_SYNC_LEN)
     return bank
 
 
 def every_loop_bank(tau):
-    bank = lock_bank(SHORT_FIR, SHORT_TARGET, tau, NOISELESS_SECTOR_BITS)
+    bank = lock_bank(SHORT_FIR, SHORT_TARGET, tau, NOISELESS_SECTOR_BITS, mark=MARK_PATTERN)
     bank["eq"].update(lms_en=1, tgt_en=1, tgt_shift=TARGET_SHIFT)
     shipped = ddnp_float.SHIPPED
     bank["ddnp"]["ctl"].update(pred_en=int(shipped.pred_en), mean_en=int(shipped.mean_en),
@@ -240,6 +246,15 @@ async def test_lock_operating_point_tau_1001_minus_1000_ppm(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_lock_operating_point_tau_1002_plus_1000_ppm(dut):
+    """Three 40,000-bit sectors at the operating SNR, low-noise fit, tau 1.002, +1,000 ppm.
+
+    The lowest tau that the timing chapter allows for a zone taking +1,000 ppm.
+    """
+    await operating_point(dut, "operating_point_tau_1002_plus_1000_ppm", 1.002, 1000.0, 415)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_lock_operating_point_tau_13_plus_1000_ppm(dut):
     """Three 40,000-bit sectors at the operating SNR, low-noise fit, tau 1.3, +1,000 ppm."""
     await operating_point(dut, "operating_point_tau_13_plus_1000_ppm", 1.3, 1000.0, 413)
@@ -251,31 +266,37 @@ async def test_lock_operating_point_tau_13_minus_1000_ppm(dut):
     await operating_point(dut, "operating_point_tau_13_minus_1000_ppm", 1.3, -1000.0, 414)
 
 
-# CASE 2: THE MARK 16 BITS PAST PB
+# CASE 2: THE MARK PAST PB
 
-LATE_MARK_SECTORS = 384
+LATE_MARK_SECTORS = 128
 
 
 async def late_mark(dut, name, tau, ppm, seed, sectors=LATE_MARK_SECTORS):
     rng = np.random.default_rng(seed)
-    configs = [channel.ChannelConfig(snr_db=SHORT_SNR_DB, jitter_rms=SHORT_JITTER_T, tau=tau, ppm=ppm,
-                                     phase=float(rng.uniform()), preamble_len=LATE_PREAMBLE_BITS)
-               for _ in range(sectors)]
+    configs = []
+    for _ in range(sectors):
+        preamble = int(rng.integers(MARK_PREAMBLE_BITS[0], MARK_PREAMBLE_BITS[1] + 1))
+        configs.append(channel.ChannelConfig(snr_db=SHORT_SNR_DB, jitter_rms=SHORT_JITTER_T, tau=tau, ppm=ppm,
+                                             phase=float(rng.uniform()), adc_peak=MARK_ADC_PEAK,
+                                             sync_pattern=MARK_PATTERN, preamble_len=preamble))
     plans = sector_plans(configs, SHORT_SECTOR_BITS, seed)
-    bank = lock_bank(SHORT_FIR, SHORT_TARGET, tau, SHORT_SECTOR_BITS)
+    bank = lock_bank(SHORT_FIR, SHORT_TARGET, tau, SHORT_SECTOR_BITS, mark=MARK_PATTERN)
     bank["eq"].update(lms_en=1, lms_shift=8)
     env, port, freqs = await run_sectors(dut, seed, bank, plans)
 
     rows = sector_table(port, plans, freqs, tau, SHORT_FIT)
+    for row, config in zip(rows, configs):
+        row["preamble_bits"] = config.preamble_len
     bits = sectors * SHORT_SECTOR_BITS
     errors = sum(row["errors"] for row in rows)
     reference = sum(row["reference_errors"] for row in rows)
     lost = [index for index, row in enumerate(rows) if row["status"] or row["errors"] > row["reference_errors"]]
     results.record(f"lock_{name}", tau=tau, ppm=ppm, snr_db=SHORT_SNR_DB, jitter_t=SHORT_JITTER_T,
-                   preamble_bits=LATE_PREAMBLE_BITS, sectors=len(rows), bits=bits, errors=errors,
+                   adc_peak=MARK_ADC_PEAK, mark=MARK_PATTERN, sectors=len(rows), bits=bits, errors=errors,
                    reference_errors=reference, limit_ratio=RATIO_LIMIT, lost_sectors=lost,
                    lost=[dict(sector=index, **rows[index]) for index in lost],
-                   statuses=[row["status"] for row in rows], freq=[row["freq"] for row in rows])
+                   statuses=[row["status"] for row in rows], freq=[row["freq"] for row in rows],
+                   preamble_bits=[row["preamble_bits"] for row in rows])
     shown = lost or [0, 1]
     log_rows(dut, name, [rows[index] for index in shown], shown)
     misses = misses_against_reference(rows, bits)
@@ -283,27 +304,27 @@ async def late_mark(dut, name, tau, ppm, seed, sectors=LATE_MARK_SECTORS):
     assert not misses, "; ".join(misses)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1001_plus_1000_ppm(dut):
-    """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.001, +1,000 ppm."""
+    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.001, +1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1001_plus_1000_ppm", 1.001, 1000.0, 421)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1001_minus_1000_ppm(dut):
-    """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.001, -1,000 ppm."""
+    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.001, -1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1001_minus_1000_ppm", 1.001, -1000.0, 422)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1421_plus_1000_ppm(dut):
-    """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.421, +1,000 ppm."""
+    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.421, +1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1421_plus_1000_ppm", 1.421, 1000.0, 423)
 
 
-@cocotb.test(timeout_time=1000, timeout_unit="us")
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1421_minus_1000_ppm(dut):
-    """Short sectors with a 208-bit preamble at 0.5 code noise, tau 1.421, -1,000 ppm."""
+    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.421, -1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1421_minus_1000_ppm", 1.421, -1000.0, 424)
 
 
@@ -325,14 +346,16 @@ async def test_lock_noiseless_late_mark_every_loop(dut):
         gain = float(rng.uniform(0.9, 1.1))
         offset_codes = float(rng.uniform(-0.5, 0.5))
         configs.append(test_top.noiseless(phase=float(rng.uniform()), tau=NOISELESS_TAU, ppm=ppm,
-                                          adc_peak=ADC_PEAK * gain, offset=offset_codes / (ADC_PEAK * gain),
-                                          preamble_len=LATE_PREAMBLE_BITS))
+                                          adc_peak=MARK_ADC_PEAK * gain,
+                                          offset=offset_codes / (MARK_ADC_PEAK * gain),
+                                          sync_pattern=MARK_PATTERN, preamble_len=LATE_PREAMBLE_BITS))
     plans = sector_plans(configs, NOISELESS_SECTOR_BITS, seed)
     env, port, freqs = await run_sectors(dut, seed, every_loop_bank(NOISELESS_TAU), plans)
 
     rows = sector_table(port, plans, freqs, NOISELESS_TAU, None)
     for row, config in zip(rows, configs):
-        row.update(gain=round(config.adc_peak / ADC_PEAK, 4), offset_codes=round(config.offset * config.adc_peak, 3))
+        row.update(gain=round(config.adc_peak / MARK_ADC_PEAK, 4),
+                   offset_codes=round(config.offset * config.adc_peak, 3))
     results.record("lock_noiseless_late_mark_every_loop", tau=NOISELESS_TAU, preamble_bits=LATE_PREAMBLE_BITS,
                    sector_bits=NOISELESS_SECTOR_BITS, sectors=rows)
     log_rows(dut, "noiseless_late_mark_every_loop", rows)
