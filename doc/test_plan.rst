@@ -138,8 +138,10 @@ Top-level cases
 * The same at tau 1.3 and +1,000 ppm.
 * The same at tau 1.3 and -1,000 ppm.
 * Timing lock with the sync mark past PB: 128 sectors of 2,048 data bits with
-  a written preamble drawn per sector from 194 to 272 bits, so that the mark
-  starts anywhere from 2 to 80 bits past PB. The NRZ level is 18 codes, the
+  a written preamble drawn per sector from 194 to 271 bits, so that the mark
+  starts anywhere from 2 to 79 bits past PB. The mark then ends inside the
+  search window at every channel phase, because the unit's bit count can run
+  one bit ahead of the written bits. The NRZ level is 18 codes, the
   mark is 0xB38F with ``sync_max_err`` 2, the noise is 0.5 code RMS, the jitter
   0.02 T and LMS is on, at tau 1.001 and +1,000 ppm (``top_lock``).
 * The same at tau 1.001 and -1,000 ppm.

@@ -44,7 +44,10 @@ LONG_SECTORS = 3
 
 MARK_ADC_PEAK = 18.0
 MARK_PATTERN = 0xB38F
-MARK_PREAMBLE_BITS = (194, 272)  # read gate at least 194 bits ahead, mark ends by PB + 95
+# Timing recovery counts bits from the first sample of the sector, so the first
+# written bit can be its bit 1. The written mark therefore ends by PB + 94 to
+# stay inside the 96-bit window at every channel phase.
+MARK_PREAMBLE_BITS = (194, 271)
 SHORT_JITTER_T = 0.02
 SHORT_SNR_DB = snr_for_codes(0.5, MARK_ADC_PEAK)
 SHORT_FIR, SHORT_TARGET, SHORT_FIT = test_top.calibrated(SHORT_SNR_DB, jitter_rms=SHORT_JITTER_T,
@@ -306,25 +309,25 @@ async def late_mark(dut, name, tau, ppm, seed, sectors=LATE_MARK_SECTORS):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1001_plus_1000_ppm(dut):
-    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.001, +1,000 ppm."""
+    """Short sectors with a 194- to 271-bit preamble at 0.5 code noise, tau 1.001, +1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1001_plus_1000_ppm", 1.001, 1000.0, 421)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1001_minus_1000_ppm(dut):
-    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.001, -1,000 ppm."""
+    """Short sectors with a 194- to 271-bit preamble at 0.5 code noise, tau 1.001, -1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1001_minus_1000_ppm", 1.001, -1000.0, 422)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1421_plus_1000_ppm(dut):
-    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.421, +1,000 ppm."""
+    """Short sectors with a 194- to 271-bit preamble at 0.5 code noise, tau 1.421, +1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1421_plus_1000_ppm", 1.421, 1000.0, 423)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_lock_late_mark_tau_1421_minus_1000_ppm(dut):
-    """Short sectors with a 194- to 272-bit preamble at 0.5 code noise, tau 1.421, -1,000 ppm."""
+    """Short sectors with a 194- to 271-bit preamble at 0.5 code noise, tau 1.421, -1,000 ppm."""
     await late_mark(dut, "late_mark_tau_1421_minus_1000_ppm", 1.421, -1000.0, 424)
 
 
