@@ -104,6 +104,8 @@ the test plan also describes.
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
 | acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
+| timing lock at the operating point with a target fitted at low noise, three 40,000-bit sectors, errors against an ideally timed detector on the same ADC codes: tau 1.001 at +1,000 / -1,000 ppm, tau 1.002 at +1,000 ppm, tau 1.3 at +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | all locked; 1.77 x (missed), 1.25 x, 1.24 x, 1.16 x, 1.08 x | `make test SUITE=top_lock` |
+| timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +71 ps / -40.4 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,228,676 cells, 215,822 um2 | `make synth` |
@@ -181,7 +183,13 @@ with 589 passed, 0 failed, with the eight tests listed in
 - The sync search needs read gate to rise at least 194 bits before the mark.
   With exactly 192 preamble bits after the rise, some noiseless sectors close
   with `no_sync`, because the settled bit grid can sit one bit behind the
-  written bits.
+  written bits. For the same reason a mark that ends at written bit PB + 95,
+  the last that the stream chapter allows, closed with `no_sync` in two of
+  three sectors, those with a channel phase above about half a sample, so the
+  chapter's rule holds in written bits only up to PB + 94.
+- The lock test at tau 1.001 and +1,000 ppm with the preamble running past bit
+  192 did not fail before the tracking screen with its fixed seed (the other
+  three such tests lost 2 to 6 of 128 sectors).
 - The timing recovery checker does not check the tau-settled rule for a
   bank-miss load of bank 0, and its one-sync-per-sector property does not
   follow a sector once the next one has started. A sync decision that lands
