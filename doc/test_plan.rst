@@ -292,10 +292,11 @@ bits per point, in sectors of 40,000 bits, on fixed seeds
 The crossing lies between 20.84 and 20.88 dB. The tests use 20.83 dB
 (``channel.OPERATING_SNR_DB``), where the chain reads slightly more than 1e-3,
 so the accuracy limit taken there is the stricter one. The acquisition figure is measured there with
-+1,000 and -1,000 ppm and a random phase per sector. The floating-point chain's
-timing loop slips bits in some sectors at 0 ppm (1 of 40 at 20.83 dB, and 5 of
-80 on the earlier channel at 18.5 dB), never at +1,000 or -1,000 ppm in 80
-sectors.
++1,000 and -1,000 ppm and a random phase per sector. Without the tracking
+screen (``trk_screen`` of None) the floating-point chain's timing loop slips
+bits in some sectors at 0 ppm (1 of 40 at 20.83 dB, and 5 of 80 on the earlier
+channel at 18.5 dB), never at +1,000 or -1,000 ppm in 80 sectors. These counts
+have not been taken with the screen.
 
 .. list-table::
    :header-rows: 1
