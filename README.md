@@ -111,8 +111,8 @@ the test plan also describes.
 | cells and area of the default build | | 1,228,676 cells, 215,822 um2 | `make synth` |
 
 On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
-landed mutants with their equivalence proofs) took about 17 minutes and ended
-with 589 passed, 0 failed, with the eight tests listed in
+landed mutants with their equivalence proofs) took about 13 minutes and ended
+with 634 passed, 0 failed, with the six tests listed in
 `dv/tests/known_failures.txt` reported as known failures.
 
 ## Known issues
