@@ -200,11 +200,15 @@ def log_rows(dut, name, rows, indices=None):
                       f"against {row['freq_expected']} at {row['ppm']:+.0f} ppm")
 
 
+def error_totals(rows):
+    """Errors of the design and of the ideally timed reference over all sectors."""
+    return sum(row["errors"] for row in rows), sum(row["reference_errors"] for row in rows)
+
+
 def misses_against_reference(rows, bits):
     """Sectors that did not close normally, and the BER over all sectors against 1.3 times the reference's."""
     misses = [f"sector {index} status {row['status']:#x}" for index, row in enumerate(rows) if row["status"]]
-    errors = sum(row["errors"] for row in rows)
-    reference = sum(row["reference_errors"] for row in rows)
+    errors, reference = error_totals(rows)
     # with no reference error the allowance is zero, so every RTL error counts
     if errors > RATIO_LIMIT * reference:
         misses.append(f"{errors} errors in {bits} bits against {reference} for the ideally timed reference, "
@@ -225,8 +229,7 @@ async def operating_point(dut, name, tau, ppm, seed):
 
     rows = sector_table(port, plans, freqs, tau, LOW_NOISE_FIT)
     bits = LONG_SECTORS * LONG_SECTOR_BITS
-    errors = sum(row["errors"] for row in rows)
-    reference = sum(row["reference_errors"] for row in rows)
+    errors, reference = error_totals(rows)
     results.record(f"lock_{name}", tau=tau, ppm=ppm, snr_db=channel.OPERATING_SNR_DB, fit_snr_db=FIT_SNR_DB,
                    target=LOW_NOISE_TARGET, bits=bits, errors=errors, reference_errors=reference,
                    ber=errors / bits, reference_ber=reference / bits, limit_ratio=RATIO_LIMIT, sectors=rows)
@@ -291,8 +294,7 @@ async def late_mark(dut, name, tau, ppm, seed, sectors=LATE_MARK_SECTORS):
     for row, config in zip(rows, configs):
         row["preamble_bits"] = config.preamble_len
     bits = sectors * SHORT_SECTOR_BITS
-    errors = sum(row["errors"] for row in rows)
-    reference = sum(row["reference_errors"] for row in rows)
+    errors, reference = error_totals(rows)
     lost = [index for index, row in enumerate(rows) if row["status"] or row["errors"] > row["reference_errors"]]
     results.record(f"lock_{name}", tau=tau, ppm=ppm, snr_db=SHORT_SNR_DB, jitter_t=SHORT_JITTER_T,
                    adc_peak=MARK_ADC_PEAK, mark=MARK_PATTERN, sectors=len(rows), bits=bits, errors=errors,
