@@ -80,7 +80,8 @@ first unit that knows both the gate events and the data start.
 After its close a sector passes no more words. Words that arrive between the close
 and the next ``sos`` are dropped by timing recovery. Read gate must rise inside
 the preamble at least 194 bits before the first bit of the sync mark, and the
-mark must end within the search window (timing recovery, Sync mark). Read gate
+mark must end at least one bit before the last bit of the search window (timing
+recovery, Sync mark). Read gate
 must stay high until the ADC word that holds the last tail bit's sample and two
 more words have entered the block, so that the interpolator has its look-ahead.
 If it falls earlier, the sector is aborted, unless the abort's flush forms the

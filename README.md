@@ -183,13 +183,7 @@ with 634 passed, 0 failed, with the six tests listed in
 - The sync search needs read gate to rise at least 194 bits before the mark.
   With exactly 192 preamble bits after the rise, some noiseless sectors close
   with `no_sync`, because the settled bit grid can sit one bit behind the
-  written bits. For the same reason a mark that ends at written bit PB + 95,
-  the last that the stream chapter allows, closed with `no_sync` in two of
-  three sectors, those with a channel phase above about half a sample, so the
-  chapter's rule holds in written bits only up to PB + 94.
-- The lock test at tau 1.001 and +1,000 ppm with the preamble running past bit
-  192 did not fail before the tracking screen with its fixed seed (the other
-  three such tests lost 2 to 6 of 128 sectors).
+  written bits.
 - The timing recovery checker does not check the tau-settled rule for a
   bank-miss load of bank 0, and its one-sync-per-sector property does not
   follow a sector once the next one has started. A sync decision that lands
@@ -211,9 +205,7 @@ with 634 passed, 0 failed, with the six tests listed in
   B's word sum (-34.1 ps), the NCO's `delta_q` (-17.6 ps) and the step's load
   products (-16.2 ps). The estimate's module paths give three
   register-to-border items less than their share (`ddnp_det_bm` -51.8 ps,
-  `det_ddnp_bm_req` -23.5 ps, framer `nbits_q` -8.5 ps). The estimate's
-  slack is 7 ps below the +78 ps of the run before the tracking screen and
-  this round, while the ideal-clock figure gained 7.6 ps. Ideal-clock figures of
+  `det_ddnp_bm_req` -23.5 ps, framer `nbits_q` -8.5 ps). Ideal-clock figures of
   unchanged RTL move by up to about 300 ps between runs, the build aims at
   90 % of the period, and the LTS loop's split adders rely on kept nets that
   another synthesis tool might fold back. `doc/synthesis.rst` has the list.
