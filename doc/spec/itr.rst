@@ -433,6 +433,70 @@ the scaled components, sum and shift). The scaled components are ready seven
 cycles after word 4 enters, and the products of word 13's weights need them
 when word 11 enters. This sets the gap between the blocks.
 
+Frequency refinement
+--------------------
+
+The feed-forward load measures the frequency over 100 samples, which is 100/tau
+bits, so its error grows with tau. A second, frequency-only load, the refinement,
+measures it again over nearly the whole preamble and lands after bit 192, before
+the first returned update. It fits a straight line to the phases of the sample
+words against the reference of block A (a first-moment estimate), so a gain
+change inside the window scales both of its sums alike and drops out.
+
+**Window.** The window holds sample words 2 to U with
+
+``U = ((184 * tau16) >> 19) - 1``,
+
+so its last sample lies before ``184 * tau`` and the window ends before preamble
+bit 184. U runs from 22 to 44 over the range of tau, and the window holds
+``N = U - 1`` words.
+
+**Sums.** Word u of the window has the correlation
+
+``cr_u = sum x_n * COS[p]`` and ``ci_u = - sum x_n * SIN[p]`` (s18)
+
+with the reference of block A. After word u the unit holds
+
+* ``S = sum c_v`` over v = 2 to u (s24, each part),
+* ``T = sum S_v`` over v = 2 to u, where ``S_v`` is S after word v (s28).
+
+After word U, ``C = (N + 1) * S - 2 * T`` (s28, the product may wrap because C
+fits), which is ``sum 2 (v - (U + 2) / 2) * c_v``, the first moment of the
+window about its centre.
+
+**Estimate.** From S and C:
+
+* ``m = max(|S.re|, |S.im|)``. The refinement needs ``m >= 2^14``.
+* ``r = max(L - 15, 0)``, with L the position of the leading one of m,
+* ``s = S >>> r`` (s17) and ``c = sat(C >>> r, 20)`` (s20), for each part,
+* ``Q = c.im * s.re - c.re * s.im`` (s38) and ``M = s.re^2 + s.im^2`` (u34),
+* ``RM = RECIP[(M >> (LM - 5)) & 31]``, with LM the position of the leading one
+  of M and ``RECIP[i] = rha(2^21 / (32 + i + 0.5))``, the table of RT,
+* ``P = sat((Q * RM) >>> (LM - 4), 26)``, which is Q/M in 2^-20,
+* ``KN[N] = rha(2^16 * 6 * 1024 / (4 pi (N^2 - 1)))`` for N = 21 to 43 (u17),
+* ``f2 = fsat(-((((P * KN[N]) >>> 16) * TT) >>> 16))``, with TT of block A.
+
+For word phases that advance by w radians a word, Q/M is ``w (N^2 - 1) / 6``,
+and f2 is the ``freq`` that matches them.
+
+**Landing.** With c_U the input cycle of word U, the refinement lands at the end
+of cycle c_U + 10. Let f1 be the value that the feed-forward load wrote into
+``freq``, ``dF = f2 - f1`` (s25), and B the first bit of the next decision after
+the edge at the end of c_U + 9. At the landing edge the refinement adds
+
+* ``dF`` to ``freq``,
+* ``sat((dF * max(B - 168, 0)) >>> 6, 27)`` to ``D``,
+
+in the sums of the updates that land there (see Loop). The D term moves the
+instants by the drift that the loaded frequency built up after the preamble
+loop's last bit, up to the decision that first uses the new frequency.
+
+The refinement is skipped when the feed-forward load was skipped or any sample
+of words 2 to U carries an erasure flag, and when ``m < 2^14``. It is an update in
+flight from the end of c_U on, so a zero-phase start drops it and a close does
+not (see Loop). The first returned update lands at c_U + 24 or later, after the
+refinement.
+
 Acquisition accuracy
 --------------------
 
@@ -569,7 +633,8 @@ together),
 * ``freq = fsat(freq + df)``,
 
 where ``decision`` is set when the cycle made a decision, which then used the old
-D. The feed-forward load replaces both at its edge. Updates still in flight
+D. The feed-forward load replaces both at its edge, and the frequency refinement
+adds its two terms to ``dp`` and ``df`` at its own edge. Updates still in flight
 when the sector closes land as usual, and a zero-phase start drops every update
 still in flight, so none reaches a newer epoch or sector.
 
@@ -581,9 +646,8 @@ its corner tests at +1,000 and -1,000 ppm and its six-sector range test at
 delay, and every sector of the range test closed with ``itr_overrun``. A
 reference-only study at 18.5 dB showed why the lower bound on ``freq`` is
 needed: without it two of twelve sectors overran, because a feed-forward
-frequency far off pulled tau + freq below one. The feed-forward frequency has
-an RMS error of a few hundred ppm (see Acquisition accuracy), so the tracking
-loop finishes the pull-in.
+frequency far off pulled tau + freq below one. The refinement leaves a
+frequency error of about 300 ppm RMS, so the tracking loop finishes the pull-in.
 
 Returned words are counted from the returned ``sos`` word of the open sector,
 so word w of ``eq_loop_fb`` holds bits 8w to 8w+7. A returned word counts when
