@@ -155,17 +155,17 @@ EARLIER_CHANNEL = dict(snr_db=18.5, jitter_rms=0.02)
 DEFAULT_CHANNEL = dict(snr_db=chain.ACCURACY_SNR_DB)
 
 
-def acquisition_build(ppm, seed, sectors=16, setting=EARLIER_CHANNEL):
+def acquisition_build(ppm, seed, sectors=16, setting=EARLIER_CHANNEL, tau=1.001):
     fir, target = TAPS
-    banks = [chain.make_bank(fir, target, data_words=16)] * 3
-    config = channel.ChannelConfig(ppm=ppm, **setting)
+    banks = [chain.make_bank(fir, target, tau=tau, data_words=16)] * 3
+    config = channel.ChannelConfig(ppm=ppm, tau=tau, **setting)
     plan, readbacks = [], []
     for index in range(sectors):
         readback, part = make_sector(config, seed + index, 128, chain.sector_fields(seq=index + 1), lead=3)
         readbacks.append(readback)
         plan += part
     return banks, plan, dict(readbacks=readbacks,
-                             label=f"{ppm:+.0f} ppm at {config.snr_db} dB, jitter {config.jitter_rms} T")
+                             label=f"tau {tau}, {ppm:+.0f} ppm at {config.snr_db} dB, jitter {config.jitter_rms} T")
 
 
 def gain_step_build(ppm, gain, seed, sectors=16, step_word=10, setting=EARLIER_CHANNEL):
@@ -522,6 +522,56 @@ async def test_acquisition_gain_step_plus_1000_ppm_default_channel(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_acquisition_gain_step_minus_1000_ppm_default_channel(dut):
     banks, plan, record, context = await run(dut, gain_step_build(-1000.0, 1.2, 600, setting=DEFAULT_CHANNEL))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_2_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(1000.0, 700, tau=1.2))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_2_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 720, tau=1.2))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_45_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(1000.0, 740, tau=1.45))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_45_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 760, tau=1.45))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_99_plus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(1000.0, 780, tau=1.99))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_99_minus_1000_ppm(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 800, tau=1.99))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_45_plus_1000_ppm_default_channel(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(1000.0, 820, setting=DEFAULT_CHANNEL,
+                                                                    tau=1.45))
+    acquisition_check(banks, plan, record, context, log=dut._log.info)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_acquisition_tau_1_45_minus_1000_ppm_default_channel(dut):
+    banks, plan, record, context = await run(dut, acquisition_build(-1000.0, 840, setting=DEFAULT_CHANNEL,
+                                                                    tau=1.45))
     acquisition_check(banks, plan, record, context, log=dut._log.info)
 
 
