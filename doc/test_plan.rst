@@ -25,10 +25,11 @@ Testbenches
        sectors on different banks, a noiseless sector, latency
    * - ``fe``
      - ``swr_fe``, ``swr_itr`` and ``swr_eq`` as a chain
-     - bit-exact output with loops frozen, acquisition at +1,000 and -1,000 ppm,
-       tau 1.000 with phase steps both ways, longest run and densest pattern at
-       maximum offset, servo gate in the preamble, sync mark at the error limit
-       and one beyond it, loop ranges over many sectors
+     - bit-exact output with loops frozen, acquisition at +1,000 and -1,000 ppm
+       at tau 1.001, 1.2, 1.45 and 1.99, tau 1.000 with phase steps both ways,
+       longest run and densest pattern at maximum offset, servo gate in the
+       preamble, sync mark at the error limit and one beyond it, loop ranges
+       over many sectors
    * - ``cfg``
      - ``swr_cfg``
      - reset values and access types, PSLVERR cases, cancel and its race with a
@@ -124,6 +125,8 @@ Top-level cases
   against the model.
 * A gain step between the two acquisition blocks at +1,000 and -1,000 ppm, on
   the earlier and on the default channel.
+* Acquisition at tau 1.2, 1.45 and 1.99, each at +1,000 and -1,000 ppm, on the
+  earlier channel, and at tau 1.45 on the default channel (``fe``).
 * DDNP adaptation and the LTS loop holding over a 200-sample saturation and a
   2,000-bit dropout, the defect records' ``LOST`` bit when the store is full,
   and a record cut at a done before read gate falls (``top_tad``).
@@ -298,6 +301,11 @@ bits in some sectors at 0 ppm (1 of 40 at 20.83 dB, and 5 of 80 on the earlier
 channel at 18.5 dB), never at +1,000 or -1,000 ppm in 80 sectors. These counts
 have not been taken with the screen.
 
+Every acquisition test runs the bank at the channel's nominal tau, which is
+1.001 unless the row names another. We also run the RTL at taus across the
+bank's range of [1.0, 2.0), because the feed-forward estimate spans a fixed
+number of samples and its error at bit 160 grows with tau.
+
 .. list-table::
    :header-rows: 1
 
@@ -314,6 +322,9 @@ have not been taken with the screen.
        between the blocks
      - 0.0504 T (missed)
      - 0.029 T
+   * - RTL at tau 1.45, 16 sectors (``make test SUITE=fe``)
+     - 0.113 T (missed)
+     - 0.073 T (missed)
 
 On the earlier channel (18.5 dB, 0.02 T) the same tests read:
 
@@ -333,6 +344,15 @@ On the earlier channel (18.5 dB, 0.02 T) the same tests read:
        between the blocks
      - 0.045 T
      - 0.039 T
+   * - RTL at tau 1.2, 16 sectors (``make test SUITE=fe``)
+     - 0.0496 T
+     - 0.061 T (missed)
+   * - RTL at tau 1.45, 16 sectors
+     - 0.086 T (missed)
+     - 0.107 T (missed)
+   * - RTL at tau 1.99, 16 sectors
+     - 0.133 T (missed)
+     - 0.132 T (missed)
 
 An earlier acquisition with 32-bit blocks 60 bits apart on the interpolated
 samples read 0.10 T at 18.5 dB, because its frequency estimate had an RMS error
