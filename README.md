@@ -103,6 +103,8 @@ the test plan also describes.
 | the DDNP figures on the reduced build | as above | the same figures | `make test SUITE=top_accuracy_reduced` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
 | acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
+| acquisition at TAU 1.2 / 1.45 / 1.99, RMS phase error at bit 160, +1,000 / -1,000 ppm, 18.5 dB, 0.02 T jitter, 16 sectors | below 0.05 T | 0.0496 T / 0.0612 T (missed at -1,000 ppm); 0.0861 T / 0.1068 T (missed); 0.1331 T / 0.1320 T (missed) | `make test SUITE=fe` |
+| acquisition at TAU 1.45 on the 0.08 T channel, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.1130 T / 0.0728 T (missed) | `make test SUITE=fe` |
 | the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
 | timing lock at the operating point with a target fitted at low noise, three 40,000-bit sectors, errors against an ideally timed detector on the same ADC codes: tau 1.001 at +1,000 / -1,000 ppm, tau 1.002 at +1,000 ppm, tau 1.3 at +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | all locked; 1.77 x (missed), 1.25 x, 1.24 x, 1.16 x, 1.08 x | `make test SUITE=top_lock` |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
@@ -139,8 +141,13 @@ with 634 passed, 0 failed, with the six tests listed in
   screen the plain crossing reads 20.86 dB, and the DDNP search has not been
   rerun. The figures above keep the earlier points, where the limit is slightly
   stricter.
-- At some taus of the bank's range the acquisition misses 0.05 T (0.059 T at
-  TAU 1.9 with no noise).
+- Above tau of about 1.1 the acquisition misses 0.05 T at bit 160, because
+  blocks A and B are fixed in samples and the phase is extrapolated over more
+  bits as tau grows. At 18.5 dB with 0.02 T jitter, +1,000 / -1,000 ppm, 16
+  sectors each: 0.0496 T (met by 0.0004 T) / 0.0612 T at tau 1.2, 0.0861 T /
+  0.1068 T at 1.45 and 0.1331 T / 0.1320 T at 1.99; on the 0.08 T channel at
+  tau 1.45, 0.1130 T / 0.0728 T (`make test SUITE=fe`, the
+  `test_acquisition_tau_*` tests, seven of them known failures).
 - On the 0.08 T channel the acquisition with a 0.8 gain step at +1,000 ppm
   reads 0.0504 T against 0.05 T (`fe`:
   `test_acquisition_gain_step_plus_1000_ppm_default_channel`, a known failure).
