@@ -480,9 +480,9 @@ For word phases that advance by w radians a word, Q/M is ``w (N^2 - 1) / 6``,
 and f2 is the ``freq`` that matches them.
 
 **Landing.** With c_U the input cycle of word U, the refinement lands at the end
-of cycle c_U + 10. Let f1 be the value that the feed-forward load wrote into
+of cycle c_U + 13. Let f1 be the value that the feed-forward load wrote into
 ``freq``, ``dF = f2 - f1`` (s25), and B the first bit of the next decision after
-the edge at the end of c_U + 9. At the landing edge the refinement adds
+the edge at the end of c_U + 12. At the landing edge the refinement adds
 
 * ``dF`` to ``freq``,
 * ``sat((dF * max(B - 168, 0)) >>> 6, 27)`` to ``D``,
