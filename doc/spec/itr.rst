@@ -235,8 +235,9 @@ Acquisition
 -----------
 
 Acquisition measures the phase of the 2T preamble on the sample words as they
-enter the unit, ahead of the history and the interpolators, in two blocks 100
-samples apart. It turns block B's correlation back by block A's and takes the
+enter the unit, ahead of the history and the interpolators, in two blocks. Block
+A is fixed in samples, and block B is placed by bits so that it ends shortly
+before the load at every tau. It turns block B's correlation back by block A's and takes the
 ratio of the quadrature part to the in-phase part, which is the tangent of the
 phase difference of the blocks. A gain change between the blocks scales both
 parts alike and drops out of the ratio. From the phase difference it forms a
@@ -245,10 +246,10 @@ NCO before the decision that computes bit 160. Because the samples are on the
 ADC grid, the reference follows the nominal tau of the bank.
 
 We chose the in-phase normalization over a CORDIC angle of block B because of
-the load's deadline. The load can come two cycles after word 19 enters (see
-Load), and a block angle takes about ten cycles after the block's last word.
-Block B would then have to end near word 10, which by a two-block noise
-estimate roughly triples the RMS error at bit 160. The ratio costs one cycle, a
+the load's deadline. The load can come two cycles after the word that follows
+block B enters (see Load), and a block angle takes about ten cycles after the block's last word.
+Block B would then have to end about eight words earlier, which at tau 1.0 by a
+two-block noise estimate roughly triples the RMS error at bit 160. The ratio costs one cycle, a
 small table and one multiply per result.
 
 Sample word u counts the sample words that enter the history since the last
@@ -279,11 +280,19 @@ cycles. A sector that starts with no active bank runs on bank 0, which firmware
 may still write, and its data are not used.
 
 **Reference.** Sample n has the reference phase
-``ph(n) = (n * F - 2^21) mod 2^24`` (2^-24 cycle) and the table index
+``ph(n) = (n * F - 2^21 + 2^15) mod 2^24`` (2^-24 cycle) and the table index
 ``p = ph(n) >> 16``. The tables hold ``COS[p] = rha(127 * cos(2 pi p / 256))``
 and ``SIN[p] = rha(127 * sin(2 pi p / 256))`` (s8). The offset of 2^21 (1/8
 cycle) places the bit centres of the NCO at the centres of the fold quadrants
-below.
+below, and the 2^15 rounds the index to the nearest table entry. A truncated
+index would read half an entry behind, a bias of about 0.008 T at bit 160.
+
+**Block B's words.** Block B ends at word ``BL = ((152 * tau16) >> 19) - 1`` and
+starts at word ``BF = max(13, BL - 9)``. BL runs from 18 to 36 over the range of
+tau, and below tau16 = 68,986 (tau 1.0526) block B holds words 13 to 18 as it
+does at tau 1.0. The amplitude ratio is taken over words BL - 5 to BL - 2. BL,
+BF and the gain K below are formed from the tau of the word's own bank and taken
+with F at a ``bank_load``, so the rule on tau's settling covers them too.
 
 **Blocks.**
 
@@ -299,12 +308,12 @@ below.
      - 16 to 39
      - phase reference, alignment and amplitude
    * - B
-     - 13 to 18
-     - 104 to 151
+     - BF to BL (13 to 18 at tau 1.0)
+     - 8 BF to 8 BL + 7
      - quadrature sums for frequency and step
-   * - B, first four words
-     - 13 to 16
-     - 104 to 135
+   * - ratio words
+     - BL - 5 to BL - 2 (13 to 16 at tau 1.0)
+     - 8 BL - 40 to 8 BL - 9
      - in-phase sum for the amplitude ratio
 
 Words 0 and 1 are left out because the reference of a new epoch is not ready
@@ -354,8 +363,14 @@ The table of ``A_i`` is 32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163,
   0.5))`` (u16) for ``idx = (M2 >> (L - 5)) & 31``,
 * ``TT = (tau16 * tau16) >> 16`` (u18) and
   ``TE = 160 * TT - ((55 * tau16) >> 1)`` (u26),
-* ``GF = (TT * 53404) >> 20`` (u14) and ``GS = (TE * 53404) >> 26`` (u15),
-  where ``53404 = rha(2^24 * (2/pi) * (24/48) / 100)``,
+* ``GF = (TT * K) >> 20`` (u14) and ``GS = (TE * K) >> 26`` (u15), with
+  ``K = KB[BL - 18]`` and
+  ``KB[i] = rha(2^24 * (2/pi) * (24 / (8 * len)) / span)`` (u16) for the block
+  length ``len = BL - BF + 1`` words and the distance of the block centres
+  ``span = 4 * (BF + BL) - 24`` samples. The 19 entries are 53404, 44014,
+  37086, 31788, 27623, 25840, 24274, 22887, 21650, 20540, 19538, 18629, 17801,
+  17044, 16348, 15707, 15114, 14565 and 14054. The first holds block B of words
+  13 to 18, 100 samples from block A.
 * the scaled components of block A, for the frequency
 
   ``rF = (((ra * GF) >>> 4) * RT) >>> 12`` and
@@ -383,13 +398,13 @@ samples of word u, the sums are
 
 * ``SF = sum (WF(u) >>> 4)`` over the words of block B (s27),
 * ``SS = sum (WS(u) >>> 4)`` over the words of block B (s28),
-* ``SR = sum x_n * gR`` over the samples of words 13 to 16 (s33).
+* ``SR = sum x_n * gR`` over the samples of the ratio words (s33).
 
 With ``M2 >= 2^13`` the weights and the sums fit these widths, and the sums are
 exact apart from the floor of each word's share. SF and SS are the quadrature
 part of block B's correlation turned back by block A's, over ``|A|^2``, with
 the gains of the frequency and of the step. SR is the in-phase part of the
-same product for the first four words, so ``SR / 2^26`` is 4/3 times the ratio
+same product for the four ratio words, so ``SR / 2^26`` is 4/3 times the ratio
 of block B's sample amplitude to block A's, times the cosine of their phase
 difference.
 
@@ -400,11 +415,12 @@ difference.
   65 entries from 1016 down to 256).
 
 ``NR`` is 2^9 over the ratio, for ratios from 0.5 to 2. ``(NR * SF) >>> 5`` is
-then ``tau^2 * (2/pi) * tan(dth) / 100`` in 2^-30 sample per bit, with dth the
+then ``tau^2 * (2/pi) * tan(dth) / span`` in 2^-30 sample per bit, with dth the
 phase difference of the blocks in T, and ``(NR * SS) >>> 5`` extrapolates the
-phase from the centre of block A to bit 160, ``(160 tau - 27.5) / 100`` times
-dth on, in NCO units. The ratio comes from words 13 to 16 only, so a gain change
-inside words 17 and 18 is not removed from those words' share of the sums.
+phase from the centre of block A to bit 160, ``(160 tau - 27.5) / span`` times
+dth on, in NCO units. The ratio comes from the ratio words only, so a gain
+change inside the other words of block B is not removed from their share of the
+sums. The ratio words are the latest that the normalization's cycle allows.
 Ratios outside 0.5 to 2 are clipped to the nearest end.
 
 **Load.** The load takes place at the end of the first cycle after which the
@@ -421,23 +437,25 @@ from the third decision after the load (see NCO). The load is skipped when
 block A or B carries an erasure flag, and block B's sums then do not matter.
 Block A's alignment is kept in every case.
 
-The decision just before the load decision is made for word 19 or a later word,
-so the load comes at least two cycles after word 19 enters and three after word
-18. The RTL multiplies each sample of block B by its weights in the cycle it
-enters, sums the word in the next, and multiplies the accumulated sums and the
-last word's sum by NR in the third. The load adds those products. SR is complete
-two cycles after word 16 enters and NR one cycle later, in time for word 18's
-products. Block B cannot end later than word 18 for this reason. The weights of
-a word are formed while the three words before it enter (table, products with
-the scaled components, sum and shift). The scaled components are ready seven
-cycles after word 4 enters, and the products of word 13's weights need them
-when word 11 enters. This sets the gap between the blocks.
+Until the load, D and ``freq`` are zero and no instant carries over, so the
+word of every decision depends on tau30 alone. The load closes the decision of
+word ``(152 * tau_n) >> 27``, which is BL + 1 or a later word, so the load comes
+at least two cycles after word BL + 1 enters and three after word BL. The RTL
+multiplies each sample of block B by its weights in the cycle it enters, sums
+the word in the next, and multiplies the accumulated sums and the last word's
+sum by NR in the third. The load adds those products. SR is complete two cycles
+after word BL - 2 enters and NR one cycle later, in time for word BL's products.
+Block B cannot end later than BL for this reason. The weights of a word are
+formed while the three words before it enter (table, products with the scaled
+components, sum and shift). The scaled components are ready seven cycles after
+word 4 enters, and the products of word 13's weights need them when word 11
+enters. This sets the earliest start of block B.
 
 Frequency refinement
 --------------------
 
-The feed-forward load measures the frequency over 100 samples, which is 100/tau
-bits, so its error grows with tau. A second, frequency-only load, the refinement,
+The feed-forward load measures the frequency over the span between blocks A
+and B, 100 to 114 bits, and from 72 to 104 samples only. A second, frequency-only load, the refinement,
 measures it again over nearly the whole preamble and lands after bit 192, before
 the first returned update. It fits a straight line to the phases of the sample
 words against the reference of block A (a first-moment estimate), so a gain
@@ -555,9 +573,9 @@ error is smaller.
 
 The noise in the two block phases sets the figure, and most of it comes from
 block B, because the extrapolation to bit 160 scales it by 1.33 and block A's
-by 0.33. Block B ends at word 18 because of the normalization's cycle (see
-Load). In our runs of the reference, ending block B one word earlier raised the
-RMS error by about 12 %.
+by 0.33. Block B ends at BL because of the normalization's cycle (see Load). In
+our runs of the reference at tau 1.001, ending block B one word earlier raised
+the RMS error by about 12 %.
 
 The front-end chain testbench (front end, timing recovery and equalizer, with
 the phase measured from the chain's outputs against the channel's true bit
