@@ -35,42 +35,6 @@ module swr_itr_acq_coef
   typedef logic signed [CoarseFW-1:0] coarse_f_t;
   typedef logic signed [CoarseSW-1:0] coarse_s_t;
 
-  function automatic logic [RecipW-1:0] recip(input logic [4:0] idx);
-    unique case (idx)
-      5'd0:  return 16'd64528;
-      5'd1:  return 16'd62602;
-      5'd2:  return 16'd60787;
-      5'd3:  return 16'd59075;
-      5'd4:  return 16'd57456;
-      5'd5:  return 16'd55924;
-      5'd6:  return 16'd54471;
-      5'd7:  return 16'd53092;
-      5'd8:  return 16'd51782;
-      5'd9:  return 16'd50534;
-      5'd10: return 16'd49345;
-      5'd11: return 16'd48210;
-      5'd12: return 16'd47127;
-      5'd13: return 16'd46091;
-      5'd14: return 16'd45100;
-      5'd15: return 16'd44151;
-      5'd16: return 16'd43240;
-      5'd17: return 16'd42367;
-      5'd18: return 16'd41528;
-      5'd19: return 16'd40721;
-      5'd20: return 16'd39946;
-      5'd21: return 16'd39199;
-      5'd22: return 16'd38480;
-      5'd23: return 16'd37787;
-      5'd24: return 16'd37118;
-      5'd25: return 16'd36472;
-      5'd26: return 16'd35849;
-      5'd27: return 16'd35246;
-      5'd28: return 16'd34664;
-      5'd29: return 16'd34100;
-      5'd30: return 16'd33554;
-      5'd31: return 16'd33026;
-    endcase
-  endfunction
 
   // STATIC PRODUCTS OF TAU
   // tau changes only at a bank load, seven cycles or more before block A's sums are
@@ -269,7 +233,7 @@ module swr_itr_acq_coef
       rt_q    <= '0;
       shift_q <= '0;
     end else if (sq_ready_q) begin
-      rt_q    <= recip(idx_c);
+      rt_q    <= swr_itr_recip_power(idx_c);
       shift_q <= lead_c - 5'd3;
     end
   end

@@ -72,6 +72,12 @@ package swr_itr_pkg;
   localparam int unsigned SWR_ITR_SUM_R_W = 33;
   localparam int unsigned SWR_ITR_THT_W = 30;  // phase of block A in NCO units
   localparam int unsigned SWR_ITR_NORM_W = 10;  // amplitude normalization NR
+  localparam int unsigned SWR_ITR_WORD_W = 6;  // sample words of an epoch, held at 63
+  localparam int unsigned SWR_ITR_WINDOW_W = 24;  // refinement window sum S
+  localparam int unsigned SWR_ITR_KN_W = 17;  // refinement scale KN
+  localparam int unsigned SWR_ITR_TT_W = 18;  // tau^2 in 2^-16
+  localparam int unsigned SWR_ITR_FINE_F_W = 25;  // refinement frequency step dF
+  localparam int unsigned SWR_ITR_FINE_D_W = 27;  // refinement phase step
 
   typedef logic [SWR_ITR_FREF_W-1:0] swr_itr_fref_t;
   typedef logic signed [SWR_ITR_TRIG_W-1:0] swr_itr_trig_t;
@@ -217,6 +223,44 @@ package swr_itr_pkg;
       7'd125: return 17'd33091;
       7'd126: return 17'd32961;
       7'd127: return 17'd32832;
+    endcase
+  endfunction
+
+  // rha(2^21 / (32 + i + 0.5)), the reciprocal of a power from its five bits below the leading one
+  function automatic logic [15:0] swr_itr_recip_power(input logic [4:0] index);
+    unique case (index)
+      5'd0:  return 16'd64528;
+      5'd1:  return 16'd62602;
+      5'd2:  return 16'd60787;
+      5'd3:  return 16'd59075;
+      5'd4:  return 16'd57456;
+      5'd5:  return 16'd55924;
+      5'd6:  return 16'd54471;
+      5'd7:  return 16'd53092;
+      5'd8:  return 16'd51782;
+      5'd9:  return 16'd50534;
+      5'd10: return 16'd49345;
+      5'd11: return 16'd48210;
+      5'd12: return 16'd47127;
+      5'd13: return 16'd46091;
+      5'd14: return 16'd45100;
+      5'd15: return 16'd44151;
+      5'd16: return 16'd43240;
+      5'd17: return 16'd42367;
+      5'd18: return 16'd41528;
+      5'd19: return 16'd40721;
+      5'd20: return 16'd39946;
+      5'd21: return 16'd39199;
+      5'd22: return 16'd38480;
+      5'd23: return 16'd37787;
+      5'd24: return 16'd37118;
+      5'd25: return 16'd36472;
+      5'd26: return 16'd35849;
+      5'd27: return 16'd35246;
+      5'd28: return 16'd34664;
+      5'd29: return 16'd34100;
+      5'd30: return 16'd33554;
+      5'd31: return 16'd33026;
     endcase
   endfunction
 
