@@ -77,22 +77,26 @@ module swr_itr
   );
 
   // NCO
-  logic                                                    acq_nco_enable;
-  logic                                                    acq_nco_ready;
-  logic signed   [SWR_ITR_LOAD_W-1:0]                      acq_nco_step;
-  logic signed   [SWR_ITR_LOAD_W-1:0]                      acq_nco_fest;
-  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre;
-  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk;
-  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre;
-  logic signed   [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_trk;
-  swr_itr_slot_t                                           nco_slot;
-  logic          [     SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base;
-  logic          [     SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase;
-  logic          [  SWR_ITR_HIST-1:0][        SWR_X_W-1:0] nco_window;
-  logic          [  SWR_ITR_HIST-1:0]                      nco_window_erase;
-  logic signed   [SWR_ITR_FREQ_W-1:0]                      nco_freq;
-  swr_itr_bit_t                                            nco_preamble_end;
-  logic                                                    nco_epoch;
+  logic                                                     acq_nco_enable;
+  logic                                                     acq_nco_ready;
+  logic signed   [ SWR_ITR_LOAD_W-1:0]                      acq_nco_step;
+  logic signed   [ SWR_ITR_LOAD_W-1:0]                      acq_nco_fest;
+  logic signed   [  SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre;
+  logic signed   [  SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk;
+  logic signed   [  SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre;
+  logic signed   [  SWR_ITR_UPD_W-1:0]                      loop_nco_freq_trk;
+  swr_itr_slot_t                                            nco_slot;
+  logic          [      SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base;
+  logic          [      SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase;
+  logic          [   SWR_ITR_HIST-1:0][        SWR_X_W-1:0] nco_window;
+  logic          [   SWR_ITR_HIST-1:0]                      nco_window_erase;
+  logic signed   [ SWR_ITR_FREQ_W-1:0]                      nco_freq;
+  swr_itr_bit_t                                             nco_preamble_end;
+  logic                                                     nco_epoch;
+  logic signed   [ SWR_ITR_FREQ_W-1:0]                      nco_freq_low;
+  logic                                                     nco_ff_load;
+  swr_itr_bit_t                                             nco_acq_bits;
+  logic          [SWR_ITR_COUNT_W-1:0]                      nco_count;
 
   swr_itr_nco u_nco (
       .clk                 (clk),
@@ -124,6 +128,10 @@ module swr_itr
       .nco_window_erase    (nco_window_erase),
       .nco_overrun         (nco_overrun),
       .nco_freq            (nco_freq),
+      .nco_freq_low        (nco_freq_low),
+      .nco_ff_load         (nco_ff_load),
+      .nco_acq_bits        (nco_acq_bits),
+      .nco_count           (nco_count),
       .nco_preamble_end    (nco_preamble_end),
       .nco_epoch           (nco_epoch)
   );
@@ -147,31 +155,42 @@ module swr_itr
   );
 
   // ACQUISITION
-  logic                           acq_loop_valid;
-  logic signed [1:0][SWR_Z_W+2:0] acq_loop_group;
+  logic                                            acq_loop_valid;
+  logic signed [                 1:0][SWR_Z_W+2:0] acq_loop_group;
+  logic                                            acq_loop_fine_valid;
+  logic signed [SWR_ITR_FINE_D_W-1:0]              acq_loop_fine_phase;
+  logic signed [SWR_ITR_FINE_F_W-1:0]              acq_loop_fine_freq;
 
   swr_itr_acq u_acq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_banks      (cfg_banks),
-      .seq_acq_zps    (seq_nco_zps),
-      .seq_acq_push   (seq_nco_push && !seq_nco_zero),
-      .seq_acq_load   (seq_acq_load),
-      .seq_acq_bank   (seq_acq_bank),
-      .seq_acq_samples(seq_nco_samples),
-      .seq_acq_erase  (seq_nco_erase),
-      .nco_epoch      (nco_epoch),
-      .par_tau        (par_itr.tau[30:14]),
-      .par_ff_en      (par_itr.acq_kp_shift != '0),
-      .interp_slot    (interp_slot),
-      .interp_z       (interp_z),
-      .interp_erase   (interp_erase),
-      .acq_nco_enable (acq_nco_enable),
-      .acq_nco_ready  (acq_nco_ready),
-      .acq_nco_step   (acq_nco_step),
-      .acq_nco_fest   (acq_nco_fest),
-      .acq_loop_valid (acq_loop_valid),
-      .acq_loop_group (acq_loop_group)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_banks          (cfg_banks),
+      .seq_acq_zps        (seq_nco_zps),
+      .seq_acq_push       (seq_nco_push && !seq_nco_zero),
+      .seq_acq_load       (seq_acq_load),
+      .seq_acq_bank       (seq_acq_bank),
+      .seq_acq_samples    (seq_nco_samples),
+      .seq_acq_erase      (seq_nco_erase),
+      .nco_epoch          (nco_epoch),
+      .par_tau            (par_itr.tau[30:14]),
+      .par_ff_en          (par_itr.acq_kp_shift != '0),
+      .interp_slot        (interp_slot),
+      .interp_z           (interp_z),
+      .interp_erase       (interp_erase),
+      .nco_freq           (nco_freq),
+      .nco_freq_low       (nco_freq_low),
+      .nco_ff_load        (nco_ff_load),
+      .nco_acq_bits       (nco_acq_bits),
+      .nco_count          (nco_count),
+      .acq_nco_enable     (acq_nco_enable),
+      .acq_nco_ready      (acq_nco_ready),
+      .acq_nco_step       (acq_nco_step),
+      .acq_nco_fest       (acq_nco_fest),
+      .acq_loop_valid     (acq_loop_valid),
+      .acq_loop_group     (acq_loop_group),
+      .acq_loop_fine_valid(acq_loop_fine_valid),
+      .acq_loop_fine_phase(acq_loop_fine_phase),
+      .acq_loop_fine_freq (acq_loop_fine_freq)
   );
 
   // SYNC SEARCH
@@ -204,25 +223,28 @@ module swr_itr
 
   // LOOP
   swr_itr_loop u_loop (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .seq_loop_zps      (seq_nco_zps),
-      .nco_preamble_end  (nco_preamble_end),
-      .eq_loop_y         (eq_loop_fb.y),
-      .eq_loop_err       (eq_loop_fb.err),
-      .sync_fb_take      (sync_fb_take),
-      .sync_fb_use       (sync_fb_use),
-      .sync_fb_bit       (sync_fb_bit),
-      .acq_loop_valid    (acq_loop_valid),
-      .acq_loop_group    (acq_loop_group),
-      .par_acq_kp        (par_itr.acq_kp_shift),
-      .par_acq_ki        (par_itr.acq_ki_shift),
-      .par_trk_kp        (par_itr.trk_kp_shift),
-      .par_trk_ki        (par_itr.trk_ki_shift),
-      .loop_nco_phase_pre(loop_nco_phase_pre),
-      .loop_nco_phase_trk(loop_nco_phase_trk),
-      .loop_nco_freq_pre (loop_nco_freq_pre),
-      .loop_nco_freq_trk (loop_nco_freq_trk)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_loop_zps       (seq_nco_zps),
+      .nco_preamble_end   (nco_preamble_end),
+      .eq_loop_y          (eq_loop_fb.y),
+      .eq_loop_err        (eq_loop_fb.err),
+      .sync_fb_take       (sync_fb_take),
+      .sync_fb_use        (sync_fb_use),
+      .sync_fb_bit        (sync_fb_bit),
+      .acq_loop_valid     (acq_loop_valid),
+      .acq_loop_group     (acq_loop_group),
+      .acq_loop_fine_valid(acq_loop_fine_valid),
+      .acq_loop_fine_phase(acq_loop_fine_phase),
+      .acq_loop_fine_freq (acq_loop_fine_freq),
+      .par_acq_kp         (par_itr.acq_kp_shift),
+      .par_acq_ki         (par_itr.acq_ki_shift),
+      .par_trk_kp         (par_itr.trk_kp_shift),
+      .par_trk_ki         (par_itr.trk_ki_shift),
+      .loop_nco_phase_pre (loop_nco_phase_pre),
+      .loop_nco_phase_trk (loop_nco_phase_trk),
+      .loop_nco_freq_pre  (loop_nco_freq_pre),
+      .loop_nco_freq_trk  (loop_nco_freq_trk)
   );
 
   // Reserved bank fields and the acquisition's ready flag, which only the checker reads

@@ -18,15 +18,23 @@ module swr_itr_acq
     input swr_itr_slot_t interp_slot,
     input logic [SWR_LANES-1:0][SWR_Z_W-1:0] interp_z,
     input logic [SWR_LANES-1:0] interp_erase,
+    input logic signed [SWR_ITR_FREQ_W-1:0] nco_freq,
+    input logic signed [SWR_ITR_FREQ_W-1:0] nco_freq_low,
+    input logic nco_ff_load,
+    input swr_itr_bit_t nco_acq_bits,
+    input logic [SWR_ITR_COUNT_W-1:0] nco_count,
     output logic acq_nco_enable,
     output logic acq_nco_ready,
     output logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_step,
     output logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_fest,
     output logic acq_loop_valid,
-    output logic signed [1:0][SWR_Z_W+2:0] acq_loop_group
+    output logic signed [1:0][SWR_Z_W+2:0] acq_loop_group,
+    output logic acq_loop_fine_valid,
+    output logic signed [SWR_ITR_FINE_D_W-1:0] acq_loop_fine_phase,
+    output logic signed [SWR_ITR_FINE_F_W-1:0] acq_loop_fine_freq
 );
 
-  localparam int unsigned WordW = 5;
+  localparam int unsigned WordW = SWR_ITR_WORD_W;
   localparam int unsigned AFirst = 2;
   localparam int unsigned ALast = 4;
   localparam int unsigned BFirst = 13;
@@ -44,11 +52,14 @@ module swr_itr_acq
   logic             in_a_c;
   logic             in_b_c;
   logic             in_r_c;
+  logic             in_w_c;
+  logic [WordW-1:0] fine_last;
 
   assign word_c = seq_acq_zps ? '0 : word_q;
   assign in_a_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= WordW'(ALast));
   assign in_b_c = seq_acq_push && (word_c >= WordW'(BFirst)) && (word_c <= WordW'(BLast));
   assign in_r_c = seq_acq_push && (word_c >= WordW'(BFirst)) && (word_c <= WordW'(RatioLast));
+  assign in_w_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= fine_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,10 +91,14 @@ module swr_itr_acq
       .ref_sin_b   (ref_sin_b)
   );
 
-  // BLOCK A
+  // BLOCK A AND THE REFINEMENT WINDOW
+  // Block A's correlator runs on through the window of the frequency refinement, words 2
+  // to U. Its sums after word 4 are block A's, which the phase and the coefficients take
+  // when the block is done, and after word U they are the window's S.
   logic signed [1:0][SWR_LANES-1:0][SWR_ITR_TRIG_W-1:0] coef_a;
   logic signed [1:0][WordAW-1:0] corr_a_word;
-  logic signed [1:0][SumAW-1:0] corr_a_acc;
+  logic signed [1:0][SWR_ITR_WINDOW_W-1:0] corr_a_acc;
+  logic signed [1:0][SumAW-1:0] sum_a;
   logic corr_a_word_last;
   logic corr_a_done;
 
@@ -98,12 +113,12 @@ module swr_itr_acq
       .STREAMS(2),
       .COEF_W (SWR_ITR_TRIG_W),
       .WORD_W (WordAW),
-      .ACC_W  (SumAW)
+      .ACC_W  (SWR_ITR_WINDOW_W)
   ) u_corr_a (
       .clk           (clk),
       .rst_n         (rst_n),
       .corr_clear    (seq_acq_zps),
-      .corr_in       (in_a_c),
+      .corr_in       (in_w_c),
       .corr_last     (word_c == WordW'(ALast)),
       .corr_samples  (seq_acq_samples),
       .corr_coef     (coef_a),
@@ -127,7 +142,11 @@ module swr_itr_acq
     end
   end
 
-  assign start_a = corr_a_done && !corr_a_done_q;
+  assign start_a  = corr_a_done && !corr_a_done_q;
+
+  // Block A's sums fit its own width
+  assign sum_a[0] = SumAW'(corr_a_acc[0]);
+  assign sum_a[1] = SumAW'(corr_a_acc[1]);
 
   // Block A's own word sums are not needed
   logic unused_corr_a;
@@ -146,18 +165,19 @@ module swr_itr_acq
       .rst_n          (rst_n),
       .phase_clear    (seq_acq_zps),
       .phase_start    (start_a),
-      .phase_re       (corr_a_acc[0]),
-      .phase_im       (corr_a_acc[1]),
+      .phase_re       (sum_a[0]),
+      .phase_im       (sum_a[1]),
       .phase_tau      (par_tau),
       .phase_align    (phase_align),
       .phase_tht      (phase_tht),
       .phase_tht_valid(phase_tht_valid)
   );
 
-  logic                coef_ok;
-  logic          [4:0] coef_shift;
-  swr_itr_comp_t       coef_comp;
-  logic                coef_valid;
+  logic                             coef_ok;
+  logic          [             4:0] coef_shift;
+  logic          [SWR_ITR_TT_W-1:0] coef_tt;
+  swr_itr_comp_t                    coef_comp;
+  logic                             coef_valid;
 
   swr_itr_acq_coef #(
       .SUM_W(SumAW),
@@ -167,11 +187,12 @@ module swr_itr_acq
       .rst_n     (rst_n),
       .coef_clear(seq_acq_zps),
       .coef_start(start_a),
-      .coef_re   (corr_a_acc[0]),
-      .coef_im   (corr_a_acc[1]),
+      .coef_re   (sum_a[0]),
+      .coef_im   (sum_a[1]),
       .coef_tau  (par_tau),
       .coef_ok   (coef_ok),
       .coef_shift(coef_shift),
+      .coef_tt   (coef_tt),
       .coef_comp (coef_comp),
       .coef_valid(coef_valid)
   );
@@ -298,6 +319,31 @@ module swr_itr_acq
   end
 
   assign acq_nco_enable = par_ff_en && coef_ok && !blocks_erased_q;
+
+  // FREQUENCY REFINEMENT
+  swr_itr_acq_fine #(
+      .TAU_W(TauW)
+  ) u_fine (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fine_clear     (seq_acq_zps),
+      .fine_tau       (par_tau),
+      .fine_tt        (coef_tt),
+      .fine_word      (in_w_c),
+      .fine_word_first(seq_acq_push && (word_c == WordW'(AFirst))),
+      .fine_word_last (seq_acq_push && (word_c == fine_last)),
+      .fine_word_erase(in_w_c && (seq_acq_erase != '0)),
+      .fine_sum       (corr_a_acc),
+      .nco_freq       (nco_freq),
+      .nco_freq_low   (nco_freq_low),
+      .nco_ff_load    (nco_ff_load),
+      .nco_acq_bits   (nco_acq_bits),
+      .nco_count      (nco_count),
+      .fine_last      (fine_last),
+      .fine_valid     (acq_loop_fine_valid),
+      .fine_phase     (acq_loop_fine_phase),
+      .fine_freq      (acq_loop_fine_freq)
+  );
 
   // PREAMBLE TIMING ERROR
   swr_itr_acq_mm u_mm (

@@ -6,17 +6,18 @@ module swr_itr_acq_coef
     parameter int unsigned SUM_W = 21,
     parameter int unsigned TAU_W = 17
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      coef_clear,
-    input  logic                      coef_start,  // block sums valid in this cycle
-    input  logic signed   [SUM_W-1:0] coef_re,
-    input  logic signed   [SUM_W-1:0] coef_im,
-    input  logic          [TAU_W-1:0] coef_tau,    // tau in 2^-16
-    output logic                      coef_ok,     // M2 large enough for feed-forward
-    output logic          [      4:0] coef_shift,  // L - 3
-    output swr_itr_comp_t             coef_comp,
-    output logic                      coef_valid
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             coef_clear,
+    input  logic                             coef_start,  // block sums valid in this cycle
+    input  logic signed   [       SUM_W-1:0] coef_re,
+    input  logic signed   [       SUM_W-1:0] coef_im,
+    input  logic          [       TAU_W-1:0] coef_tau,    // tau in 2^-16
+    output logic                             coef_ok,     // M2 large enough for feed-forward
+    output logic          [             4:0] coef_shift,  // L - 3
+    output logic          [SWR_ITR_TT_W-1:0] coef_tt,     // tau^2 in 2^-16
+    output swr_itr_comp_t                    coef_comp,
+    output logic                             coef_valid
 );
 
   localparam int unsigned AmpW = 14;
@@ -535,6 +536,7 @@ module swr_itr_acq_coef
 
   assign coef_ok    = ok_q;
   assign coef_shift = shift_q;
+  assign coef_tt    = tt_q;
   assign coef_comp  = comp_q;
   assign coef_valid = comp_valid_q;
 

@@ -3,25 +3,28 @@ module swr_itr_loop
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          seq_loop_zps,
-    input  swr_itr_bit_t                                  nco_preamble_end,
-    input  swr_y_t       [    SWR_LANES-1:0]              eq_loop_y,
-    input  swr_e_t       [    SWR_LANES-1:0]              eq_loop_err,
-    input  logic                                          sync_fb_take,
-    input  logic                                          sync_fb_use,
-    input  swr_itr_bit_t                                  sync_fb_bit,
-    input  logic                                          acq_loop_valid,
-    input  logic signed  [              1:0][SWR_Z_W+2:0] acq_loop_group,
-    input  logic         [              3:0]              par_acq_kp,
-    input  logic         [              3:0]              par_acq_ki,
-    input  logic         [              3:0]              par_trk_kp,
-    input  logic         [              3:0]              par_trk_ki,
-    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_phase_pre,
-    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_phase_trk,
-    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq_pre,
-    output logic signed  [SWR_ITR_UPD_W-1:0]              loop_nco_freq_trk
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             seq_loop_zps,
+    input  swr_itr_bit_t                                     nco_preamble_end,
+    input  swr_y_t       [       SWR_LANES-1:0]              eq_loop_y,
+    input  swr_e_t       [       SWR_LANES-1:0]              eq_loop_err,
+    input  logic                                             sync_fb_take,
+    input  logic                                             sync_fb_use,
+    input  swr_itr_bit_t                                     sync_fb_bit,
+    input  logic                                             acq_loop_valid,
+    input  logic signed  [                 1:0][SWR_Z_W+2:0] acq_loop_group,
+    input  logic                                             acq_loop_fine_valid,
+    input  logic signed  [SWR_ITR_FINE_D_W-1:0]              acq_loop_fine_phase,
+    input  logic signed  [SWR_ITR_FINE_F_W-1:0]              acq_loop_fine_freq,
+    input  logic         [                 3:0]              par_acq_kp,
+    input  logic         [                 3:0]              par_acq_ki,
+    input  logic         [                 3:0]              par_trk_kp,
+    input  logic         [                 3:0]              par_trk_ki,
+    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_phase_pre,
+    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_phase_trk,
+    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_freq_pre,
+    output logic signed  [   SWR_ITR_UPD_W-1:0]              loop_nco_freq_trk
 );
 
   localparam int unsigned ProdW = SWR_E_W + SWR_Y_W;
@@ -163,6 +166,8 @@ module swr_itr_loop
   assign pre_error = acq_loop_valid ? upd_t'(signed'(acq_loop_group[0])) + upd_t'(signed'(acq_loop_group[1])) : '0;
   assign trk_error = sum_valid_q ? upd_t'(sum_q) : '0;
 
+  // The frequency refinement's two steps take the tracking registers. No returned update
+  // lands before c_U + 24, while a preamble update can meet the refinement at its edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_nco_phase_pre <= '0;
@@ -177,9 +182,14 @@ module swr_itr_loop
       loop_nco_freq_trk  <= '0;
     end else begin
       loop_nco_phase_pre <= gain(pre_error, PreGp, acq_kp_q);
-      loop_nco_phase_trk <= gain(trk_error, TrkGp, trk_kp_q);
       loop_nco_freq_pre  <= gain(pre_error, PreGi, acq_ki_q);
-      loop_nco_freq_trk  <= gain(trk_error, TrkGi, trk_ki_q);
+      if (acq_loop_fine_valid) begin
+        loop_nco_phase_trk <= upd_t'(acq_loop_fine_phase);
+        loop_nco_freq_trk  <= upd_t'(acq_loop_fine_freq);
+      end else begin
+        loop_nco_phase_trk <= gain(trk_error, TrkGp, trk_kp_q);
+        loop_nco_freq_trk  <= gain(trk_error, TrkGi, trk_ki_q);
+      end
     end
   end
 

@@ -3,42 +3,46 @@ module swr_itr_nco
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
+    input logic clk,
+    input logic rst_n,
     // history update at the end of this cycle
-    input  logic                                                      seq_nco_push,
-    input  logic                                                      seq_nco_clear,
-    input  logic                                                      seq_nco_zero,
-    input  logic            [     SWR_LANES-1:0][        SWR_X_W-1:0] seq_nco_samples,
-    input  logic            [     SWR_LANES-1:0]                      seq_nco_erase,
+    input logic seq_nco_push,
+    input logic seq_nco_clear,
+    input logic seq_nco_zero,
+    input logic [SWR_LANES-1:0][SWR_X_W-1:0] seq_nco_samples,
+    input logic [SWR_LANES-1:0] seq_nco_erase,
     // zero-phase start at the end of this cycle
-    input  logic                                                      seq_nco_zps,
-    input  logic                                                      seq_nco_sector_start,
-    input  logic            [ SWR_ITR_TAU_W-1:0]                      seq_nco_tau,
-    input  logic            [ SWR_ITR_TAU_W-1:0]                      par_tau,
+    input logic seq_nco_zps,
+    input logic seq_nco_sector_start,
+    input logic [SWR_ITR_TAU_W-1:0] seq_nco_tau,
+    input logic [SWR_ITR_TAU_W-1:0] par_tau,
     // slot of this cycle
-    input  logic                                                      seq_nco_decide,
-    input  logic                                                      seq_nco_sos,
-    input  swr_itr_flush_t                                            seq_nco_flush,
-    input  swr_itr_sector_t                                           seq_nco_sector,
+    input logic seq_nco_decide,
+    input logic seq_nco_sos,
+    input swr_itr_flush_t seq_nco_flush,
+    input swr_itr_sector_t seq_nco_sector,
     // feed-forward load and loop updates at the end of this cycle
-    input  logic                                                      acq_nco_enable,
-    input  logic signed     [SWR_ITR_LOAD_W-1:0]                      acq_nco_step,
-    input  logic signed     [SWR_ITR_LOAD_W-1:0]                      acq_nco_fest,
-    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_pre,
-    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_phase_trk,
-    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_pre,
-    input  logic signed     [ SWR_ITR_UPD_W-1:0]                      loop_nco_freq_trk,
+    input logic acq_nco_enable,
+    input logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_step,
+    input logic signed [SWR_ITR_LOAD_W-1:0] acq_nco_fest,
+    input logic signed [SWR_ITR_UPD_W-1:0] loop_nco_phase_pre,
+    input logic signed [SWR_ITR_UPD_W-1:0] loop_nco_phase_trk,
+    input logic signed [SWR_ITR_UPD_W-1:0] loop_nco_freq_pre,
+    input logic signed [SWR_ITR_UPD_W-1:0] loop_nco_freq_trk,
     // decision registered at the end of the decision cycle
-    output swr_itr_slot_t                                             nco_slot,
-    output logic            [     SWR_LANES-1:0][ SWR_ITR_BASE_W-1:0] nco_base,
-    output logic            [     SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase,
-    output logic            [  SWR_ITR_HIST-1:0][        SWR_X_W-1:0] nco_window,
-    output logic            [  SWR_ITR_HIST-1:0]                      nco_window_erase,
-    output logic                                                      nco_overrun,
-    output logic signed     [SWR_ITR_FREQ_W-1:0]                      nco_freq,
-    output swr_itr_bit_t                                              nco_preamble_end,
-    output logic                                                      nco_epoch
+    output swr_itr_slot_t nco_slot,
+    output logic [SWR_LANES-1:0][SWR_ITR_BASE_W-1:0] nco_base,
+    output logic [SWR_LANES-1:0][SWR_ITR_PHASE_W-1:0] nco_phase,
+    output logic [SWR_ITR_HIST-1:0][SWR_X_W-1:0] nco_window,
+    output logic [SWR_ITR_HIST-1:0] nco_window_erase,
+    output logic nco_overrun,
+    output logic signed [SWR_ITR_FREQ_W-1:0] nco_freq,
+    output logic signed [SWR_ITR_FREQ_W-1:0] nco_freq_low,
+    output logic nco_ff_load,  // the load wrote freq at the last edge
+    output swr_itr_bit_t nco_acq_bits,  // first bit of this cycle's decision
+    output logic [SWR_ITR_COUNT_W-1:0] nco_count,  // its instants, zero without one
+    output swr_itr_bit_t nco_preamble_end,
+    output logic nco_epoch
 );
 
   localparam int unsigned Due = SWR_LANES + 1;
@@ -81,6 +85,7 @@ module swr_itr_nco
   logic         [SWR_ITR_COUNT_W-1:0]                    count_q;  // not yet in the bit counts
   swr_itr_bit_t                                          preamble_end_q;
   logic                                                  loaded_q;
+  logic                                                  ff_load_q;
   logic                                                  epoch_q;
 
   // DECISION
@@ -142,14 +147,14 @@ module swr_itr_nco
   assign sector_bits = sector_bits_q + swr_itr_bit_t'(count_q);
 
   // LOOP AND LOAD
-  logic                              load;
-  logic signed  [ SWR_ITR_UPD_W+1:0] delta_sum;
-  logic signed  [ SWR_ITR_UPD_W+1:0] delta_restart;
-  logic signed  [        DeltaW-1:0] delta_next;
-  logic signed  [SWR_ITR_FREQ_W-1:0] freq_sum;  // low bits, used inside the bounds
-  logic signed  [SWR_ITR_FREQ_W-1:0] freq_next;
-  logic signed  [ SWR_ITR_UPD_W+2:0] freq_over;
-  logic signed  [ SWR_ITR_UPD_W+2:0] freq_under;
+  logic                             load;
+  logic signed [ SWR_ITR_UPD_W+1:0] delta_sum;
+  logic signed [ SWR_ITR_UPD_W+1:0] delta_restart;
+  logic signed [        DeltaW-1:0] delta_next;
+  logic signed [SWR_ITR_FREQ_W-1:0] freq_sum;  // low bits, used inside the bounds
+  logic signed [SWR_ITR_FREQ_W-1:0] freq_next;
+  logic signed [ SWR_ITR_UPD_W+2:0] freq_over;
+  logic signed [ SWR_ITR_UPD_W+2:0] freq_under;
 
   // LOAD TEST
   // The load test is made ahead for every value of the count, so the decision's count
@@ -237,6 +242,7 @@ module swr_itr_nco
       count_q        <= '0;
       preamble_end_q <= swr_itr_bit_t'(PreambleBits);
       loaded_q       <= 1'b0;
+      ff_load_q      <= 1'b0;
       epoch_q        <= 1'b0;
     end else if (seq_nco_zps) begin
       pos_q          <= '0;
@@ -248,6 +254,7 @@ module swr_itr_nco
       count_q        <= '0;
       preamble_end_q <= (seq_nco_sector_start ? '0 : sector_bits) + swr_itr_bit_t'(PreambleBits);
       loaded_q       <= 1'b0;
+      ff_load_q      <= 1'b0;
       epoch_q        <= !epoch_q;
     end else begin
       delta_q       <= delta_next;
@@ -255,6 +262,7 @@ module swr_itr_nco
       acq_bits_q    <= acq_bits;
       sector_bits_q <= sector_bits;
       count_q       <= seq_nco_decide ? count : '0;
+      ff_load_q     <= load && acq_nco_enable;
       if (load) begin
         loaded_q <= 1'b1;
       end
@@ -314,6 +322,10 @@ module swr_itr_nco
   end
 
   assign nco_freq         = freq_q;
+  assign nco_freq_low     = SWR_ITR_FREQ_W'(freq_low_q);
+  assign nco_ff_load      = ff_load_q;
+  assign nco_acq_bits     = acq_bits;
+  assign nco_count        = seq_nco_decide ? count : '0;
   assign nco_preamble_end = preamble_end_q;
   assign nco_epoch        = epoch_q;
 

@@ -41,6 +41,8 @@ rtl/swr_itr_acq_coef.sv
 rtl/swr_itr_acq_weight.sv
 rtl/swr_itr_acq_load.sv
 rtl/swr_itr_acq_mm.sv
+rtl/swr_itr_kn.sv
+rtl/swr_itr_acq_fine.sv
 rtl/swr_itr_acq.sv
 rtl/swr_itr_loop.sv
 rtl/swr_itr_sync.sv
