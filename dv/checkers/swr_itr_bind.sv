@@ -34,5 +34,13 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .pack_snap_current (u_pack.snap_current),
     .loop_use          (u_loop.sync_fb_use),
     .loop_err          (u_loop.fb_err_q),
-    .loop_term         (u_loop.term_q)
+    .loop_term         (u_loop.term_q),
+    .acq_zps           (seq_nco_zps),
+    .fine_word         (u_acq.u_fine.fine_word),
+    .fine_word_last    (u_acq.u_fine.fine_word_last),
+    .fine_last         (u_acq.u_fine.last_q),
+    .fine_rate_valid   (u_acq.u_fine.rate_valid_q),
+    .fine_valid        (acq_loop_fine_valid),
+    .nco_acq_bits      (nco_acq_bits),
+    .loop_trk_valid    (u_loop.sum_valid_q)
 );

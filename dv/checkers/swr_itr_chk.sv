@@ -23,7 +23,7 @@ module swr_itr_chk
     input logic                                    acq_phase_ready,
     input logic                                    acq_b_last,
     input logic                                    acq_push,
-    input logic          [ 4:0]                    acq_word,
+    input logic          [ 5:0]                    acq_word,
     input logic                                    acq_comp_valid,
     input logic          [ 4:0]                    pack_held,
     input logic          [ 1:0]                    pack_fill,
@@ -38,7 +38,15 @@ module swr_itr_chk
     input logic                                    pack_snap_current,
     input logic                                    loop_use,
     input swr_e_t        [10:0]                    loop_err,
-    input logic          [ 7:0][SWR_E_W+SWR_Y_W:0] loop_term
+    input logic          [ 7:0][SWR_E_W+SWR_Y_W:0] loop_term,
+    input logic                                    acq_zps,
+    input logic                                    fine_word,
+    input logic                                    fine_word_last,
+    input logic          [ 5:0]                    fine_last,
+    input logic                                    fine_rate_valid,
+    input logic                                    fine_valid,
+    input swr_itr_bit_t                            nco_acq_bits,
+    input logic                                    loop_trk_valid
 );
 
   swr_ctl_t in_ctl;
@@ -165,11 +173,58 @@ module swr_itr_chk
   // Word 11's push forms the products of word 13's weights, the first of block B.
   scaled_components_before_block_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_push && acq_word == 5'd11 |-> acq_comp_valid);
+    acq_push && acq_word == 6'd11 |-> acq_comp_valid);
 
   normalization_before_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
     acq_b_last |-> acq_norm_ready && acq_phase_ready);
+
+  // FREQUENCY REFINEMENT
+  // The refinement takes the loop registers 12 cycles after word U enters and lands at the
+  // next edge, once an epoch at most, and a zero-phase start in between drops it.
+  localparam int unsigned FineLand = 12;
+
+  logic                fine_landed_q;
+  logic [FineLand-1:0] fine_last_d_q;
+  logic [FineLand-1:0] fine_zps_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_landed_q <= 1'b0;
+      fine_last_d_q <= '0;
+      fine_zps_d_q  <= '0;
+    end else begin
+      fine_last_d_q <= {fine_last_d_q[FineLand-2:0], fine_word_last};
+      fine_zps_d_q  <= {fine_zps_d_q[FineLand-2:0], acq_zps};
+      if (acq_zps) begin
+        fine_landed_q <= 1'b0;
+      end else if (fine_valid) begin
+        fine_landed_q <= 1'b1;
+      end
+    end
+  end
+
+  fine_window_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fine_word |-> fine_last >= 6'd22 && fine_last <= 6'd44);
+
+  fine_once_per_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |-> !fine_landed_q);
+
+  // Bits 0 to FineLand-2 of the zero-phase history cover the cycles after word U. A start
+  // in the refinement's own cycle clears the loop registers instead.
+  fine_lands_in_its_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fine_valid |-> fine_last_d_q[FineLand-1] && (fine_zps_d_q[FineLand-2:0] == '0));
+
+  // The tracking registers carry the refinement, so no returned update may meet it.
+  fine_alone_in_tracking_registers :
+  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |-> !loop_trk_valid);
+
+  // The drift's factor B - 168 is held in ten bits, and at most 16 bits follow this count.
+  fine_factor_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fine_rate_valid |-> nco_acq_bits <= swr_itr_bit_t'(168 + 495));
 
   // HELD SNAPSHOT ENTRIES
   // A close that leaves after the next sos must find its own sector's freq.
