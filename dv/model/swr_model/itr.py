@@ -160,6 +160,60 @@ def feed_forward_load(result, sum_f, sum_s, sum_r):
             "step": ((-reciprocal * sum_s) >> 5) - result["tht"]}
 
 
+# FREQUENCY REFINEMENT
+
+REFINE_FIRST_WORD = 2
+REFINE_MIN_M = 1 << 14
+REFINE_LANDING = 10           # cycles from word U's input cycle to the landing edge
+REFINE_BIT = 168              # the D term counts the drift from this bit on
+RECIPROCAL = [rha(2**21 / (32 + i + 0.5)) for i in range(32)]
+MOMENT_GAIN = {n: rha(2**16 * 6 * 1024 / (4 * math.pi * (n * n - 1))) for n in range(21, 44)}
+
+
+def fsat(value, tau30):
+    return min(max(value, -(1 << 23), (1 << 30) - tau30), (1 << 23) - 1)
+
+
+def refinement_last_word(tau30):
+    """Word U, the last sample word of the window."""
+    return ((184 * (tau30 >> 14)) >> 19) - 1
+
+
+def word_correlation(samples, word, reference):
+    """cr and ci of one sample word against the reference of block A."""
+    real = imag = 0
+    for lane, x in enumerate(samples):
+        p = reference_index(8 * word + lane, reference)
+        real += x * COS[p]
+        imag -= x * SIN[p]
+    return real, imag
+
+
+def refinement_estimate(total, moment, words, tau30):
+    """f2 from the window sum S, the first moment C and the window length N.
+
+    ``estimate`` is f2 before fsat, and ``ok`` is clear when m is below 2^14.
+    """
+    m = max(abs(total[0]), abs(total[1]))
+    result = {"m": m, "ok": m >= REFINE_MIN_M}
+    if not result["ok"]:
+        return result
+    r = max(m.bit_length() - 1 - 15, 0)
+    s = [part >> r for part in total]
+    c = [sat(part >> r, 20) for part in moment]
+    q = c[1] * s[0] - c[0] * s[1]
+    magnitude = s[0] * s[0] + s[1] * s[1]
+    lead = magnitude.bit_length() - 1
+    reciprocal = RECIPROCAL[(magnitude >> (lead - 5)) & 31]
+    p = sat((q * reciprocal) >> (lead - 4), 26)
+    tau16 = tau30 >> 14
+    tt = (tau16 * tau16) >> 16
+    estimate = -((((p * MOMENT_GAIN[words]) >> 16) * tt) >> 16)
+    result.update(r=r, s=s, c=c, q=q, magnitude=magnitude, reciprocal=reciprocal, p=p, estimate=estimate,
+                  f2=fsat(estimate, tau30))
+    return result
+
+
 # UNIT MODEL
 
 
@@ -249,6 +303,8 @@ class Itr:
         self.decided_bits = 0
         self.edge_d, self.edge_freq = {}, {}
         self.track_held = ([0] * TRACK_HELD, [0] * TRACK_HELD)
+        self.refinement = None
+        self.refinements = []
         self._zero_phase()
 
     # SECTOR STATE
@@ -269,7 +325,14 @@ class Itr:
         self.blocks_erased = False
         self.load_cycle = None
         self.load_first_bit = None
+        self.loaded_freq = None
         self.z_by_acq_bit = {}
+        self.window = [0, 0]
+        self.window_running = [0, 0]
+        self.window_erased = False
+        if self.refinement and self.refinement["state"] == "in flight":
+            self.refinement["state"] = "dropped"
+        self.refinement = None
 
         # loop updates still in flight never reach the new epoch
         self.dropped.extend(sorted(set(self.edge_d) | set(self.edge_freq)))
@@ -535,6 +598,26 @@ class Itr:
                     self.ff.update(feed_forward_load(self.coefficients, *self.block_b))
                 self.acq.append(self.ff)
 
+        last = refinement_last_word(self.params.tau30)
+        if REFINE_FIRST_WORD <= word <= last:
+            self.window_erased |= bool(erase)
+            part = word_correlation(samples, word, self.reference)
+            self.window = [total + value for total, value in zip(self.window, part)]
+            self.window_running = [running + total for running, total in zip(self.window_running, self.window)]
+            if word == last:
+                self._refine(cycle, last)
+
+    def _refine(self, cycle, last):
+        words = last - REFINE_FIRST_WORD + 1
+        moment = [wrap((words + 1) * total - 2 * running, 28)
+                  for total, running in zip(self.window, self.window_running)]
+        estimate = refinement_estimate(self.window, moment, words, self.params.tau30)
+        state = "in flight" if estimate["ok"] and not self.window_erased else "skipped"
+        self.refinement = dict(estimate, word_cycle=cycle, edge=cycle + REFINE_LANDING, words=words,
+                               total=list(self.window), running=list(self.window_running), moment=moment,
+                               erased=self.window_erased, seq=self.sector["seq"], state=state)
+        self.refinements.append(self.refinement)
+
     def _acquire(self, cycle, bits):
         for instant in bits:
             self.z_by_acq_bit[instant.acq_bit] = instant.z
@@ -562,7 +645,24 @@ class Itr:
         self.updates.append({"edge": edge, "error": error, "seq": self.sector["seq"], "source": source})
 
     def _fsat(self, value):
-        return min(max(value, -(1 << 23), (1 << 30) - self.params.tau30), (1 << 23) - 1)
+        return fsat(value, self.params.tau30)
+
+    def _land_refinement(self, cycle):
+        """D and freq terms of the refinement at its landing edge, or None."""
+        refinement = self.refinement
+        if not refinement or refinement["state"] != "in flight":
+            return None
+        if cycle == refinement["edge"] - 1:
+            refinement["first_bit"] = self.acq_bits
+        if cycle != refinement["edge"]:
+            return None
+        if self.loaded_freq is None:
+            refinement["state"] = "skipped"
+            return None
+        delta = refinement["f2"] - self.loaded_freq
+        step = sat((delta * max(refinement["first_bit"] - REFINE_BIT, 0)) >> 6, D_W)
+        refinement.update(f1=self.loaded_freq, delta=delta, step=step, state="landed")
+        return step, delta
 
     def _edge(self, cycle):
         load = None
@@ -575,6 +675,10 @@ class Itr:
 
         correction = self.edge_d.pop(cycle, 0)
         deltas = self.edge_freq.pop(cycle, [])
+        refined = self._land_refinement(cycle)
+        if refined:
+            correction += refined[0]
+            deltas.append(refined[1])
         freq_held = self.freq
         if self.decided:
             tau_held = self.tau_n
@@ -586,6 +690,7 @@ class Itr:
         if load:
             self.D = sat(load["step"], D_W)
             self.freq = self._fsat(load["fest"])
+            self.loaded_freq = self.freq
             return
         self.D = sat((0 if self.decided else self.D) + correction, D_W)
         if deltas:

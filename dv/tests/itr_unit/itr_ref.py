@@ -25,11 +25,25 @@ COS = [int(math.copysign(math.floor(abs(127 * math.cos(2 * math.pi * p / 256)) +
                          math.cos(2 * math.pi * p / 256))) for p in range(256)]
 SIN = [COS[(p - 64) % 256] for p in range(256)]
 COEF = swr_itr_taps.table()
+WINDOW_FIRST = 2
+MIN_M = 1 << 14
+REFINE_DELAY = 9      # cycles from word U to the one whose edge takes the refinement, in the cycles of push
+REFINE_BIT = 168
+KN = {n: int(math.floor(2**16 * 6 * 1024 / (4 * math.pi * (n * n - 1)) + 0.5)) for n in range(21, 44)}
 
 
 def sat(value, width):
     low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
     return max(low, min(high, value))
+
+
+def wrap(value, width):
+    return ((value + (1 << (width - 1))) % (1 << width)) - (1 << (width - 1))
+
+
+def fsat(value, tau30):
+    """freq saturates so that tau + freq stays at one sample per bit or more."""
+    return max(max(-(1 << 23), (1 << 30) - tau30), min((1 << 23) - 1, value))
 
 
 def fold(r, i):
@@ -115,6 +129,27 @@ def normalization(ratio):
     return NORM[v - RATIO_LOW]
 
 
+def window_end(tau30):
+    return ((184 * (tau30 >> 14)) >> 19) - 1
+
+
+def refined_frequency(s, c, n, tau30):
+    """f2 from the window sum s and first moment c (re, im) of n words, or None when m is below 2^14."""
+    m = max(abs(s[0]), abs(s[1]))
+    if m < MIN_M:
+        return None
+    r = max(m.bit_length() - 16, 0)
+    s_re, s_im = s[0] >> r, s[1] >> r
+    c_re, c_im = sat(c[0] >> r, 20), sat(c[1] >> r, 20)
+    q = c_im * s_re - c_re * s_im
+    mag = s_re * s_re + s_im * s_im
+    lead = mag.bit_length() - 1
+    p = sat((q * RECIP[(mag >> (lead - 5)) & 31]) >> (lead - 4), 26)
+    tau16 = tau30 >> 14
+    tt = (tau16 * tau16) >> 16
+    return fsat(-((((p * KN[n]) >> 16) * tt) >> 16), tau30)
+
+
 def interpolate(hist, base, phase):
     acc = sum(COEF[phase][i] * hist[base - 2 + i + 8] for i in range(6))
     return sat((acc + 512) >> 10, 8)
@@ -146,11 +181,17 @@ class Itr:
         self.cycle = 0
         self.overrun = False
         self.loaded = False
+        self.loaded_freq = None
+        self.blocks_erased = False
+        self.last_word = window_end(tau30)
+        self.window = [0, 0]
+        self.running = [0, 0]
+        self.window_erased = False
+        self.refinement = None
+        self.bits_before = 0
 
     def set_freq(self, value):
-        """freq saturates so that tau + freq stays at one sample per bit or more."""
-        low = max(-(1 << 23), (1 << 30) - self.tau30)
-        self.freq = max(low, min((1 << 23) - 1, value))
+        self.freq = fsat(value, self.tau30)
 
     def adjust(self, d_delta=0, f_delta=0):
         """A loop update that lands at the edge before the next decision."""
@@ -163,23 +204,56 @@ class Itr:
         self.hist_erase = self.hist_erase[8:] + [(erase >> lane) & 1 for lane in range(8)]
         self.words += 1
         self.cycle += 1
+        self.bits_before = self.bits
         self.raw.append([int(s) for s in samples])
-        self.measure(len(self.raw) - 1)
+        self.measure(len(self.raw) - 1, erase)
         count = 0
         if self.words >= 2:
             count = self.decide()
         self.apply_pending()
         return count
 
+    def flush(self):
+        """The abort or servo word of a close: the waiting word is decided with a zero look-ahead."""
+        self.hist = self.hist[8:] + [0] * 8
+        self.hist_erase = self.hist_erase[8:] + [0] * 8
+        self.words += 1
+        self.cycle += 1
+        self.bits_before = self.bits
+        count = self.decide() if self.words >= 2 else 0
+        self.apply_pending()
+        return count
+
+    def wait(self, cycles=1):
+        """Cycles with no sample word, in which updates still land."""
+        for _ in range(cycles):
+            self.cycle += 1
+            self.bits_before = self.bits
+            self.apply_pending()
+
     def apply_pending(self):
+        """Sums the updates that land at this cycle's edge, then saturates D and freq once."""
+        d_sum = f_sum = 0
         keep = []
         for cycle, d_delta, f_delta in self.pending:
             if cycle == self.cycle:
-                self.d = sat(self.d + d_delta, 27)
-                self.set_freq(self.freq + f_delta)
+                d_sum += d_delta
+                f_sum += f_delta
             else:
                 keep.append((cycle, d_delta, f_delta))
         self.pending = keep
+
+        # the refinement's D term counts from the first bit of this push's decision
+        refinement = self.refinement
+        if refinement and refinement["cycle"] == self.cycle and self.loaded_freq is not None:
+            delta = refinement["f2"] - self.loaded_freq
+            refinement["delta"] = delta
+            refinement["first_bit"] = self.bits_before
+            refinement["step"] = sat((delta * max(self.bits_before - REFINE_BIT, 0)) >> 6, 27)
+            d_sum += refinement["step"]
+            f_sum += delta
+        self.d = sat(self.d + d_sum, 27)
+        self.set_freq(self.freq + f_sum)
 
     def decide(self):
         t = [self.p + self.d + self.jt[j] for j in range(9)]
@@ -202,8 +276,25 @@ class Itr:
         self.acquire(first_bit, count)
         return count
 
-    def measure(self, word):
-        """Block A and block B on the sample words, ahead of the interpolators."""
+    def measure(self, word, erase=0):
+        """Block A, block B and the refinement's window on the sample words, ahead of the interpolators."""
+        if erase and (word in WORDS_A or word in WORDS_B):
+            self.blocks_erased = True
+        if WINDOW_FIRST <= word <= self.last_word:
+            self.window_erased |= bool(erase)
+            real = imag = 0
+            for j, x in enumerate(self.raw[word]):
+                p = lane_phase(self.step, word, j) >> 16
+                real += x * COS[p]
+                imag -= x * SIN[p]
+            self.window = [self.window[0] + real, self.window[1] + imag]
+            self.running = [self.running[0] + self.window[0], self.running[1] + self.window[1]]
+            if word == self.last_word and not self.window_erased:
+                n = word - 1
+                moment = [wrap((n + 1) * s - 2 * t, 28) for s, t in zip(self.window, self.running)]
+                f2 = refined_frequency(self.window, moment, n, self.tau30)
+                if f2 is not None:
+                    self.refinement = {"cycle": self.cycle + REFINE_DELAY, "f2": f2}
         if word == WORDS_A[-1]:
             self.coef = coefficients(*block_a(self.raw, self.step), self.tau30)
         if word == WORDS_B[-1] and self.coef["ok"]:
@@ -228,11 +319,14 @@ class Itr:
         if not self.loaded and last >= LOAD_BIT:
             self.loaded = True
             self.load_first = last
-            if self.acq_kp and self.load is not None:
+            if self.acq_kp and self.load is not None and not self.blocks_erased:
                 freq, delta = self.load
                 self.d = sat(delta, 27)
                 self.set_freq(freq)
-        # preamble loop on the decision's own samples
+                self.loaded_freq = self.freq
+        # preamble loop on the decision's own samples, none when an instant is erased
+        if any(self.erase[first_bit:last]):
+            return
         if self.loaded and first_bit >= self.load_first and first_bit < PREAMBLE_BITS:
             q = self.coef["q"]
             m = 0
