@@ -157,7 +157,7 @@ async def frozen_tau_one_abort(dut):
     for smp in samples:
         model.push(smp)
         await run.step(x_word(smp))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0, "no_sync": 0})
@@ -180,7 +180,7 @@ async def frozen_tau_fraction(dut):
     for smp in random_words(rng, 40):
         model.push(smp)
         await run.step(x_word(smp))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     check_stream(run, model.z, {"abort_rg": 1})
@@ -234,7 +234,7 @@ async def returned_steps(dut, kp, fb_words):
         if model.push(smp) == 8 and model.p < 0:
             nines += 1
         await run.step(x_word(smp), fb_cycle.get(cycle, 0))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     check_stream(run, model.z, {"abort_rg": 1, "itr_overrun": 0})
@@ -507,7 +507,7 @@ async def servo_in_preamble(dut):
     for smp in random_words(rng, 20):
         second.push(smp)
         await run.step(x_word(smp))
-    second.push([0] * LANES)
+    second.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     check_stream(run, first.z + second.z, {"abort_rg": 1, "abort_sg": 0})
@@ -528,7 +528,7 @@ async def acquisition_bit_exact(dut):
         smp = [int(v) for v in np.clip(word * 4, -128, 127)]
         model.push(smp)
         await run.step(x_word(smp))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     assert model.loaded and model.load is not None
@@ -555,7 +555,7 @@ async def gain_step(dut, gain, seed):
         smp = [int(v) for v in np.clip(scaled, -128, 127)]
         model.push(smp)
         await run.step(x_word(smp))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     assert model.loaded and model.load is not None and model.coef["ok"]
@@ -603,7 +603,7 @@ async def acquisition_other_bank_with_gaps(dut):
         smp = [int(v) for v in np.clip(word * 4, -128, 127)]
         model.push(smp)
         await run.step(x_word(smp, bank=2))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1, bank=2))
     await run.idle(16)
     assert model.loaded and model.load is not None and model.coef["ok"]
@@ -630,7 +630,7 @@ async def acquisition_after_servo_gate(dut):
     for smp in words[13:53]:
         second.push(smp)
         await run.step(x_word(smp))
-    second.push([0] * LANES)
+    second.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     assert second.loaded and second.load is not None and second.coef["ok"]
@@ -652,7 +652,7 @@ async def acquisition_skipped_when_weak(dut):
         smp = [int(v) for v in word // 4]
         model.push(smp)
         await run.step(x_word(smp))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     assert model.loaded and not model.coef["ok"]
@@ -674,7 +674,7 @@ async def bubbles_and_erasures(dut):
         erase = rng.getrandbits(8) if rng.random() < 0.3 else 0
         model.push(smp, erase)
         await run.step(x_word(smp, erase=erase))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     check_stream(run, model.z, {"abort_rg": 1})
@@ -705,7 +705,7 @@ async def erased_bits_held_at_an_abort(dut):
         for smp in random_words(rng, length):
             model.push(smp, 0xFF)
             await run.step(x_word(smp, erase=0xFF))
-        model.push([0] * LANES)
+        model.flush()
         await run.step(x_word(abort=1))
         await run.idle(16)
         check_stream(run, model.z, {"abort_rg": 1})
@@ -734,14 +734,14 @@ async def bank_switch_and_snapshot(dut):
     for smp in random_words(rng, 20):
         first.push(smp)
         await run.step(x_word(smp, snap_en=1))
-    first.push([0] * LANES)
+    first.flush()
     await run.step(x_word(abort=1, snap_en=1))
     await run.idle(2)
     await run.step(x_word(sos=1, bank_load=1, bank=1, seq=SEQ + 1))
     for smp in random_words(rng, 20):
         second.push(smp)
         await run.step(x_word(smp, bank=1, seq=SEQ + 1))
-    second.push([0] * LANES)
+    second.flush()
     await run.step(x_word(abort=1, bank=1, seq=SEQ + 1))
     await run.idle(16)
     sectors = {}
@@ -781,7 +781,7 @@ async def snapshot_every_gap(dut):
         model = Itr(taus[bank], acq_kp=3)
         for smp in words:
             model.push(smp)
-        model.push([0] * LANES)
+        model.flush()
         assert model.loaded, f"bank {bank}: acquisition did not load"
         expected.append(model.freq)
 
@@ -825,7 +825,7 @@ async def reset_mid_sector(dut):
     for smp in random_words(rng, 20):
         model.push(smp)
         await run.step(x_word(smp, seq=SEQ + 2))
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1, seq=SEQ + 2))
     await run.idle(16)
     assert all(w[1]["seq"] == SEQ + 2 for w in run.words), "a word of the reset sector survived"
@@ -858,7 +858,7 @@ async def freq_floor_at_tau_one(dut):
             model.adjust(f_delta=f_delta)
         model.push(smp)
         await run.step(x_word(smp), fb)
-    model.push([0] * LANES)
+    model.flush()
     await run.step(x_word(abort=1))
     await run.idle(16)
     assert not model.overrun and model.freq == 0
@@ -952,7 +952,7 @@ async def servo_after_sync_and_saturation(dut):
         fb = fb_word(sos=1, empty=1) if w < 0 else decided_word(bits, w)
         if run.syncs and not servo_sent:
             servo_sent = True
-            model.push([0] * LANES)
+            model.flush()
             await run.step(x_word(servo=1), fb)
             break
         smp = [rng.choice((-128, 127, rng.randint(-128, 127))) for _ in range(LANES)]
@@ -1025,7 +1025,7 @@ async def tail_bit_in_the_flush_word(dut):
             trial = Itr(tau30)
             for smp in samples[:length]:
                 trial.push(smp)
-            trial.push([0] * LANES)
+            trial.flush()
             after_flush.append(len(trial.z))
         lengths = [m for m in range(1, len(samples)) if tail - 8 <= after_flush[m] and decided[m - 1] < tail + 8]
         for length in lengths:
@@ -1038,7 +1038,7 @@ async def tail_bit_in_the_flush_word(dut):
                     reference.push(smp)
                     fb = fb_word(sos=1, empty=1) if n == 0 else decided_word(bits, n - 1)
                     await run.step(x_word(smp), fb)
-                reference.push([0] * LANES)
+                reference.flush()
                 await run.step(x_word(**{gate: 1}), decided_word(bits, length - 1))
                 await run.idle(16)
 
@@ -1143,4 +1143,219 @@ async def sync_decided_as_read_gate_falls(dut):
     for match in (True, False):
         for delta in (0, 1, 2):
             problems += await late_gate_case(dut, delta, match)
+    assert not problems, "\n".join(problems)
+
+
+# FREQUENCY REFINEMENT
+
+REFINE_ACQ = (2, 8)
+
+
+def window_end(tau30):
+    return ((184 * (tau30 >> 14)) >> 19) - 1
+
+
+def channel_words(tau30, ppm, seed, count, preamble_len=192):
+    """Front-end words of a sector at random phase on the default channel, ADC codes times four."""
+    config = channel.ChannelConfig(ppm=ppm, snr_db=channel.OPERATING_SNR_DB, tau=tau30 / TAU_ONE,
+                                   preamble_len=preamble_len)
+    readback = channel.readback(config=config, rng=np.random.default_rng(seed), data_len=512)
+    return [[int(v) for v in np.clip(word * 4, -128, 127)] for word in readback.adc.reshape(-1, LANES)[:count]]
+
+
+def plain(words, erased=None):
+    """Plan steps for sample words, with an erasure flag on lane 4 of the words listed."""
+    return [("word", smp, 0x10 if index in (erased or ()) else 0) for index, smp in enumerate(words)]
+
+
+async def refined_sector(run, tau30, plan, seq, acq=REFINE_ACQ):
+    """Drives one sector with snap_en from a plan and returns what differs from the reference.
+
+    A plan holds ("word", samples, erase) and ("servo", samples) steps and ends with ("abort",). The
+    first sample word after a servo gate starts a new reference, as the zero-phase start does. The
+    snapshot must hold the reference's freq in the cycle of the close word, which comes one cycle
+    later when the flush forms two words.
+    """
+    models = [Itr(tau30, acq_kp=acq[0], acq_ki=acq[1])]
+    suspended = False
+    await run.step(x_word(sos=1, bank_load=1, seq=seq, snap_en=1))
+    for step in plan:
+        if step[0] == "word":
+            if suspended:
+                models.append(Itr(tau30, acq_kp=acq[0], acq_ki=acq[1]))
+                suspended = False
+            models[-1].push(step[1], step[2])
+            await run.step(x_word(step[1], seq=seq, snap_en=1, erase=step[2]))
+        elif step[0] == "servo":
+            suspended = True
+            await run.step(x_word(step[1], seq=seq, snap_en=1, servo=1))
+        else:
+            model = models[-1]
+            held = len(model.z) % LANES
+            count = model.flush()
+            model.wait(5 + int(held + count > LANES))
+            await run.step(x_word(abort=1, seq=seq, snap_en=1))
+    await run.idle(20)
+
+    problems = []
+    bits = [z for model in models for z in model.z]
+    flags = [e for model in models for e in model.erase]
+    try:
+        check_stream(run, bits, {"abort_rg": 1, "abort_sg": 0, "itr_overrun": 0})
+    except AssertionError as error:
+        problems.append(str(error))
+    data = [w for w in run.words if not w[1]["empty"]]
+    flags += [0] * (LANES * len(data) - len(flags))
+    for index, (_, ctl, _) in enumerate(data):
+        want = sum(flags[LANES * index + lane] << lane for lane in range(LANES))
+        if ctl["erase"] != want:
+            problems.append(f"word {index}: erase {ctl['erase']:02x}, expected {want:02x}")
+            break
+    snaps = [(hdr["seq"], snap["freq"]) for _, hdr, snap in run.snaps]
+    if snaps != [(seq, models[-1].freq)]:
+        problems.append(f"snapshot {snaps}, expected freq {models[-1].freq}")
+    return problems, models
+
+
+def describe(models):
+    """The reference's refinement of each epoch: f2, dF, B and the D term, or skipped."""
+    parts = []
+    for model in models:
+        refinement = model.refinement
+        if refinement and "delta" in refinement:
+            parts.append(f"f2 {refinement['f2']}, dF {refinement['delta']}, B {refinement['first_bit']}, "
+                         f"D term {refinement['step']}")
+        else:
+            parts.append("no refinement")
+    return "; ".join(parts)
+
+
+async def refinement_at(dut, tau):
+    """Random phase at +1,000 and -1,000 ppm: every output word and the integrator at the close."""
+    tau30 = round(tau * TAU_ONE)
+    await reset(dut, itr_par(tau=tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
+    last = window_end(tau30)
+    problems = []
+    for index, ppm in enumerate((1000.0, -1000.0)):
+        seq = SEQ + index
+        words = channel_words(tau30, ppm, 40 + int(100 * tau) + index, last + 20)
+        found, models = await refined_sector(Run(dut), tau30, plain(words) + [("abort",)], seq)
+        dut._log.info("tau %.2f, %+.0f ppm: %s", tau, ppm, describe(models))
+        if not models[0].refinement or "delta" not in models[0].refinement:
+            found.append("the reference did not refine")
+        problems += [f"tau {tau}, {ppm:+.0f} ppm, {len(words)} words: {p}" for p in found]
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def refinement_tau_1_00(dut):
+    """At tau 1.0 the lower bound of freq holds f2 at +1,000 ppm."""
+    await refinement_at(dut, 1.0)
+
+
+@cocotb.test()
+async def refinement_tau_1_20(dut):
+    await refinement_at(dut, 1.2)
+
+
+@cocotb.test()
+async def refinement_tau_1_45(dut):
+    await refinement_at(dut, 1.45)
+
+
+@cocotb.test()
+async def refinement_tau_1_99(dut):
+    """The window runs to word 44, the longest."""
+    await refinement_at(dut, 1.99)
+
+
+@cocotb.test()
+async def refinement_skipped_on_an_erasure(dut):
+    """An erased sample in words 2 to U skips the refinement, one in block B skips the load as well, and one in
+    word U + 1 leaves it alone."""
+    tau30 = round(1.2 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
+    last = window_end(tau30)
+    words = channel_words(tau30, -1000.0, 51, last + 20)
+    problems = []
+    for index, (word, lands) in enumerate(((15, False), (20, False), (last, False), (last + 1, True))):
+        found, models = await refined_sector(Run(dut), tau30, plain(words, [word]) + [("abort",)], SEQ + index)
+        landed = bool(models[0].refinement and "delta" in models[0].refinement)
+        if landed != lands:
+            found.append(f"the reference {'refined' if landed else 'did not refine'}")
+        problems += [f"erasure in word {word}: {p}" for p in found]
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def refinement_skipped_when_the_window_is_weak(dut):
+    """The pattern turns by half a cycle in word 12 at tau 1.0, so the window's halves cancel (m below 2^14)
+    while the load still runs."""
+    await reset(dut, itr_par(acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
+    n = np.arange(8 * 44)
+    sign = np.where(n < 96, 1, -1) * (n // 8 != 12)
+    samples = np.round(60 * sign * np.cos(2 * np.pi * (n / 4 - 0.125) + 0.4)).astype(int)
+    words = [list(map(int, row)) for row in samples.reshape(-1, LANES)]
+    problems, models = await refined_sector(Run(dut), TAU_ONE, plain(words) + [("abort",)], SEQ)
+    assert models[0].loaded_freq is not None and models[0].refinement is None, "the case does not hold"
+    assert not problems, "\n".join(problems)
+
+
+async def gated_sector(dut, tau, gate_from, gate_words, seq):
+    """A servo gate over words gate_from to gate_from + gate_words - 1, then a whole new preamble."""
+    tau30 = round(tau * TAU_ONE)
+    last = window_end(tau30)
+    words = channel_words(tau30, 1000.0, 60 + gate_from, gate_from + gate_words + last + 20, 3 * 192)
+    plan = plain(words[:gate_from])
+    plan += [("servo", smp) for smp in words[gate_from:gate_from + gate_words]]
+    plan += plain(words[gate_from + gate_words:]) + [("abort",)]
+    found, models = await refined_sector(Run(dut), tau30, plan, seq)
+    return [f"tau {tau}, servo over words {gate_from} to {gate_from + gate_words - 1}: {p}" for p in found], models
+
+
+@cocotb.test()
+async def refinement_servo_before_word_u(dut):
+    """A servo gate after the load that ends the window early: no refinement in the first epoch."""
+    tau = 1.45
+    await reset(dut, itr_par(tau=round(tau * TAU_ONE), acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
+    last = window_end(round(tau * TAU_ONE))
+    problems = []
+    for index, (gate_from, gate_words) in enumerate(((last - 2, 2), (last, 3))):
+        found, models = await gated_sector(dut, tau, gate_from, gate_words, SEQ + index)
+        if len(models) != 2 or models[0].loaded_freq is None or models[0].refinement is not None:
+            found.append("the case does not hold")
+        problems += found
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def refinement_servo_after_word_u(dut):
+    """A servo gate after word U: the zero-phase start drops the refinement in flight, or it lands during a long
+    gate and is cleared. Either way the new epoch runs as a sector of its own."""
+    tau = 1.2
+    await reset(dut, itr_par(tau=round(tau * TAU_ONE), acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
+    last = window_end(round(tau * TAU_ONE))
+    problems = []
+    for index, (gate_from, gate_words) in enumerate(((last + 1, 2), (last + 5, 1), (last + 3, 12))):
+        found, models = await gated_sector(dut, tau, gate_from, gate_words, SEQ + index)
+        if len(models) != 2 or models[0].refinement is None or not models[1].refinement:
+            found.append("the case does not hold")
+        problems += found
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def refinement_close_before_landing(dut):
+    """Read gate falls 0 to 11 cycles after word U: the refinement lands like any update in flight, and the
+    snapshot holds it once its edge is before the close word's cycle."""
+    problems = []
+    for tau in (1.2, 1.99):
+        tau30 = round(tau * TAU_ONE)
+        await reset(dut, itr_par(tau=tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
+        last = window_end(tau30)
+        words = channel_words(tau30, 1000.0, 70 + int(100 * tau), last + 12)
+        for delay in range(12):
+            found, _ = await refined_sector(Run(dut), tau30, plain(words[:last + delay]) + [("abort",)],
+                                            SEQ + delay)
+            problems += [f"tau {tau}, read gate falls {delay} cycles after word U: {p}" for p in found]
     assert not problems, "\n".join(problems)
