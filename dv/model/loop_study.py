@@ -12,6 +12,8 @@ LOW_NOISE_SNR_DB = float(20.0 * np.log10(channel.ChannelConfig().adc_peak / 0.3)
 SCREEN = 1.0
 OFFSETS_T = (-0.4, -0.3, -0.2, -0.1, 0.0, 0.1, 0.2, 0.3, 0.4)
 CASES = ((1.001, 1000.0), (1.001, -1000.0), (1.3, 1000.0), (1.3, -1000.0))
+FREQUENCY_CASES = tuple((tau, ppm) for tau in (1.001, 1.2, 1.3, 1.45) for ppm in (1000.0, -1000.0))
+FREQUENCY_SECTORS = 40
 SECTOR_BITS = 40000
 SECTORS = 3
 
@@ -53,17 +55,22 @@ def s_curve(settings, offset_t, bits=6000, seed=7):
     return wrong, float(np.mean(plain)), float(np.mean(screened)), float(np.mean(kept))
 
 
-# FEED-FORWARD FREQUENCY
+# FREQUENCY ESTIMATES
 
 
-def feed_forward_error(args):
-    """Error of the feed-forward frequency in ppm of the bit rate, one short sector."""
+def frequency_errors(args):
+    """Errors of the feed-forward frequency and of the refinement in ppm of the bit rate, one short sector.
+
+    Both are taken before the lower bound on the frequency, and positive is a bit period too long.
+    """
     tau, ppm, seed = args
     rng = np.random.default_rng(seed)
     config = channel.ChannelConfig(snr_db=SNR_DB, tau=tau, ppm=ppm, phase=float(rng.uniform()))
     sector = channel.readback(None, config, rng, data_len=64)
-    result = flt.FloatChain(flt.FltConfig(tau=tau, lms_en=False, tgt_en=False)).run(sector)
-    return -(result.events["freq_estimate"] + sector.tau_true - tau) / tau * 1e6
+    events = flt.FloatChain(flt.FltConfig(tau=tau, lms_en=False, tgt_en=False)).run(sector).events
+    feed_forward = -(events["freq_estimate"] + sector.tau_true - tau) / tau * 1e6
+    refined = (events["refined_estimate"] + tau - sector.tau_true) / tau * 1e6
+    return feed_forward, refined
 
 
 # LOCK
@@ -112,11 +119,15 @@ def main():
             wrong, plain, screened, kept = s_curve(settings, offset)
             print(f"  {offset:+.1f}  {wrong:.3f}  {plain:+.3f}  {screened:+.3f}  {kept:.3f}")
 
-    print("Feed-forward frequency error, 40 sectors a case: tau, ppm, RMS error (ppm), sectors beyond 1,000 ppm")
+    print(f"Frequency error, {FREQUENCY_SECTORS} sectors a case: tau, ppm, then RMS error (ppm) and sectors "
+          f"beyond 1,000 ppm of the feed-forward load and of the refinement")
     with ProcessPoolExecutor(args.jobs) as pool:
-        for tau, ppm in CASES:
-            errors = np.array(list(pool.map(feed_forward_error, [(tau, ppm, 700 + n) for n in range(40)])))
-            print(f"  {tau}  {ppm:+.0f}  {np.sqrt(np.mean(errors**2)):.0f}  {np.count_nonzero(np.abs(errors) > 1000)}")
+        for tau, ppm in FREQUENCY_CASES:
+            seeds = [(tau, ppm, 700 + n) for n in range(FREQUENCY_SECTORS)]
+            errors = np.array(list(pool.map(frequency_errors, seeds)))
+            rms = np.sqrt(np.mean(errors**2, axis=0))
+            beyond = np.count_nonzero(np.abs(errors) > 1000, axis=0)
+            print(f"  {tau}  {ppm:+.0f}  {rms[0]:.0f}  {beyond[0]}  {rms[1]:.0f}  {beyond[1]}")
 
     jobs = [(tau, ppm, screen, args.sectors, args.bits, 600 + index)
             for index, (tau, ppm) in enumerate(CASES) for screen in (None, SCREEN)]

@@ -77,6 +77,9 @@ class FltConfig:
     frozen: bool = False             # timing loop holds its phase and frequency
     trk_hold_bit: int = None         # tracking stops at this bit after the preamble
     trk_true_frequency: bool = False  # tracking starts from the channel's own bit period and holds it
+    refine: bool = True              # frequency refinement over sample words 2 to U
+    refine_bit: int = 168            # its D term counts the drift from this bit on
+    refine_land_words: int = 9       # instants from sample word U + 9 on see it
 
     # transition-shift estimates per class, in T, in the expected sample
     lts_est: tuple = (0.0,) * 8
@@ -179,6 +182,36 @@ def feed_forward(x, tau, block_a=(16, 40), block_b=(104, 152), load_bit=160, rat
     return q, theta, drift, phase
 
 
+def refine_last_word(tau):
+    """Last sample word of the refinement's window, whose samples end before preamble bit 184."""
+    return int(np.floor(184.0 * tau / LANES)) - 1
+
+
+def word_correlations(x, tau, first, last):
+    """Correlation of each sample word first to last with the 2T reference of block A."""
+    n = np.arange(LANES * first, LANES * (last + 1))
+    terms = x[n] * np.exp(-2j * np.pi * (n / (4.0 * tau) - 0.125))
+    return terms.reshape(-1, LANES).sum(axis=1)
+
+
+def refined_frequency(x, tau, first=2, last=None):
+    """Step change in samples per bit that matches the phases of sample words first to last.
+
+    The slope of the word phases comes from the first moment of the word
+    correlations about the window's centre over their sum, which a gain change
+    scales alike. None when the sum is zero.
+    """
+    last = refine_last_word(tau) if last is None else last
+    c = word_correlations(x, tau, first, last)
+    words = len(c)
+    total = np.sum(c)
+    if abs(total) == 0.0:
+        return None
+    moment = np.sum(2.0 * (np.arange(words) - 0.5 * (words - 1)) * c)
+    slope = 6.0 * (moment * np.conj(total)).imag / ((words * words - 1) * abs(total) ** 2)
+    return -slope * tau**2 / (4.0 * np.pi)
+
+
 def preamble_phase(z, first_label):
     """Phase of the 2T pattern in a block of samples, in T, in (-2, 2].
 
@@ -255,6 +288,8 @@ class FloatChain:
         acq_pipe = []
         trk_pipe = []
         freq_pending = None
+        refine_pending = None
+        refine_last = refine_last_word(config.tau)
         events = {}
         count = 0
         equalized = 0
@@ -393,6 +428,22 @@ class FloatChain:
             if freq_pending and count >= freq_pending[0]:
                 step -= freq_pending[1]
                 freq_pending = None
+
+            # refinement, a frequency change against the loaded one and the drift it built up since refine_bit
+            land = LANES * (refine_last + config.refine_land_words)
+            if config.refine and "freq_load_bit" in events and "refine_bit" not in events and next_instant >= land:
+                estimate = refined_frequency(x, config.tau, last=refine_last)
+                events["refined_estimate"] = estimate
+                events["refine_bit"] = int(np.searchsorted(instants[:count], land - LANES))
+                if estimate is not None:
+                    low, high = max(1.0, config.tau - 2.0**-7), config.tau + 2.0**-7
+                    loaded = min(max(config.tau - events["freq_estimate"], low), high)
+                    delta = min(max(config.tau + estimate, low), high) - loaded
+                    next_instant += delta * max(events["refine_bit"] - config.refine_bit, 0)
+                    refine_pending = (count + config.acq_freq_delay_words * LANES, delta)
+            if refine_pending and count >= refine_pending[0]:
+                step += refine_pending[1]
+                refine_pending = None
 
             # loops: known-pattern acquisition from the load word on, then Mueller-Muller tracking
             first_label = label_offset + count - LANES

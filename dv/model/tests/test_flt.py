@@ -101,3 +101,32 @@ def test_lts_estimator_on_ideal_timing():
         estimates = flt.lts_sector(y, levels, sector.data.start, sector.data.stop, calibration.target, estimates)
     assert np.max(np.abs(estimates - shifts)) < 0.02
     assert estimates[1] + estimates[5] == pytest.approx(0.0, abs=1e-12)
+
+
+@pytest.mark.parametrize("tau", [1.001, 1.45, 1.99])
+@pytest.mark.parametrize("ppm", [1000.0, -1000.0])
+def test_refined_frequency_on_a_clean_preamble(tau, ppm):
+    config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, ppm=ppm, tau=tau, phase=0.3)
+    sector = channel.readback(config=config, rng=np.random.default_rng(7), data_len=64)
+    estimate = flt.refined_frequency(sector.adc / config.adc_peak, tau)
+    assert estimate == pytest.approx(sector.tau_true - tau, abs=30e-6 * tau)
+
+
+@pytest.mark.parametrize("ppm", [1000.0, -1000.0])
+def test_chain_lands_the_refinement(ppm):
+    """At the first block of instants from word U + 9 on, the instants move by the D term, and two blocks
+    later the step changes by the refinement's frequency change."""
+    tau = 1.45
+    config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, ppm=ppm, tau=tau, phase=0.3)
+    sector = channel.readback(config=config, rng=np.random.default_rng(7), data_len=64)
+    result = flt.FloatChain(flt.FltConfig(tau=tau, lms_en=False, tgt_en=False)).run(sector)
+    events = result.events
+    low, high = max(1.0, tau - 2.0**-7), tau + 2.0**-7
+    delta = min(max(tau + events["refined_estimate"], low), high) - min(max(tau - events["freq_estimate"], low), high)
+    assert abs(delta) > 1e-4
+    land = flt.LANES * (flt.refine_last_word(tau) + 9)
+    first = int(np.ceil(np.searchsorted(result.instants, land) / flt.LANES)) * flt.LANES
+    assert events["refine_bit"] == np.searchsorted(result.instants, land - flt.LANES)
+    spacing = np.diff(result.instants)
+    assert spacing[first - 1] - spacing[first - 2] == pytest.approx(delta * (events["refine_bit"] - 168), abs=1e-9)
+    assert spacing[first + 2 * flt.LANES] - spacing[first - 2] == pytest.approx(delta, abs=1e-9)

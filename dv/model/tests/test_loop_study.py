@@ -1,6 +1,7 @@
 import sys
 from pathlib import Path
 
+import numpy as np
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
@@ -32,3 +33,9 @@ def test_screen_holds_lock_on_a_short_sector():
     assert plain[0][0] > 0
     assert screened[0][0] == 0
 
+
+
+def test_refinement_error_at_high_tau():
+    errors = np.array([loop_study.frequency_errors((1.45, ppm, 700 + n)) for ppm in (1000.0, -1000.0) for n in range(8)])
+    feed_forward, refined = np.sqrt(np.mean(errors**2, axis=0))
+    assert refined < 0.6 * feed_forward and refined < 500
