@@ -14,7 +14,7 @@ module swr_itr_acq_fine
     input logic fine_word_first,  // word 2
     input logic fine_word_last,  // word U
     input logic fine_word_erase,
-    input logic signed [1:0][SWR_ITR_WINDOW_W-1:0] fine_sum,  // S, three cycles after its word
+    input swr_itr_window_t [1:0] fine_sum,  // S, three cycles after its word
     input logic signed [SWR_ITR_FREQ_W-1:0] nco_freq,
     input logic signed [SWR_ITR_FREQ_W-1:0] nco_freq_low,
     input logic nco_ff_load,  // the load wrote freq at the last edge
@@ -52,13 +52,13 @@ module swr_itr_acq_fine
   localparam int unsigned WindowBits = 184;
   localparam int unsigned StepShift = 6;
 
-  typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [RunW-1:0] run_t;
   typedef logic signed [NormW-1:0] norm_t;
   typedef logic signed [MomentW-1:0] moment_t;
   typedef logic signed [MultipleW-1:0] multiple_t;
   typedef logic signed [DriftW-1:0] drift_t;
   typedef logic signed [FactorW-1:0] factor_t;
+  typedef logic signed [StepW-1:0] step_t;
 
   // WINDOW
   // U and KN follow the sector's tau, which loads with its sos word, at least two cycles
@@ -149,7 +149,7 @@ module swr_itr_acq_fine
   // NORMALIZATION
   // r of one part, from the leading one of its magnitude. The magnitude of -2^23 is read
   // as unsigned, so it keeps its leading one.
-  function automatic logic [ShiftW-1:0] part_shift(input sum_t value);
+  function automatic logic [ShiftW-1:0] part_shift(input swr_itr_window_t value);
     logic [SumW-1:0] magnitude;
     magnitude = value[SumW-1] ? SumW'(-value) : SumW'(value);
     for (int b = SumW - 1; b > NormTopBit; b--) begin
@@ -160,7 +160,7 @@ module swr_itr_acq_fine
     return '0;
   endfunction
 
-  function automatic logic part_large(input sum_t value);
+  function automatic logic part_large(input swr_itr_window_t value);
     logic [SumW-1:0] magnitude;
     magnitude = value[SumW-1] ? SumW'(-value) : SumW'(value);
     return magnitude >= SumW'(1 << PowerMinBit);
@@ -405,7 +405,7 @@ module swr_itr_acq_fine
   end
 
   // STEPS FOR EVERY COUNT OF THE DECISION
-  function automatic logic signed [StepW-1:0] sat_step(input drift_t value);
+  function automatic step_t sat_step(input drift_t value);
     drift_t shifted;
     shifted = value >>> StepShift;
     if (shifted > drift_t'((1 << (StepW - 1)) - 1)) begin
@@ -416,9 +416,9 @@ module swr_itr_acq_fine
     return StepW'(shifted);
   endfunction
 
-  multiple_t                           before_c;  // multiple of the last cycle's count
-  logic signed [Counts-1:0][StepW-1:0] step_c;
-  logic signed [ StepW-1:0]            step_pick_c;
+  multiple_t              before_c;  // multiple of the last cycle's count
+  step_t     [Counts-1:0] step_c;
+  step_t                  step_pick_c;
 
   always_comb begin
     before_c = '0;

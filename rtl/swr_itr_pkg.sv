@@ -80,6 +80,7 @@ package swr_itr_pkg;
   localparam int unsigned SWR_ITR_FINE_D_W = 27;  // refinement phase step
 
   typedef logic [SWR_ITR_FREF_W-1:0] swr_itr_fref_t;
+  typedef logic signed [SWR_ITR_WINDOW_W-1:0] swr_itr_window_t;
   typedef logic signed [SWR_ITR_TRIG_W-1:0] swr_itr_trig_t;
 
   // Block A scaled for the weights of block B
