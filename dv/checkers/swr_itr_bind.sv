@@ -42,5 +42,5 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .fine_rate_valid   (u_acq.u_fine.rate_valid_q),
     .fine_valid        (acq_loop_fine_valid),
     .nco_acq_bits      (nco_acq_bits),
-    .loop_trk_valid    (u_loop.sum_valid_q)
+    .loop_trk_error    (u_loop.trk_error)
 );

@@ -3,50 +3,50 @@ module swr_itr_chk
   import swr_pkg::*;
   import swr_itr_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input swr_x_word_t                             fe_itr_word,
-    input swr_z_word_t                             itr_eq_word,
-    input swr_sync_pos_t                           itr_det_sync,
-    input logic                                    itr_fmt_sync_found,
-    input logic                                    seq_open,
-    input swr_itr_slot_t                           nco_slot,
-    input logic                                    nco_load,
-    input logic                                    nco_restart,
-    input logic                                    nco_decide,
-    input logic                                    acq_nco_enable,
-    input logic                                    acq_nco_ready,
-    input swr_banks_t                              cfg_banks,
-    input logic                                    acq_load,
-    input logic          [ 1:0]                    acq_bank,
-    input logic                                    acq_norm_ready,
-    input logic                                    acq_phase_ready,
-    input logic                                    acq_b_last,
-    input logic                                    acq_push,
-    input logic          [ 5:0]                    acq_word,
-    input logic                                    acq_comp_valid,
-    input logic          [ 4:0]                    pack_held,
-    input logic          [ 1:0]                    pack_fill,
-    input logic          [ 1:0]                    pack_push,
-    input logic                                    pack_marks_new,
-    input logic          [16:0]                    pack_words,
-    input logic          [16:0]                    pack_dend_word,
-    input swr_itr_par_t                            par_in_use,
-    input logic                                    pack_held_fill,
-    input logic          [ 7:0]                    pack_sector_seq,
-    input logic                                    pack_snap_take,
-    input logic                                    pack_snap_current,
-    input logic                                    loop_use,
-    input swr_e_t        [10:0]                    loop_err,
-    input logic          [ 7:0][SWR_E_W+SWR_Y_W:0] loop_term,
-    input logic                                    acq_zps,
-    input logic                                    fine_word,
-    input logic                                    fine_word_last,
-    input logic          [ 5:0]                    fine_last,
-    input logic                                    fine_rate_valid,
-    input logic                                    fine_valid,
-    input swr_itr_bit_t                            nco_acq_bits,
-    input logic                                    loop_trk_valid
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input swr_x_word_t                                          fe_itr_word,
+    input swr_z_word_t                                          itr_eq_word,
+    input swr_sync_pos_t                                        itr_det_sync,
+    input logic                                                 itr_fmt_sync_found,
+    input logic                                                 seq_open,
+    input swr_itr_slot_t                                        nco_slot,
+    input logic                                                 nco_load,
+    input logic                                                 nco_restart,
+    input logic                                                 nco_decide,
+    input logic                                                 acq_nco_enable,
+    input logic                                                 acq_nco_ready,
+    input swr_banks_t                                           cfg_banks,
+    input logic                                                 acq_load,
+    input logic          [              1:0]                    acq_bank,
+    input logic                                                 acq_norm_ready,
+    input logic                                                 acq_phase_ready,
+    input logic                                                 acq_b_last,
+    input logic                                                 acq_push,
+    input logic          [              5:0]                    acq_word,
+    input logic                                                 acq_comp_valid,
+    input logic          [              4:0]                    pack_held,
+    input logic          [              1:0]                    pack_fill,
+    input logic          [              1:0]                    pack_push,
+    input logic                                                 pack_marks_new,
+    input logic          [             16:0]                    pack_words,
+    input logic          [             16:0]                    pack_dend_word,
+    input swr_itr_par_t                                         par_in_use,
+    input logic                                                 pack_held_fill,
+    input logic          [              7:0]                    pack_sector_seq,
+    input logic                                                 pack_snap_take,
+    input logic                                                 pack_snap_current,
+    input logic                                                 loop_use,
+    input swr_e_t        [             10:0]                    loop_err,
+    input logic          [              7:0][SWR_E_W+SWR_Y_W:0] loop_term,
+    input logic                                                 acq_zps,
+    input logic                                                 fine_word,
+    input logic                                                 fine_word_last,
+    input logic          [              5:0]                    fine_last,
+    input logic                                                 fine_rate_valid,
+    input logic                                                 fine_valid,
+    input swr_itr_bit_t                                         nco_acq_bits,
+    input logic signed   [SWR_ITR_UPD_W-1:0]                    loop_trk_error
 );
 
   swr_ctl_t in_ctl;
@@ -217,9 +217,10 @@ module swr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     fine_valid |-> fine_last_d_q[FineLand-1] && (fine_zps_d_q[FineLand-2:0] == '0));
 
-  // The tracking registers carry the refinement, so no returned update may meet it.
+  // The tracking registers carry the refinement, so no returned update may meet it. Words
+  // read in the preamble give zero terms.
   fine_alone_in_tracking_registers :
-  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |-> !loop_trk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |-> loop_trk_error == '0);
 
   // The drift's factor B - 168 is held in ten bits, and at most 16 bits follow this count.
   fine_factor_in_range :
