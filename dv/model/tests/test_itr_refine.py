@@ -89,6 +89,13 @@ def test_moment_gain_table():
     assert all(a > b for a, b in zip(gains, gains[1:]))
 
 
+def test_moment_gain_matches_the_generated_table():
+    sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "rtl" / "gen"))
+    import swr_itr_kn
+
+    assert swr_itr_kn.table() == itr.MOMENT_GAIN
+
+
 @pytest.mark.parametrize("words", [21, 30, 43])
 @pytest.mark.parametrize("turn", [-0.015, -0.004, 0.0, 0.006, 0.012])
 def test_estimate_of_a_turning_tone(words, turn):
