@@ -763,7 +763,8 @@ async def bank_switch_and_snapshot(dut):
 @cocotb.test()
 async def snapshot_every_gap(dut):
     """Two acquired sectors and a third one, read gate low 0 to 24 cycles between them: each
-    snapshot holds the frequency its own sector had at its close."""
+    snapshot holds the frequency its own sector had at its close, a refinement that lands after
+    the abort included."""
     taus = (round(1.001 * TAU_ONE), round(1.37 * TAU_ONE), round(1.2 * TAU_ONE))
     await reset(dut, itr_par(tau=taus[0], acq_kp=3))
     dut.itr_par1.value = itr_par(tau=taus[1], acq_kp=3)
@@ -776,14 +777,22 @@ async def snapshot_every_gap(dut):
         config = channel.ChannelConfig(ppm=ppm, snr_db=24.0, tau=tau / TAU_ONE)
         adc = channel.readback(config=config, rng=rng, data_len=512).adc.reshape(-1, LANES)[:40]
         inputs.append([[int(v) for v in np.clip(word * 4, -128, 127)] for word in adc])
+
+    # freq after the edges up to the abort's cycle - 1, the abort's cycle and each cycle after it
     expected = []
     for bank, words in enumerate(inputs):
         model = Itr(taus[bank], acq_kp=3)
         for smp in words:
             model.push(smp)
-        model.flush()
+        held = len(model.z) % LANES
+        trace = [model.freq]
+        count = model.flush()
+        trace.append(model.freq)
+        for _ in range(6):
+            model.wait()
+            trace.append(model.freq)
         assert model.loaded, f"bank {bank}: acquisition did not load"
-        expected.append(model.freq)
+        expected.append((trace, 5 + int(held + count > LANES)))
 
     run = Run(dut)
     seq, wanted = 0, {}
@@ -795,8 +804,10 @@ async def snapshot_every_gap(dut):
             for smp in words:
                 await run.step(x_word(smp, bank=bank, seq=seq, snap_en=snap))
             await run.step(x_word(abort=1, bank=bank, seq=seq, snap_en=snap))
+            # the freq of the close word's cycle, or of the next sos when that comes first
             if snap:
-                wanted[seq] = (bank, expected[bank])
+                trace, close = expected[bank]
+                wanted[seq] = (bank, trace[1 + min(close, gap - 1)])
             seq = (seq + 1) & 0xFF
             await run.idle(gap)
     await run.idle(30)
