@@ -79,7 +79,7 @@ class FltConfig:
     trk_true_frequency: bool = False  # tracking starts from the channel's own bit period and holds it
     refine: bool = True              # frequency refinement over sample words 2 to U
     refine_bit: int = 168            # its D term counts the drift from this bit on
-    refine_land_words: int = 9       # instants from sample word U + 9 on see it
+    refine_land_words: int = 12      # instants from sample word U + 12 on see it
 
     # transition-shift estimates per class, in T, in the expected sample
     lts_est: tuple = (0.0,) * 8

@@ -164,7 +164,7 @@ def feed_forward_load(result, sum_f, sum_s, sum_r):
 
 REFINE_FIRST_WORD = 2
 REFINE_MIN_M = 1 << 14
-REFINE_LANDING = 10           # cycles from word U's input cycle to the landing edge
+REFINE_LANDING = 13           # cycles from word U's input cycle to the landing edge
 REFINE_BIT = 168              # the D term counts the drift from this bit on
 RECIPROCAL = [rha(2**21 / (32 + i + 0.5)) for i in range(32)]
 MOMENT_GAIN = {n: rha(2**16 * 6 * 1024 / (4 * math.pi * (n * n - 1))) for n in range(21, 44)}

@@ -114,7 +114,7 @@ def test_refined_frequency_on_a_clean_preamble(tau, ppm):
 
 @pytest.mark.parametrize("ppm", [1000.0, -1000.0])
 def test_chain_lands_the_refinement(ppm):
-    """At the first block of instants from word U + 9 on, the instants move by the D term, and two blocks
+    """At the first block of instants from word U + 12 on, the instants move by the D term, and two blocks
     later the step changes by the refinement's frequency change."""
     tau = 1.45
     config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, ppm=ppm, tau=tau, phase=0.3)
@@ -124,7 +124,7 @@ def test_chain_lands_the_refinement(ppm):
     low, high = max(1.0, tau - 2.0**-7), tau + 2.0**-7
     delta = min(max(tau + events["refined_estimate"], low), high) - min(max(tau - events["freq_estimate"], low), high)
     assert abs(delta) > 1e-4
-    land = flt.LANES * (flt.refine_last_word(tau) + 9)
+    land = flt.LANES * (flt.refine_last_word(tau) + flt.FltConfig().refine_land_words)
     first = int(np.ceil(np.searchsorted(result.instants, land) / flt.LANES)) * flt.LANES
     assert events["refine_bit"] == np.searchsorted(result.instants, land - flt.LANES)
     spacing = np.diff(result.instants)

@@ -182,7 +182,7 @@ def test_noisy_preamble_against_a_line_fit(tau, offset):
 
 @pytest.mark.parametrize("tau,offset", [(1.0, -1000), (1.2, 1000), (1.45, -1000), (1.99, 1000)])
 def test_landing_edge_and_terms(tau, offset):
-    """dF and the D term land at the end of c_U + 10, with B the bit count at the end of c_U + 9."""
+    """dF and the D term land at the end of c_U + 13, with B the bit count at the end of c_U + 12."""
     tau30 = tau30_of(tau)
     _, x = preamble(tau, offset, 5, noisy=True)
     model = itr.Itr([bank(tau=tau, acq=(3, 0))] * 3)
@@ -289,10 +289,10 @@ def test_servo_gate_in_the_preamble(gate_from, gate_words):
     assert [i.z for i in model.instants[start:]] == [i.z for i in fresh.instants]
 
 
-@pytest.mark.parametrize("delay", range(0, 12))
+@pytest.mark.parametrize("delay", range(0, 15))
 def test_close_before_the_landing(delay):
     """Read gate falls ``delay`` cycles after word U. The refinement lands as any update in flight, so the
-    snapshot holds dF once the landing edge is before the close word's cycle. At a delay of 3 that depends
+    snapshot holds dF once the landing edge is before the close word's cycle. At a delay of 6 that depends
     on whether the flush forms one word or two."""
     tau30 = tau30_of(1.2)
     last = itr.refinement_last_word(tau30)
@@ -313,8 +313,8 @@ def test_close_before_the_landing(delay):
     assert refinement["state"] == "landed"
     landed = refinement["edge"] <= close["cycle"] - 1
     assert snapshot["freq"] == model.loaded_freq + (refinement["delta"] if landed else 0)
-    if delay != 3:
-        assert landed == (delay > 3)
+    if delay != 6:
+        assert landed == (delay > 6)
 
 
 # UNIT REFERENCE

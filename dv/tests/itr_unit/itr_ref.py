@@ -27,7 +27,7 @@ SIN = [COS[(p - 64) % 256] for p in range(256)]
 COEF = swr_itr_taps.table()
 WINDOW_FIRST = 2
 MIN_M = 1 << 14
-REFINE_DELAY = 9      # cycles from word U to the one whose edge takes the refinement, in the cycles of push
+REFINE_DELAY = 12      # cycles from word U to the one whose edge takes the refinement, in the cycles of push
 REFINE_BIT = 168
 KN = {n: int(math.floor(2**16 * 6 * 1024 / (4 * math.pi * (n * n - 1)) + 0.5)) for n in range(21, 44)}
 
