@@ -245,7 +245,7 @@ def read_results(path):
     return passed, failed, names
 
 
-def run_suite(root, name, sim, coverage, build_root, test_filter):
+def run_suite(root, name, sim, coverage, build_root, test_filter, timeout_s=None):
     result = {"name": name, "sim": sim, "status": "error", "passed": 0, "failed": 0,
               "problems": [], "tests": []}
     try:
@@ -253,6 +253,8 @@ def run_suite(root, name, sim, coverage, build_root, test_filter):
     except SuiteError as error:
         result["problems"].append(str(error))
         return result
+    if timeout_s:
+        suite["timeout_s"] = timeout_s
 
     tag = f"{name}-{sim}" + ("-cov" if coverage else "")
     build_dir = build_root / tag
@@ -386,6 +388,8 @@ def main():
                         help="tree holding rtl/ and dv/")
     parser.add_argument("--build", type=Path, default=None, help="build folder")
     parser.add_argument("--test", default=None, help="regular expression for test names")
+    parser.add_argument("--timeout", type=int, default=None,
+                        help="seconds per simulator run, in place of the suite's timeout_s")
     parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("--list", action="store_true", help="print the suites and stop")
     parser.add_argument("--json", type=Path, default=None, help="write each suite's outcome")
@@ -409,7 +413,7 @@ def main():
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_suite, root, n, args.sim, args.coverage, build_root,
-                               args.test) for n in names]
+                               args.test, args.timeout) for n in names]
         results = [f.result() for f in futures]
 
     known = read_known_failures(root / KNOWN_FAILURES)
