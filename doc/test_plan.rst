@@ -59,6 +59,11 @@ Testbenches
        target, and with the sync mark anywhere in the search window past PB, at
        tau 1.001 and inside the bank's range, +1,000 and -1,000 ppm, and
        noiseless sectors with every loop on
+   * - ``top_pullin``
+     - ``swr_top``
+     - timing pull-in from the feed-forward frequency at the operating noise,
+       at tau 1.2 and 1.45, with the FIR and target fitted at low noise and at
+       the operating noise, at 0, +1,000 and -1,000 ppm
    * - ``top_accuracy_all``
      - ``swr_top``
      - BER with every DDNP adaptation on against the floating-point reference
@@ -152,6 +157,18 @@ Top-level cases
   within half a code and every loop on, at tau
   1.442 with -867 and -287 ppm among them. Each decodes error-free with status
   0 (``top_lock``).
+* Timing pull-in at the operating point: 48 sectors back to back on bank 0,
+  each written as a 208-bit preamble, the mark 0xB38F, random data and 80
+  random tail bits, with a random phase per sector. The NRZ level is 18 codes,
+  the noise 1.65 codes RMS (20.76 dB) and the jitter 0.08 T. The bank has the
+  gain and baseline loops on (``GAIN_SHIFT`` 6, ``BASE_SHIFT`` 4,
+  ``GAIN_SHIFT_DATA`` and ``BASE_SHIFT_DATA`` 3), acquisition shifts (2, 8),
+  tracking shifts (7, 12), ``SYNC_MAX_ERR`` 2 and ``SYNC_WINDOW`` 96, with LMS,
+  target, DDNP and LTS adaptation held. Its FIR and target are fitted by least squares on the same
+  channel without jitter, at 0.3 code of noise (target near (1, 1.50, 0.65))
+  or at 1.65 codes (near (1, 1.18, 0.47) at tau 1.2 and (1, 1.22, 0.52) at
+  tau 1.45). Each fit runs at tau 1.2 and 1.45, at 0, +1,000 and -1,000 ppm,
+  which makes 12 tests (``top_pullin``).
 * The deliberate test bug ``l001`` of ``mutants/llr_bugs.tsv`` (one loser per
   state) fails the LLR quality test.
 
@@ -164,6 +181,20 @@ The FIR and target of the operating-point tests are fitted to the default
 channel without jitter, which gives a target near (1, 1.57, 0.68). Those of the
 other tests are fitted to their own channel (NRZ level 18 codes, 0.5 code noise
 and 0.02 T jitter).
+
+The pull-in tests apply the same rule, with the fits given in their case
+above, and also fail on a lost sector. A
+sector is lost when any 256-bit block of its data, counted from data bit 0,
+has more than 20 % of its bits wrong, which is what a slip of the timing loop
+leaves behind. Every sector's status, errors, reference errors, first lost
+block and saved ``freq`` against the true rate are recorded in
+``build/results/top.json``.
+
+In CI a pull-in sector carries 2,048 data bits (``DATA_WORDS`` 256). A sector
+that loses lock does so within its first 1,000 data bits, and 48 sectors of
+40,000 bits take about 25 minutes of simulation a test.
+``make pullin-long`` runs the same tests with 40,000-bit sectors
+(``DATA_WORDS`` 5000) and is not part of CI.
 
 The DDNP figures are measured at 20.75 dB. There the floating-point DDNP SOVA in
 the shipped configuration (variances adapting on every bit in steps of 1/64,
