@@ -4,13 +4,14 @@ SUITE ?=
 BUILD := build
 FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
-.PHONY: help test sim-test model-test lts-study loop-study lint elab formal coverage mutants synth pnr ci clean
+.PHONY: help test sim-test model-test lts-study loop-study pullin-long lint elab formal coverage mutants synth pnr ci clean
 
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
+	@echo "make pullin-long                         timing pull-in suite with 40,000-bit sectors, not part of CI (about 25 minutes a test)"
 	@echo "make lint                                lint of every shipped build"
 	@echo "make elab                                synthesis read with latch, loop and driver checks"
 	@echo "make formal                              every formal/*.sby job"
@@ -36,6 +37,10 @@ lts-study:
 
 loop-study:
 	cd dv/model && $(PYTHON) loop_study.py --jobs $(NPROC)
+
+# A test with 40,000-bit sectors runs past the suite's own time-out.
+pullin-long:
+	SWR_PULLIN_LONG=1 $(SIMRUN) $(SIMRUN_ARGS) --timeout 7200 top_pullin
 
 # STATIC CHECKS
 lint:
