@@ -11,7 +11,7 @@ help:
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
-	@echo "make pullin-long                         timing pull-in suite with 40,000-bit sectors, not part of CI (about 25 minutes a test)"
+	@echo "make pullin-long                         timing pull-in suite with 40,000-bit sectors, not part of CI (about half an hour a test)"
 	@echo "make lint                                lint of every shipped build"
 	@echo "make elab                                synthesis read with latch, loop and driver checks"
 	@echo "make formal                              every formal/*.sby job"

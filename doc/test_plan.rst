@@ -192,7 +192,7 @@ block and saved ``freq`` against the true rate are recorded in
 
 In CI a pull-in sector carries 2,048 data bits (``DATA_WORDS`` 256). A sector
 that loses lock does so within its first 1,000 data bits, and 48 sectors of
-40,000 bits take about 25 minutes of simulation a test.
+40,000 bits take about half an hour of simulation a test.
 ``make pullin-long`` runs the same tests with 40,000-bit sectors
 (``DATA_WORDS`` 5000) and is not part of CI.
 

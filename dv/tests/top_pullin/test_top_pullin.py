@@ -2,7 +2,7 @@
 
 CI runs every sector with 2,048 data bits (DATA_WORDS 256). A sector that loses
 lock does so within its first 1,000 data bits, and 48 sectors of 40,000 bits
-take about 25 minutes of simulation a case. Set SWR_PULLIN_LONG=1, or run
+take about half an hour of simulation a test. Set SWR_PULLIN_LONG=1, or run
 ``make pullin-long``, for the same cases with 40,000-bit sectors (DATA_WORDS
 5000).
 """
