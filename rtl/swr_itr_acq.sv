@@ -37,9 +37,6 @@ module swr_itr_acq
   localparam int unsigned WordW = SWR_ITR_WORD_W;
   localparam int unsigned AFirst = 2;
   localparam int unsigned ALast = 4;
-  localparam int unsigned BFirst = 13;
-  localparam int unsigned BLast = 18;
-  localparam int unsigned RatioLast = 16;
   localparam int unsigned TauW = SWR_ITR_TAU_W - 15;  // 17
   localparam int unsigned SumAW = 21;
   localparam int unsigned WordAW = 19;
@@ -54,11 +51,15 @@ module swr_itr_acq
   logic             in_r_c;
   logic             in_w_c;
   logic [WordW-1:0] fine_last;
+  logic [WordW-1:0] b_first;
+  logic [WordW-1:0] b_last;
+  logic [WordW-1:0] ratio_first;
+  logic [WordW-1:0] ratio_last;
 
   assign word_c = seq_acq_zps ? '0 : word_q;
   assign in_a_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= WordW'(ALast));
-  assign in_b_c = seq_acq_push && (word_c >= WordW'(BFirst)) && (word_c <= WordW'(BLast));
-  assign in_r_c = seq_acq_push && (word_c >= WordW'(BFirst)) && (word_c <= WordW'(RatioLast));
+  assign in_b_c = seq_acq_push && (word_c >= b_first) && (word_c <= b_last);
+  assign in_r_c = seq_acq_push && (word_c >= ratio_first) && (word_c <= ratio_last);
   assign in_w_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= fine_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,18 +184,22 @@ module swr_itr_acq
       .SUM_W(SumAW),
       .TAU_W(TauW)
   ) u_coef (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .coef_clear(seq_acq_zps),
-      .coef_start(start_a),
-      .coef_re   (sum_a[0]),
-      .coef_im   (sum_a[1]),
-      .coef_tau  (par_tau),
-      .coef_ok   (coef_ok),
-      .coef_shift(coef_shift),
-      .coef_tt   (coef_tt),
-      .coef_comp (coef_comp),
-      .coef_valid(coef_valid)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .coef_clear      (seq_acq_zps),
+      .coef_start      (start_a),
+      .coef_re         (sum_a[0]),
+      .coef_im         (sum_a[1]),
+      .coef_tau        (par_tau),
+      .coef_ok         (coef_ok),
+      .coef_shift      (coef_shift),
+      .coef_tt         (coef_tt),
+      .coef_b_first    (b_first),
+      .coef_b_last     (b_last),
+      .coef_ratio_first(ratio_first),
+      .coef_ratio_last (ratio_last),
+      .coef_comp       (coef_comp),
+      .coef_valid      (coef_valid)
   );
 
   // BLOCK B WEIGHTS
@@ -240,7 +245,7 @@ module swr_itr_acq
       .rst_n         (rst_n),
       .corr_clear    (seq_acq_zps),
       .corr_in       (in_b_c),
-      .corr_last     (word_c == WordW'(BLast)),
+      .corr_last     (word_c == b_last),
       .corr_samples  (seq_acq_samples),
       .corr_coef     (coef_b),
       .corr_word     (corr_b_word),
@@ -264,7 +269,7 @@ module swr_itr_acq
       .rst_n         (rst_n),
       .corr_clear    (seq_acq_zps),
       .corr_in       (in_r_c),
-      .corr_last     (word_c == WordW'(RatioLast)),
+      .corr_last     (word_c == ratio_last),
       .corr_samples  (seq_acq_samples),
       .corr_coef     (weight_r),
       .corr_word     (corr_r_word),

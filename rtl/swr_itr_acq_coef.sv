@@ -1,4 +1,4 @@
-// Acquisition coefficients from block A and tau: amplitude check, reciprocal of |A|^2 and scaled components.
+// Acquisition coefficients from tau and block A: block B's words and gains, |A|^2 and scaled components.
 module swr_itr_acq_coef
   import swr_pkg::*;
   import swr_itr_pkg::*;
@@ -6,18 +6,22 @@ module swr_itr_acq_coef
     parameter int unsigned SUM_W = 21,
     parameter int unsigned TAU_W = 17
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             coef_clear,
-    input  logic                             coef_start,  // block sums valid in this cycle
-    input  logic signed   [       SUM_W-1:0] coef_re,
-    input  logic signed   [       SUM_W-1:0] coef_im,
-    input  logic          [       TAU_W-1:0] coef_tau,    // tau in 2^-16
-    output logic                             coef_ok,     // M2 large enough for feed-forward
-    output logic          [             4:0] coef_shift,  // L - 3
-    output logic          [SWR_ITR_TT_W-1:0] coef_tt,     // tau^2 in 2^-16
-    output swr_itr_comp_t                    coef_comp,
-    output logic                             coef_valid
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               coef_clear,
+    input  logic                               coef_start,        // block sums valid in this cycle
+    input  logic signed   [         SUM_W-1:0] coef_re,
+    input  logic signed   [         SUM_W-1:0] coef_im,
+    input  logic          [         TAU_W-1:0] coef_tau,          // tau in 2^-16
+    output logic                               coef_ok,           // M2 allows feed-forward
+    output logic          [               4:0] coef_shift,        // L - 3
+    output logic          [  SWR_ITR_TT_W-1:0] coef_tt,           // tau^2 in 2^-16
+    output logic          [SWR_ITR_WORD_W-1:0] coef_b_first,      // BF
+    output logic          [SWR_ITR_WORD_W-1:0] coef_b_last,       // BL
+    output logic          [SWR_ITR_WORD_W-1:0] coef_ratio_first,  // BL - 5
+    output logic          [SWR_ITR_WORD_W-1:0] coef_ratio_last,   // BL - 2
+    output swr_itr_comp_t                      coef_comp,
+    output logic                               coef_valid
 );
 
   localparam int unsigned AmpW = 14;
@@ -28,9 +32,11 @@ module swr_itr_acq_coef
   localparam int unsigned CoarseSW = 26;
   localparam int unsigned RecipW = 16;
   localparam int unsigned PowerMin = 1 << 13;
-  localparam int unsigned Cf = 53404;  // rha(2^24 * (2/pi) * (24/48) / 100)
-  localparam int unsigned CfHigh = Cf >> 8;
-  localparam int unsigned CfLow = Cf & 255;
+  localparam int unsigned WordW = SWR_ITR_WORD_W;
+  localparam int unsigned GainBW = 16;  // K
+  localparam int unsigned BitsB = 152;  // last preamble bit ahead of the load
+  localparam int unsigned FirstB = 13;  // earliest start of block B
+  localparam int unsigned LastBLow = 18;  // BL at tau 1.0, index 0 of the gain table
 
   typedef logic signed [AmpW-1:0] amp_t;
   typedef logic signed [CoarseFW-1:0] coarse_f_t;
@@ -49,42 +55,142 @@ module swr_itr_acq_coef
   logic [      17:0] tt_q;  // tau^2, 2^-16
   logic [      22:0] tau55_q;  // (55 tau16) >> 1
   logic [      25:0] te_q;  // tau (160 tau - 27.5), 2^-16
-  logic [      33:0] tt_cf_high_q;
-  logic [      33:0] tt_cf_low_q;
-  logic [      33:0] te_cf_high_q;
-  logic [      33:0] te_cf_low_q;
   logic [GainFW-1:0] gf_q;
   logic [GainSW-1:0] gs_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tau_q        <= '0;
-      tau_d1_q     <= '0;
-      tt_high_q    <= '0;
-      tt_low_q     <= '0;
-      tt_q         <= '0;
-      tau55_q      <= '0;
-      te_q         <= '0;
-      tt_cf_high_q <= '0;
-      tt_cf_low_q  <= '0;
-      te_cf_high_q <= '0;
-      te_cf_low_q  <= '0;
-      gf_q         <= '0;
-      gs_q         <= '0;
+      tau_q     <= '0;
+      tau_d1_q  <= '0;
+      tt_high_q <= '0;
+      tt_low_q  <= '0;
+      tt_q      <= '0;
+      tau55_q   <= '0;
+      te_q      <= '0;
     end else begin
-      tau_q        <= coef_tau;
-      tau_d1_q     <= tau_q;
-      tt_high_q    <= 26'(tau_q) * 26'(tau_q[TAU_W-1:8]);
-      tt_low_q     <= 25'(tau_q) * 25'(tau_q[7:0]);
-      tt_q         <= 18'(((34'(tt_high_q) << 8) + 34'(tt_low_q)) >> 16);
-      tau55_q      <= 23'(((24'(tau_d1_q) << 6) - (24'(tau_d1_q) << 3) - 24'(tau_d1_q)) >> 1);
-      te_q         <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
-      tt_cf_high_q <= 34'(tt_q) * 34'(CfHigh);
-      tt_cf_low_q  <= 34'(tt_q) * 34'(CfLow);
-      te_cf_high_q <= 34'(te_q) * 34'(CfHigh);
-      te_cf_low_q  <= 34'(te_q) * 34'(CfLow);
-      gf_q         <= GainFW'(((42'(tt_cf_high_q) << 8) + 42'(tt_cf_low_q)) >> 20);
-      gs_q         <= GainSW'(((42'(te_cf_high_q) << 8) + 42'(te_cf_low_q)) >> 26);
+      tau_q     <= coef_tau;
+      tau_d1_q  <= tau_q;
+      tt_high_q <= 26'(tau_q) * 26'(tau_q[TAU_W-1:8]);
+      tt_low_q  <= 25'(tau_q) * 25'(tau_q[7:0]);
+      tt_q      <= 18'(((34'(tt_high_q) << 8) + 34'(tt_low_q)) >> 16);
+      tau55_q   <= 23'(((24'(tau_d1_q) << 6) - (24'(tau_d1_q) << 3) - 24'(tau_d1_q)) >> 1);
+      te_q      <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
+    end
+  end
+
+  // BLOCK B'S WORDS AND GAIN
+  // They follow the loaded tau like the products above and settle three cycles after a
+  // bank load, well before word 13. Reset gives the values of tau 1.0, so block B never
+  // starts before word 13, not even ahead of the first bank load.
+  logic [ WordW-1:0] b_last_q;
+  logic [ WordW-1:0] b_first_q;
+  logic [ WordW-1:0] ratio_first_q;
+  logic [ WordW-1:0] ratio_last_q;
+  logic [GainBW-1:0] gain_b_q;
+  logic [ WordW-1:0] b_first_c;
+
+  assign b_first_c = (b_last_q > WordW'(FirstB + 9)) ? b_last_q - WordW'(9) : WordW'(FirstB);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_last_q      <= WordW'(LastBLow);
+      b_first_q     <= WordW'(FirstB);
+      ratio_first_q <= WordW'(LastBLow - 5);
+      ratio_last_q  <= WordW'(LastBLow - 2);
+      gain_b_q      <= swr_itr_gain_b('0);
+    end else begin
+      b_last_q      <= WordW'(((TAU_W + 8)'(tau_q) * (TAU_W + 8)'(BitsB)) >> 19) - WordW'(1);
+      b_first_q     <= b_first_c;
+      ratio_first_q <= b_last_q - WordW'(5);
+      ratio_last_q  <= b_last_q - WordW'(2);
+      gain_b_q      <= swr_itr_gain_b(5'(b_last_q - WordW'(LastBLow)));
+    end
+  end
+
+  assign coef_b_first     = b_first_q;
+  assign coef_b_last      = b_last_q;
+  assign coef_ratio_first = ratio_first_q;
+  assign coef_ratio_last  = ratio_last_q;
+
+  // GAINS OF FREQUENCY AND STEP
+  // GF = (TT K) >> 20 and GS = (TE K) >> 26 take the high and the low byte of K apart,
+  // one product a cycle each, and their sum in the next cycle.
+  localparam int unsigned GainPartFW = SWR_ITR_TT_W + 9;
+  localparam int unsigned GainPartSW = $bits(te_q) + 9;
+
+  logic signed [GainPartFW-1:0] tt_k_high_c;
+  logic signed [GainPartFW-1:0] tt_k_low_c;
+  logic signed [GainPartSW-1:0] te_k_high_c;
+  logic signed [GainPartSW-1:0] te_k_low_c;
+  logic        [GainPartFW-2:0] tt_k_high_q;
+  logic        [GainPartFW-2:0] tt_k_low_q;
+  logic        [GainPartSW-2:0] te_k_high_q;
+  logic        [GainPartSW-2:0] te_k_low_q;
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (SWR_ITR_TT_W + 1),
+      .OUT_W   (GainPartFW)
+  ) u_tt_k_high (
+      .prod_a  (gain_b_q[15:8]),
+      .prod_b  ($signed({1'b0, tt_q})),
+      .prod_out(tt_k_high_c)
+  );
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     (SWR_ITR_TT_W + 1),
+      .OUT_W   (GainPartFW)
+  ) u_tt_k_low (
+      .prod_a  (gain_b_q[7:0]),
+      .prod_b  ($signed({1'b0, tt_q})),
+      .prod_out(tt_k_low_c)
+  );
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     ($bits(te_q) + 1),
+      .OUT_W   (GainPartSW)
+  ) u_te_k_high (
+      .prod_a  (gain_b_q[15:8]),
+      .prod_b  ($signed({1'b0, te_q})),
+      .prod_out(te_k_high_c)
+  );
+
+  swr_itr_acq_prod #(
+      .A_W     (8),
+      .A_SIGNED(1'b0),
+      .B_W     ($bits(te_q) + 1),
+      .OUT_W   (GainPartSW)
+  ) u_te_k_low (
+      .prod_a  (gain_b_q[7:0]),
+      .prod_b  ($signed({1'b0, te_q})),
+      .prod_out(te_k_low_c)
+  );
+
+  // The products are positive, so their sign bits are dropped.
+  logic unused_gain_sign;
+  assign unused_gain_sign = ^{tt_k_high_c[GainPartFW-1], tt_k_low_c[GainPartFW-1],
+                              te_k_high_c[GainPartSW-1], te_k_low_c[GainPartSW-1]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_k_high_q <= '0;
+      tt_k_low_q  <= '0;
+      te_k_high_q <= '0;
+      te_k_low_q  <= '0;
+      gf_q        <= '0;
+      gs_q        <= '0;
+    end else begin
+      tt_k_high_q <= tt_k_high_c[GainPartFW-2:0];
+      tt_k_low_q  <= tt_k_low_c[GainPartFW-2:0];
+      te_k_high_q <= te_k_high_c[GainPartSW-2:0];
+      te_k_low_q  <= te_k_low_c[GainPartSW-2:0];
+      gf_q        <= GainFW'(((42'(tt_k_high_q) << 8) + 42'(tt_k_low_q)) >> 20);
+      gs_q        <= GainSW'(((42'(te_k_high_q) << 8) + 42'(te_k_low_q)) >> 26);
     end
   end
 

@@ -19,7 +19,8 @@ module swr_itr_acq_ref
 
   typedef logic [SWR_ITR_REF_W-1:0] phase_t;
 
-  localparam phase_t EighthCycle = phase_t'(1 << 21);
+  // An eighth of a cycle less half a table step, so the table index rounds to nearest
+  localparam phase_t RefOffset = phase_t'((1 << 21) - (1 << 15));
 
   // REFERENCE STEP OF EACH BANK
   // Every bank's F is kept ready, because a bank load needs it at the edge of its own sos word.
@@ -32,10 +33,10 @@ module swr_itr_acq_ref
     phase_t        f3;        // 3F
     phase_t        f5;        // 5F
     phase_t        f7;        // 7F
-    phase_t        a_empty;   // 8F - 1/8
-    phase_t        a_sample;  // 16F - 1/8
-    phase_t        b_empty;   // 24F - 1/8
-    phase_t        b_sample;  // 32F - 1/8
+    phase_t        a_empty;   // 8F less the offset
+    phase_t        a_sample;  // 16F less the offset
+    phase_t        b_empty;   // 24F less the offset
+    phase_t        b_sample;  // 32F less the offset
   } ref_set_t;
 
   localparam int unsigned R0W = 16;  // every entry of the reciprocal table is below 2^16
@@ -98,10 +99,10 @@ module swr_itr_acq_ref
           f3: (phase_t'(f) << 1) + phase_t'(f),
           f5: (phase_t'(f) << 2) + phase_t'(f),
           f7: (phase_t'(f) << 3) - phase_t'(f),
-          a_empty: (phase_t'(f) << 3) - EighthCycle,
-          a_sample: (phase_t'(f) << 4) - EighthCycle,
-          b_empty: (phase_t'(f) << 4) + (phase_t'(f) << 3) - EighthCycle,
-          b_sample: (phase_t'(f) << 5) - EighthCycle
+          a_empty: (phase_t'(f) << 3) - RefOffset,
+          a_sample: (phase_t'(f) << 4) - RefOffset,
+          b_empty: (phase_t'(f) << 4) + (phase_t'(f) << 3) - RefOffset,
+          b_sample: (phase_t'(f) << 5) - RefOffset
       };
     end
   end

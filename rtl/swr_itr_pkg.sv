@@ -265,6 +265,33 @@ package swr_itr_pkg;
     endcase
   endfunction
 
+  // rha(2^24 (2/pi) (24 / (8 len)) / span) for block B ending at word BL = i + 18, with
+  // BF = max(13, BL - 9), len = BL - BF + 1 and span = 4 (BF + BL) - 24
+  function automatic logic [15:0] swr_itr_gain_b(input logic [4:0] index);
+    unique case (index)
+      5'd0:    return 16'd53404;
+      5'd1:    return 16'd44014;
+      5'd2:    return 16'd37086;
+      5'd3:    return 16'd31788;
+      5'd4:    return 16'd27623;
+      5'd5:    return 16'd25840;
+      5'd6:    return 16'd24274;
+      5'd7:    return 16'd22887;
+      5'd8:    return 16'd21650;
+      5'd9:    return 16'd20540;
+      5'd10:   return 16'd19538;
+      5'd11:   return 16'd18629;
+      5'd12:   return 16'd17801;
+      5'd13:   return 16'd17044;
+      5'd14:   return 16'd16348;
+      5'd15:   return 16'd15707;
+      5'd16:   return 16'd15114;
+      5'd17:   return 16'd14565;
+      5'd18:   return 16'd14054;
+      default: return 16'd14054;
+    endcase
+  endfunction
+
   // rha(2^17 / (6 (k + 21) + 3)), 2^9 over the amplitude ratio of block B to block A
   function automatic logic [9:0] swr_itr_ratio_norm(input logic [6:0] index);
     unique case (index)
