@@ -25,6 +25,9 @@ module swr_itr_chk
     input logic                                                 acq_push,
     input logic          [              5:0]                    acq_word,
     input logic                                                 acq_comp_valid,
+    input logic          [             16:0]                    acq_tau,
+    input logic          [              5:0]                    acq_b_first,
+    input logic          [              5:0]                    acq_b_end,
     input logic          [              4:0]                    pack_held,
     input logic          [              1:0]                    pack_fill,
     input logic          [              1:0]                    pack_push,
@@ -178,6 +181,38 @@ module swr_itr_chk
   normalization_before_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
     acq_b_last |-> acq_norm_ready && acq_phase_ready);
+
+  // BLOCK B PLACED BY BITS
+  // The words follow the loaded tau within three cycles, so they are checked from word 13
+  // on, for every tau in [1.0, 2.0).
+  block_b_words_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_push && (acq_word >= 6'd13) && acq_tau[16]
+    |-> (acq_b_end >= 6'd18) && (acq_b_end <= 6'd36)
+        && (acq_b_first >= 6'd13) && (acq_b_first <= acq_b_end));
+
+  // Cycles since the cycle in which block B's last word entered, held at 3
+  logic       b_end_seen_q;
+  logic [1:0] b_end_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_end_seen_q <= 1'b0;
+      b_end_age_q  <= '0;
+    end else if (acq_zps) begin
+      b_end_seen_q <= 1'b0;
+      b_end_age_q  <= '0;
+    end else if (acq_push && (acq_word == acq_b_end)) begin
+      b_end_seen_q <= 1'b1;
+      b_end_age_q  <= 2'd1;
+    end else if (b_end_age_q != 2'd3) begin
+      b_end_age_q <= b_end_age_q + 2'd1;
+    end
+  end
+
+  load_three_cycles_after_block_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nco_load && acq_nco_enable |-> b_end_seen_q && (b_end_age_q == 2'd3));
 
   // FREQUENCY REFINEMENT
   // The refinement takes the loop registers 12 cycles after word U enters and lands at the
