@@ -15,12 +15,13 @@ D_W = 27
 PREAMBLE_BITS = 192
 TAIL_BITS = 32
 BLOCK_A = (2, 5)              # sample words, end exclusive
-BLOCK_B = (13, 19)
-BLOCK_RATIO = (13, 17)        # the part of block B that gives the amplitude ratio
+BLOCK_B_EARLIEST = 13         # the first word whose weights are ready
+BLOCK_B_LONGEST = 10
 LOAD_FIRST_BIT = 153
 LEVELS = (1, 1, -1, -1)
 CORDIC_ANGLES = (32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81)
-BLOCK_GAIN = 53404            # 2^24 (2/pi) (24/48) / 100
+BLOCK_GAINS = (53404, 44014, 37086, 31788, 27623, 25840, 24274, 22887, 21650, 20540, 19538, 18629, 17801,
+               17044, 16348, 15707, 15114, 14565, 14054)    # KB, indexed by BL - 18
 MIN_M2 = 1 << 13
 RATIO_FIRST = 21              # SR >>> 21 of a ratio of 0.5
 RATIO_LAST = 85
@@ -82,7 +83,23 @@ def large_error(err):
 
 
 def reference_index(n, freq):
-    return ((n * freq - (1 << 21)) % (1 << 24)) >> 16
+    return ((n * freq - (1 << 21) + (1 << 15)) % (1 << 24)) >> 16
+
+
+@dataclass(frozen=True)
+class BlockB:
+    first: int
+    last: int
+    ratio_first: int
+    ratio_last: int
+    gain: int
+
+
+def block_b_words(tau30):
+    """Words of block B and of its amplitude ratio, and the gain K, from the bank's tau."""
+    last = ((152 * (tau30 >> 14)) >> 19) - 1
+    first = max(BLOCK_B_EARLIEST, last - BLOCK_B_LONGEST + 1)
+    return BlockB(first, last, last - 5, last - 2, BLOCK_GAINS[last - 18])
 
 
 def fold(real, imag):
@@ -125,8 +142,9 @@ def block_a_result(real, imag, tau30):
     tau16 = tau30 >> 14
     tt = (tau16 * tau16) >> 16
     te = 160 * tt - ((55 * tau16) >> 1)
-    gain_f = (tt * BLOCK_GAIN) >> 20
-    gain_s = (te * BLOCK_GAIN) >> 26
+    gain = block_b_words(tau30).gain
+    gain_f = (tt * gain) >> 20
+    gain_s = (te * gain) >> 26
 
     def scaled(component, gain):
         return (((component * gain) >> 4) * reciprocal) >> 12
@@ -289,6 +307,7 @@ class Itr:
         self.banks = banks
         self.params = ItrParams()
         self.reference = reference_frequency(self.params.tau30)
+        self.block_b_plan = block_b_words(self.params.tau30)
         self.sector = None
         self.open = False
         self.closed = False
@@ -350,6 +369,7 @@ class Itr:
         if ctl["bank_load"]:
             self.params = ItrParams.from_bank(self.banks[ctl["bank"]])
             self.reference = reference_frequency(self.params.tau30)
+            self.block_b_plan = block_b_words(self.params.tau30)
 
         # a flush of the previous sector can still be in the decision pipeline
         self.sector = {"bank": ctl["bank"], "seq": ctl["seq"], "snap_en": ctl["snap_en"], "status": status,
@@ -565,7 +585,8 @@ class Itr:
     # ACQUISITION AND PREAMBLE LOOP
 
     def _measure(self, cycle, word, samples, erase=0):
-        if erase and any(first <= word < end for first, end in (BLOCK_A, BLOCK_B)):
+        plan = self.block_b_plan
+        if erase and (BLOCK_A[0] <= word < BLOCK_A[1] or plan.first <= word <= plan.last):
             self.blocks_erased = True
         if BLOCK_A[0] <= word < BLOCK_A[1]:
             for lane, x in enumerate(samples):
@@ -575,7 +596,7 @@ class Itr:
             if word == BLOCK_A[1] - 1:
                 self.coefficients = block_a_result(*self.block_a, self.params.tau30)
                 self.q = self.coefficients["q"]
-        elif BLOCK_B[0] <= word < BLOCK_B[1]:
+        elif plan.first <= word <= plan.last:
             if "lead" in self.coefficients:
                 word_f = word_s = 0
                 for lane, x in enumerate(samples):
@@ -583,7 +604,7 @@ class Itr:
                     weight_f, weight_s, weight_r = block_b_weights(self.coefficients, p)
                     word_f += x * weight_f
                     word_s += x * weight_s
-                    if word < BLOCK_RATIO[1]:
+                    if plan.ratio_first <= word <= plan.ratio_last:
                         self.block_b[2] += x * weight_r
 
                 # each word's share of SF and SS is floored by 2^4
@@ -591,8 +612,8 @@ class Itr:
                 self.block_b[1] += word_s >> 4
 
             # the last word's sum and its product with NR join the load three cycles after it enters
-            if word == BLOCK_B[1] - 1:
-                self.ff = dict(self.coefficients, ready=cycle + 3)
+            if word == plan.last:
+                self.ff = dict(self.coefficients, block_b=plan, last_cycle=cycle, ready=cycle + 3)
                 if "lead" in self.coefficients:
                     self.ff.update(sf=self.block_b[0], ss=self.block_b[1], sr=self.block_b[2])
                     self.ff.update(feed_forward_load(self.coefficients, *self.block_b))

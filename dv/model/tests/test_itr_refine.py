@@ -218,8 +218,9 @@ def erased_words(x, erased):
 
 
 @pytest.mark.parametrize("word,load,state", [
-    (15, False, "skipped"),     # block B
-    (20, True, "skipped"),      # window only
+    (15, False, "skipped"),     # block B, words 13 to 21 at tau 1.2
+    (21, False, "skipped"),
+    (22, True, "skipped"),      # window only
     ("U", True, "skipped"),
     ("U+1", True, "landed"),
 ])

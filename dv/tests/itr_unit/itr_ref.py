@@ -9,11 +9,10 @@ import swr_itr_taps  # noqa: E402
 
 ONE = 1 << 24
 CORDIC_ANGLE = [32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81]
-CF = 53404
+KB = [53404, 44014, 37086, 31788, 27623, 25840, 24274, 22887, 21650, 20540, 19538, 18629, 17801, 17044, 16348,
+      15707, 15114, 14565, 14054]
 R_PATTERN = (1, 1, -1, -1)
 WORDS_A = range(2, 5)
-WORDS_B = range(13, 19)
-WORDS_RATIO = range(13, 17)
 LOAD_BIT = 153
 PREAMBLE_BITS = 192
 RECIP = [int(math.floor(2**21 / (32 + i + 0.5) + 0.5)) for i in range(32)]
@@ -75,7 +74,13 @@ def reference_step(tau30):
 
 
 def lane_phase(step, word, lane):
-    return ((8 * word + lane) * step - (1 << 21)) % ONE
+    return ((8 * word + lane) * step - (1 << 21) + (1 << 15)) % ONE
+
+
+def block_b_ends(tau30):
+    """First and last word of block B, BF and BL."""
+    last = ((152 * (tau30 >> 14)) >> 19) - 1
+    return max(13, last - 9), last
 
 
 def block_a(words, step):
@@ -101,8 +106,9 @@ def coefficients(r_a, i_a, tau30):
     rt = RECIP[(m2 >> (lead - 5)) & 31]
     tt = (tau16 * tau16) >> 16
     te = 160 * tt - ((55 * tau16) >> 1)
-    gf = (tt * CF) >> 20
-    gs = (te * CF) >> 26
+    k = KB[block_b_ends(tau30)[1] - 18]
+    gf = (tt * k) >> 20
+    gs = (te * k) >> 26
     scaled = {}
     for name, gain in (("f", gf), ("s", gs)):
         scaled[name] = ((((ra * gain) >> 4) * rt) >> 12, (((ia * gain) >> 4) * rt) >> 12)
@@ -175,6 +181,10 @@ class Itr:
         self.positions = []   # instant positions, in 2^-24 sample from sample 0
         self.raw = []
         self.step = reference_step(tau30)
+        first, last = block_b_ends(tau30)
+        self.words_b = range(first, last + 1)
+        self.words_ratio = range(last - 5, last - 1)
+        self.block_b_cycle = None
         self.coef = None
         self.load = None
         self.pending = []     # (cycle, d_delta, freq_delta)
@@ -278,7 +288,7 @@ class Itr:
 
     def measure(self, word, erase=0):
         """Block A, block B and the refinement's window on the sample words, ahead of the interpolators."""
-        if erase and (word in WORDS_A or word in WORDS_B):
+        if erase and (word in WORDS_A or word in self.words_b):
             self.blocks_erased = True
         if WINDOW_FIRST <= word <= self.last_word:
             self.window_erased |= bool(erase)
@@ -297,21 +307,23 @@ class Itr:
                     self.refinement = {"cycle": self.cycle + REFINE_DELAY, "f2": f2}
         if word == WORDS_A[-1]:
             self.coef = coefficients(*block_a(self.raw, self.step), self.tau30)
-        if word == WORDS_B[-1] and self.coef["ok"]:
-            s_f = s_s = ratio = 0
-            for u in WORDS_B:
-                word_f = word_s = 0
-                for j, x in enumerate(self.raw[u]):
-                    g_f, g_s, g_r = weights(self.coef, self.step, u, j)
-                    word_f += x * g_f
-                    word_s += x * g_s
-                    if u in WORDS_RATIO:
-                        ratio += x * g_r
-                s_f += word_f >> 4
-                s_s += word_s >> 4
-            norm = normalization(ratio)
-            self.ratio = ratio
-            self.load = ((-norm * s_f) >> 5, ((-norm * s_s) >> 5) - self.coef["tht"])
+        if word == self.words_b[-1]:
+            self.block_b_cycle = self.cycle
+            if self.coef["ok"]:
+                s_f = s_s = ratio = 0
+                for u in self.words_b:
+                    word_f = word_s = 0
+                    for j, x in enumerate(self.raw[u]):
+                        g_f, g_s, g_r = weights(self.coef, self.step, u, j)
+                        word_f += x * g_f
+                        word_s += x * g_s
+                        if u in self.words_ratio:
+                            ratio += x * g_r
+                    s_f += word_f >> 4
+                    s_s += word_s >> 4
+                norm = normalization(ratio)
+                self.ratio = ratio
+                self.load = ((-norm * s_f) >> 5, ((-norm * s_s) >> 5) - self.coef["tht"])
 
     def acquire(self, first_bit, count):
         last = first_bit + count
@@ -319,6 +331,11 @@ class Itr:
         if not self.loaded and last >= LOAD_BIT:
             self.loaded = True
             self.load_first = last
+
+            # the load decision is made in the cycle after the input cycle of its look-ahead word
+            self.load_cycle = self.cycle + 1
+            assert self.block_b_cycle is not None and self.load_cycle >= self.block_b_cycle + 3, \
+                "block B's last word entered fewer than three cycles before the load"
             if self.acq_kp and self.load is not None and not self.blocks_erased:
                 freq, delta = self.load
                 self.d = sat(delta, 27)
