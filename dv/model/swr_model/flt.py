@@ -63,7 +63,7 @@ class FltConfig:
     tau: float = 1.001
     phases: int = INTERP_PHASES
     acq_block_a: tuple = (16, 40)    # samples since the zero-phase start, end exclusive
-    acq_block_b: tuple = (104, 152)
+    acq_block_b: tuple = None        # placed by bits from tau when None
     acq_load_bit: int = 160          # first instant after the load
     acq_freq_delay_words: int = 2    # the loaded frequency reaches the instants this many words later
     acq_delay_words: int = 7         # preamble loop, error to NCO
@@ -145,20 +145,27 @@ def block_correlation(x, start, stop, tau):
     return np.sum(x[n] * np.exp(-2j * np.pi * (n / (4.0 * tau) - 0.125)))
 
 
-def feed_forward(x, tau, block_a=(16, 40), block_b=(104, 152), load_bit=160, ratio_stop=None):
+def block_b_samples(tau):
+    """Block B, ending at the last word before the load, in samples since the zero-phase start, end exclusive."""
+    last = (152 * int(np.floor(tau * 2**16))) // 2**19 - 1
+    first = max(13, last - 9)
+    return LANES * first, LANES * (last + 1)
+
+
+def feed_forward(x, tau, block_a=(16, 40), block_b=None, load_bit=160):
     """Alignment q, phase of block A in T, drift in samples per bit and the phase of load_bit in samples.
 
     Block B's correlation is turned back by block A's. Its quadrature part over
     its in-phase part is the tangent of the blocks' phase difference, with the
-    in-phase part taken from the start of block B up to ratio_stop (four words
-    by default) and scaled to the whole block. A gain change between the blocks
-    scales both parts and drops out.
+    in-phase part taken from the four words that end two words before block B
+    does and scaled to the whole block. A gain change between the blocks scales
+    both parts and drops out.
     """
-    if ratio_stop is None:
-        ratio_stop = block_b[0] + 32
+    block_b = block_b or block_b_samples(tau)
+    ratio_words = (block_b[1] - 5 * LANES, block_b[1] - LANES)
     a = block_correlation(x, *block_a, tau)
     b = block_correlation(x, *block_b, tau)
-    r = block_correlation(x, block_b[0], ratio_stop, tau)
+    r = block_correlation(x, *ratio_words, tau)
     if a.real >= abs(a.imag):
         q = 0
     elif a.imag >= abs(a.real):
@@ -172,7 +179,7 @@ def feed_forward(x, tau, block_a=(16, 40), block_b=(104, 152), load_bit=160, rat
     span = 0.5 * (block_b[0] + block_b[1] - 1) - centre_a
     length_a = block_a[1] - block_a[0]
     quadrature = (b * np.conj(a)).imag * length_a / (block_b[1] - block_b[0])
-    ratio = (r * np.conj(a)).real * length_a / (ratio_stop - block_b[0]) / abs(a) ** 2
+    ratio = (r * np.conj(a)).real * length_a / (ratio_words[1] - ratio_words[0]) / abs(a) ** 2
 
     # the ratio is held to 0.5 to 2, as in the fixed-point acquisition
     ratio = min(max(ratio, 0.5), 2.0)
@@ -417,9 +424,9 @@ class FloatChain:
 
             # feed-forward load from the two blocks on the front-end samples
             if "freq_load_bit" not in events and count >= config.acq_load_bit:
-                assert filled >= config.acq_block_b[1], "block B is not complete at the load"
-                q, _, drift, phase = feed_forward(x, config.tau, config.acq_block_a, config.acq_block_b,
-                                                  config.acq_load_bit)
+                block_b = config.acq_block_b or block_b_samples(config.tau)
+                assert filled >= block_b[1], "block B is not complete at the load"
+                q, _, drift, phase = feed_forward(x, config.tau, config.acq_block_a, block_b, config.acq_load_bit)
                 label_offset = (q + 2) % 4 - 2
                 next_instant -= phase
                 freq_pending = (count + config.acq_freq_delay_words * LANES, drift)
