@@ -592,20 +592,20 @@ gain step scales the signal ahead of the ADC from word 10 on.
      - largest error
    * - +1,000 ppm
      - 1.0
-     - 0.039 T
+     - 0.037 T
      - 0.097 T
    * - -1,000 ppm
      - 1.0
-     - 0.034 T
-     - 0.074 T
+     - 0.037 T
+     - 0.081 T
    * - +1,000 ppm
      - 0.8
-     - 0.045 T
+     - 0.042 T
      - 0.075 T
    * - -1,000 ppm
      - 1.2
-     - 0.039 T
-     - 0.080 T
+     - 0.040 T
+     - 0.096 T
 
 Loop
 ----
