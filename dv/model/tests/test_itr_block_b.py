@@ -195,3 +195,24 @@ def test_float_gain_step_after_the_ratio_words_is_not_removed():
     after[stop - 16:] *= 1.2
     assert flt.feed_forward(before, tau)[2] == pytest.approx(flat[2], abs=2e-6)
     assert abs(flt.feed_forward(after, tau)[2] - flat[2]) > 5e-6
+
+
+def noiseless_bias(tau, block_a=(16, 40), block_b=None):
+    """Mean phase error at bit 160 of the floating-point feed-forward over noiseless preambles, in T."""
+    errors = []
+    for phase in np.linspace(0.0, 1.0, 24, endpoint=False):
+        for ppm in OFFSETS:
+            config = channel.ChannelConfig(noise=False, quantize=False, jitter_rms=0.0, tau=tau, ppm=ppm, phase=phase)
+            sector = channel.readback(config=config, rng=np.random.default_rng(7), data_len=64)
+            _, _, _, shift = flt.feed_forward(sector.adc / config.adc_peak, tau, block_a, block_b)
+            bit = (160 * tau - shift - sector.bit_time[0]) / sector.tau_true
+            errors.append(bit - np.round(bit))
+    return float(np.mean(errors))
+
+
+def test_float_bias_at_tau_1_1_comes_from_part_half_periods():
+    """Block A's 24 samples and block B's 56 are not whole half periods of the 2T tone (2 tau samples) at
+    tau 1.1, so the tone's image leaks into both correlations. Blocks of 22 and 55 samples remove the bias."""
+    assert noiseless_bias(1.1) < -0.009
+    assert abs(noiseless_bias(1.1, (16, 38), (104, 159))) < 0.002
+    assert abs(noiseless_bias(1.2)) < 0.002
