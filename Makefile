@@ -4,13 +4,14 @@ SUITE ?=
 BUILD := build
 FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
-.PHONY: help test sim-test model-test lts-study loop-study pullin-long lint elab formal coverage mutants synth pnr ci clean
+.PHONY: help test sim-test model-test lts-study loop-study acq-study pullin-long lint elab formal coverage mutants synth pnr ci clean
 
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
+	@echo "make acq-study [SECTORS=n]               acquisition accuracy of the fixed-point model (about a minute)"
 	@echo "make pullin-long                         timing pull-in suite with 40,000-bit sectors, not part of CI (about half an hour a test)"
 	@echo "make lint                                lint of every shipped build"
 	@echo "make elab                                synthesis read with latch, loop and driver checks"
@@ -37,6 +38,9 @@ lts-study:
 
 loop-study:
 	cd dv/model && $(PYTHON) loop_study.py --jobs $(NPROC)
+
+acq-study:
+	cd dv/model && $(PYTHON) acq_study.py --jobs $(NPROC) $(if $(SECTORS),--sectors $(SECTORS))
 
 # A test with 40,000-bit sectors runs past the suite's own time-out.
 pullin-long:
