@@ -6,7 +6,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from itr_ref import Itr
+from itr_ref import Itr, block_b_ends
 from swr_model import channel
 from swr_model.fixed import CTL, FB_WORD, PKG, SYNC_POS, X_WORD, Z_WORD
 
@@ -1369,4 +1369,100 @@ async def refinement_close_before_landing(dut):
             found, _ = await refined_sector(Run(dut), tau30, plain(words[:last + delay]) + [("abort",)],
                                             SEQ + delay)
             problems += [f"tau {tau}, read gate falls {delay} cycles after word U: {p}" for p in found]
+    assert not problems, "\n".join(problems)
+
+
+# BLOCK B PLACED BY BITS
+
+PLACED_ACQ = (3, 0)
+
+
+def scaled(words, first, gain):
+    """The words from ``first`` on scaled by ``gain`` after the ADC, as a front-end gain change would."""
+    return words[:first] + [[int(np.clip(np.floor(v * gain + 0.5), -128, 127)) for v in smp] for smp in words[first:]]
+
+
+async def acquisition_placed_at(dut, tau):
+    """Random phase at +1,000 and -1,000 ppm: every output word and the integrator at the close."""
+    tau30 = round(tau * TAU_ONE)
+    await reset(dut, itr_par(tau=tau30, acq_kp=PLACED_ACQ[0], acq_ki=PLACED_ACQ[1]))
+    first, last = block_b_ends(tau30)
+    problems = []
+    for index, ppm in enumerate((1000.0, -1000.0)):
+        words = channel_words(tau30, ppm, 80 + int(100 * tau) + index, window_end(tau30) + 20)
+        found, models = await refined_sector(Run(dut), tau30, plain(words) + [("abort",)], SEQ + index,
+                                              PLACED_ACQ)
+        model = models[0]
+        dut._log.info("tau %.2f, %+.0f ppm: block B words %d to %d, loaded freq %s, %s", tau, ppm, first, last,
+                      model.loaded_freq, describe(models))
+        if model.loaded_freq is None:
+            found.append("the reference did not load")
+        problems += [f"tau {tau}, {ppm:+.0f} ppm: {p}" for p in found]
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def acquisition_placed_tau_1_10(dut):
+    """Block B of words 13 to 19, ratio words 14 to 17."""
+    await acquisition_placed_at(dut, 1.1)
+
+
+@cocotb.test()
+async def acquisition_placed_tau_1_20(dut):
+    """Block B of words 13 to 21, ratio words 16 to 19."""
+    await acquisition_placed_at(dut, 1.2)
+
+
+@cocotb.test()
+async def acquisition_placed_tau_1_45(dut):
+    """Block B of words 17 to 26, ten words."""
+    await acquisition_placed_at(dut, 1.45)
+
+
+@cocotb.test()
+async def acquisition_placed_tau_1_99(dut):
+    """Block B of words 27 to 36, the latest."""
+    await acquisition_placed_at(dut, 1.99)
+
+
+@cocotb.test()
+async def acquisition_gain_step_after_the_ratio_words(dut):
+    """Gain 1.2 from word 20 at tau 1.2, inside block B but after its ratio words: the ratio keeps its value
+    and the step stays in SF and SS, bit-exact at both offsets."""
+    tau30 = round(1.2 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau30, acq_kp=PLACED_ACQ[0], acq_ki=PLACED_ACQ[1]))
+    first, last = block_b_ends(tau30)
+    assert (first, last) == (13, 21)
+    problems = []
+    for index, ppm in enumerate((1000.0, -1000.0)):
+        words = channel_words(tau30, ppm, 90 + index, window_end(tau30) + 20)
+        flat = Itr(tau30, acq_kp=PLACED_ACQ[0])
+        for smp in words[:last + 1]:
+            flat.push(smp)
+        stepped = scaled(words, last - 1, 1.2)
+        found, models = await refined_sector(Run(dut), tau30, plain(stepped) + [("abort",)], SEQ + index,
+                                              PLACED_ACQ)
+        model = models[0]
+        if model.ratio != flat.ratio or model.load == flat.load:
+            found.append("the case does not hold: the ratio moved or the load did not")
+        problems += [f"{ppm:+.0f} ppm: {p}" for p in found]
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def acquisition_erasure_in_the_longer_block_b(dut):
+    """At tau 1.99 block B holds words 27 to 36. An erasure in its first or last word skips the load and the
+    refinement, one in word 26 or 37 skips only the refinement."""
+    tau30 = round(1.99 * TAU_ONE)
+    await reset(dut, itr_par(tau=tau30, acq_kp=PLACED_ACQ[0], acq_ki=PLACED_ACQ[1]))
+    assert block_b_ends(tau30) == (27, 36)
+    words = channel_words(tau30, -1000.0, 95, window_end(tau30) + 20)
+    problems = []
+    for index, (word, loads) in enumerate(((27, False), (36, False), (26, True), (37, True))):
+        found, models = await refined_sector(Run(dut), tau30, plain(words, [word]) + [("abort",)], SEQ + index,
+                                              PLACED_ACQ)
+        model = models[0]
+        if (model.loaded_freq is not None) != loads or "delta" in (model.refinement or {}):
+            found.append("the case does not hold")
+        problems += [f"erasure in word {word}: {p}" for p in found]
     assert not problems, "\n".join(problems)
