@@ -152,6 +152,11 @@ def block_b_samples(tau):
     return LANES * first, LANES * (last + 1)
 
 
+def ratio_samples(block_b):
+    """The amplitude ratio's four words, which end two words before block B does."""
+    return block_b[1] - 6 * LANES, block_b[1] - 2 * LANES
+
+
 def feed_forward(x, tau, block_a=(16, 40), block_b=None, load_bit=160):
     """Alignment q, phase of block A in T, drift in samples per bit and the phase of load_bit in samples.
 
@@ -162,7 +167,7 @@ def feed_forward(x, tau, block_a=(16, 40), block_b=None, load_bit=160):
     both parts and drops out.
     """
     block_b = block_b or block_b_samples(tau)
-    ratio_words = (block_b[1] - 5 * LANES, block_b[1] - LANES)
+    ratio_words = ratio_samples(block_b)
     a = block_correlation(x, *block_a, tau)
     b = block_correlation(x, *block_b, tau)
     r = block_correlation(x, *ratio_words, tau)

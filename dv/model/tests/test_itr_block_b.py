@@ -66,7 +66,9 @@ def test_words_at_the_step_edges(last):
         assert (plan.ratio_first, plan.ratio_last) == (last - 5, last - 2)
         assert plan.gain == itr.BLOCK_GAINS[last - 18]
         assert itr_ref.block_b_ends(tau30) == (first, last)
-        assert flt.block_b_samples(tau30 / 2**30) == (8 * first, 8 * last + 8)
+        block = flt.block_b_samples(tau30 / 2**30)
+        assert block == (8 * first, 8 * last + 8)
+        assert flt.ratio_samples(block) == (8 * (last - 5), 8 * (last - 1))
 
     # one LSB of tau30 below the step still ends a word earlier
     below = edge_taus(last)[0] - 1
