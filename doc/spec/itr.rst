@@ -518,94 +518,238 @@ refinement.
 Acquisition accuracy
 --------------------
 
-We ran the reference of this chapter (``dv/tests/itr_unit/itr_ref.py``) on the
-synthetic channel with PW50 of 2 T, 0.02 T position jitter and
-tau 1.001, with the ADC codes scaled by 4 to the front end's output format.
-Each case is 300 sectors (seeds 1000 to 1299) at random initial phase with
-``acq_kp_shift`` = 3 and the other shifts zero. The error of a sector is the
-median over bits 160 to 167 of the interpolated instant (phase quantization
-included) against the bit's true centre.
+``make acq-study`` (``dv/model/acq_study.py``) runs the fixed-point model of
+this chapter on the synthetic channel with PW50 of 2 T and 0.02 T position
+jitter, with the ADC codes scaled by 4 to the front end's output format. Each
+case is 300 sectors at each offset (seeds 1000 to 1299) from a random initial
+phase, with ``acq_kp_shift`` = 3 and the other shifts zero. The phase error of a
+sector is the median over bits 160 to 167 of the interpolated instant (phase
+quantization included) against the bit's true centre. The frequency error is
+that of the value the load writes into ``freq``, against the channel's true
+rate, in ppm of the nominal bit period. Over 300 sectors an RMS figure carries
+about 4 % of sampling error.
+
+At 18.5 dB, where the floating-point detector reaches a BER of 1e-3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tau
+     - block B
+     - RMS phase error at bit 160, +1,000 ppm
+     - RMS phase error at bit 160, -1,000 ppm
+     - largest phase error
+     - RMS frequency error, +1,000 ppm
+     - RMS frequency error, -1,000 ppm
+   * - 1.001
+     - 13 to 18
+     - 0.0467 T
+     - 0.0469 T
+     - 0.144 T
+     - 326 ppm
+     - 542 ppm
+   * - 1.1
+     - 13 to 19
+     - 0.0514 T
+     - 0.0496 T
+     - 0.164 T
+     - 605 ppm
+     - 591 ppm
+   * - 1.2
+     - 13 to 21
+     - 0.0448 T
+     - 0.0452 T
+     - 0.148 T
+     - 570 ppm
+     - 567 ppm
+   * - 1.45
+     - 17 to 26
+     - 0.0443 T
+     - 0.0418 T
+     - 0.170 T
+     - 545 ppm
+     - 511 ppm
+   * - 1.7
+     - 22 to 31
+     - 0.0355 T
+     - 0.0363 T
+     - 0.110 T
+     - 438 ppm
+     - 434 ppm
+   * - 1.99
+     - 27 to 36
+     - 0.0357 T
+     - 0.0355 T
+     - 0.134 T
+     - 432 ppm
+     - 441 ppm
+
+At tau 1.001 and lower noise:
 
 .. list-table::
    :header-rows: 1
 
    * - SNR
-     - RMS error at bit 160, +1,000 ppm
-     - RMS error at bit 160, -1,000 ppm
-     - largest error
-   * - no noise
-     - 0.011 T
-     - 0.014 T
-     - 0.034 T
-   * - 28 dB
-     - 0.019 T
-     - 0.022 T
-     - 0.063 T
-   * - 24 dB
-     - 0.027 T
+     - RMS phase error at bit 160, +1,000 ppm
+     - RMS phase error at bit 160, -1,000 ppm
+     - largest phase error
+     - RMS frequency error, +1,000 ppm
+     - RMS frequency error, -1,000 ppm
+   * - jitter only, no AWGN
+     - 0.0091 T
+     - 0.0099 T
      - 0.029 T
-     - 0.081 T
+     - 50 ppm
+     - 101 ppm
+   * - 28 dB
+     - 0.0171 T
+     - 0.0184 T
+     - 0.052 T
+     - 116 ppm
+     - 207 ppm
+   * - 24 dB
+     - 0.0259 T
+     - 0.0266 T
+     - 0.073 T
+     - 184 ppm
+     - 304 ppm
    * - 20 dB
-     - 0.039 T
-     - 0.042 T
-     - 0.113 T
-   * - 18.5 dB
-     - 0.046 T
-     - 0.049 T
-     - 0.135 T
-   * - 18.5 dB, gain 0.8 from word 10
-     - 0.047 T
-     - 0.049 T
-     - 0.139 T
-   * - 18.5 dB, gain 1.2 from word 10
-     - 0.046 T
-     - 0.049 T
-     - 0.138 T
+     - 0.0393 T
+     - 0.0398 T
+     - 0.119 T
+     - 277 ppm
+     - 455 ppm
 
-At 18.5 dB, where the floating-point detector reaches a BER of 1e-3, the
-reference meets the target of 0.05 T RMS at both offsets, with little margin at
--1,000 ppm. Over 2,000 sectors (seeds 1000 to 2999) the same case gives 0.044 T
-at +1,000 ppm and 0.045 T at -1,000 ppm, so the first 300 seeds read high. A
-gain step between the blocks leaves the figures unchanged. The loaded frequency
-has an RMS error of about 540 ppm at -1,000 ppm. At +1,000 ppm the true tau is
-1.000, so the lower bound of ``freq`` clips about half of the estimates and the
-error is smaller.
-
-The noise in the two block phases sets the figure, and most of it comes from
-block B, because the extrapolation to bit 160 scales it by 1.33 and block A's
-by 0.33. Block B ends at BL because of the normalization's cycle (see Load). In
-our runs of the reference at tau 1.001, ending block B one word earlier raised
-the RMS error by about 12 %.
-
-The front-end chain testbench (front end, timing recovery and equalizer, with
-the phase measured from the chain's outputs against the channel's true bit
-centres) gave the following at 18.5 dB and tau 1.001 over 16 sectors each
-(``make sim-test SUITE=fe``, the acquisition tests, with the simulator). The
-gain step scales the signal ahead of the ADC from word 10 on.
+With a gain step ahead of the ADC at 18.5 dB:
 
 .. list-table::
    :header-rows: 1
 
-   * - offset
+   * - tau
+     - gain
+     - RMS phase error at bit 160, +1,000 ppm
+     - RMS phase error at bit 160, -1,000 ppm
+     - largest phase error
+   * - 1.001
+     - 0.8 from word 10, between the blocks
+     - 0.0465 T
+     - 0.0481 T
+     - 0.156 T
+   * - 1.001
+     - 1.2 from word 10, between the blocks
+     - 0.0459 T
+     - 0.0471 T
+     - 0.150 T
+   * - 1.2
+     - 1.2 from word 20, after the ratio words
+     - 0.0491 T
+     - 0.0477 T
+     - 0.171 T
+   * - 1.45
+     - 0.8 from word 25, after the ratio words
+     - 0.0396 T
+     - 0.0415 T
+     - 0.160 T
+
+The target of 0.05 T RMS is met at every tau and offset except tau 1.1 at
++1,000 ppm. Over 2,000 sectors an offset (``make acq-study SECTORS=2000``) tau
+1.1 gives 0.0509 T and 0.0482 T, so that miss is not sampling noise, while tau
+1.001 gives 0.0439 T and 0.0441 T and tau 1.2 gives 0.0437 T and 0.0438 T.
+
+Below tau 1.21 block B cannot start before word 13 (see Load), so it holds
+only six to nine words. The phase error also has a mean that depends on tau.
+Over the 2,000 sectors it is -0.011 T at tau 1.1 and -0.010 T at tau 1.45, and
+no more than 0.003 T in size at the other four. Block A's 24 samples hold a
+whole number of half periods of the 2T tone (2 tau samples) only where 12/tau
+is an integer (tau 1.0, 1.2, 1.71 and 2.0), and the same kind of condition
+holds for block B's length. Between those points the tone's image leaks into
+the block correlations. The floating-point estimator has the same mean error on
+noiseless preambles at tau 1.1, and blocks cut to whole half periods remove it
+(``test_float_bias_at_tau_1_1_comes_from_part_half_periods`` in the model
+tests).
+
+At tau 1.001 most of the noise comes from block B, because the extrapolation to
+bit 160 scales its phase by 1.33 and block A's by 0.33. From tau 1.21 up block B
+holds ten words, and it lies further from block A as tau grows, so the error
+falls to about 0.036 T at tau 1.7 and 1.99.
+
+At tau 1.001 and +1,000 ppm the true tau is 1.000, which is the lower bound of
+``freq``. Every estimate of a faster rate is clipped to the true rate, so the
+frequency error there is smaller than at -1,000 ppm. The refinement measures the
+frequency again after the preamble loop (see Frequency refinement).
+
+A gain step between the blocks leaves the figures unchanged within sampling
+error, because the amplitude ratio removes it. A step inside block B after the
+ratio words stays in SF and SS (see Normalization). At tau 1.2 a gain of 1.2
+from word 20 raises the RMS error by 5 to 10 %.
+
+The front-end chain testbench (front end, timing recovery and equalizer, with
+the phase measured from the chain's outputs against the channel's true bit
+centres) gave the following on the same channel at 18.5 dB over 16 sectors each
+(``make sim-test SUITE=fe``, the acquisition tests, with the simulator). The
+gain step scales the signal ahead of the ADC from word 10 on. Over 16 sectors
+an RMS figure carries about 18 % of sampling error, which covers the
+difference between the chain's figure at tau 1.2 and -1,000 ppm, above the
+target, and the model's in the first table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tau
+     - offset
      - gain from word 10
-     - RMS error at bit 160
-     - largest error
-   * - +1,000 ppm
+     - RMS phase error at bit 160
+     - largest phase error
+   * - 1.001
+     - +1,000 ppm
      - 1.0
-     - 0.039 T
+     - 0.0373 T
      - 0.097 T
-   * - -1,000 ppm
+   * - 1.001
+     - -1,000 ppm
      - 1.0
-     - 0.034 T
-     - 0.074 T
-   * - +1,000 ppm
+     - 0.0374 T
+     - 0.081 T
+   * - 1.001
+     - +1,000 ppm
      - 0.8
-     - 0.045 T
+     - 0.0423 T
      - 0.075 T
-   * - -1,000 ppm
+   * - 1.001
+     - -1,000 ppm
      - 1.2
-     - 0.039 T
-     - 0.080 T
+     - 0.0400 T
+     - 0.096 T
+   * - 1.2
+     - +1,000 ppm
+     - 1.0
+     - 0.0453 T
+     - 0.088 T
+   * - 1.2
+     - -1,000 ppm
+     - 1.0
+     - 0.0531 T
+     - 0.101 T
+   * - 1.45
+     - +1,000 ppm
+     - 1.0
+     - 0.0314 T
+     - 0.057 T
+   * - 1.45
+     - -1,000 ppm
+     - 1.0
+     - 0.0492 T
+     - 0.160 T
+   * - 1.99
+     - +1,000 ppm
+     - 1.0
+     - 0.0317 T
+     - 0.052 T
+   * - 1.99
+     - -1,000 ppm
+     - 1.0
+     - 0.0351 T
+     - 0.068 T
 
 Loop
 ----
