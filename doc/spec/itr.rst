@@ -947,39 +947,40 @@ sector slips when any data bit's instant lands on a neighbouring bit:
      - +1,000 ppm
      - 3
      - 0
-     - 293
+     - 297
      - 152
    * - 1.001
      - -1,000 ppm
      - 3
      - 0
-     - 266
+     - 207
      - 146
    * - 1.3
      - +1,000 ppm
      - 3
-     - 1
-     - 1,675
+     - 0
+     - 134
      - 88
    * - 1.3
      - -1,000 ppm
      - 3
-     - 1
-     - 361
+     - 0
+     - 143
      - 75
 
-The sectors that still slip at tau 1.3 start with a feed-forward frequency that
-is more than 1,000 ppm short. The screened curve's early side peaks at -0.365,
-which cannot hold that drift, so the phase slips during the pull-in. The late
-side is stronger than the early side (the mean over the offsets is +0.04), so a
-loop that slips through whole cycles moves ``freq`` toward a shorter step. A
-loop whose step was too long therefore drifts toward its true rate and locks
-again after a few slips. A loop whose step was too short does not: it keeps
-slipping and runs to the lower bound of ``freq``, as the unscreened loop did,
-only more slowly, and the sector closes with status 0 and its bits wrong from
-the first slip on. On this channel, with
-0.08 T of jitter, the feed-forward frequency is far more often that far off at
-tau 1.3 than at tau 1.001 (``make loop-study``, 40 short sectors a case):
+With the screen no sector of the study slips, and the refinement leaves no
+sector of it more than 1,000 ppm off when the tracking loop starts (table
+below). A loop whose step is that far short would slip, because the screened
+curve's early side peaks at -0.365, which cannot hold that drift during the
+pull-in. The late side is stronger than the early side (the mean over the
+offsets is +0.04), so a loop that slips through whole cycles moves ``freq``
+toward a shorter step. A loop whose step was too long therefore drifts toward
+its true rate and locks again after a few slips. A loop whose step was too
+short does not: it keeps slipping and runs to the lower bound of ``freq``, as
+the unscreened loop did, only more slowly, and the sector closes with status 0
+and its bits wrong from the first slip on. On this channel, with 0.08 T of
+jitter, the feed-forward frequency is more often that far off at tau 1.3 than at
+tau 1.001 (``make loop-study``, 40 short sectors a case):
 
 .. list-table::
    :header-rows: 1
@@ -988,22 +989,32 @@ tau 1.3 than at tau 1.001 (``make loop-study``, 40 short sectors a case):
      - offset
      - RMS error of the feed-forward frequency
      - sectors more than 1,000 ppm off
+     - RMS error after the refinement
+     - sectors more than 1,000 ppm off
    * - 1.001
      - +1,000 ppm
      - 496 ppm
      - 1
+     - 315 ppm
+     - 0
    * - 1.001
      - -1,000 ppm
      - 432 ppm
      - 0
+     - 299 ppm
+     - 0
    * - 1.3
      - +1,000 ppm
-     - 909 ppm
-     - 10
+     - 623 ppm
+     - 4
+     - 304 ppm
+     - 0
    * - 1.3
      - -1,000 ppm
-     - 928 ppm
-     - 9
+     - 660 ppm
+     - 5
+     - 284 ppm
+     - 0
 
 With the low-noise fit more tentative decisions are wrong even in a locked loop
 (the screen drops 9 % of the terms at zero offset), and its phase wanders more
