@@ -334,8 +334,8 @@ have not been taken with the screen.
 
 Every acquisition test runs the bank at the channel's nominal tau, which is
 1.001 unless the row names another. We also run the RTL at taus across the
-bank's range of [1.0, 2.0), because the feed-forward estimate spans a fixed
-number of samples and its error at bit 160 grows with tau.
+bank's range of [1.0, 2.0), because block B moves with tau and holds six to ten
+words.
 
 .. list-table::
    :header-rows: 1
@@ -347,15 +347,15 @@ number of samples and its error at bit 160 grows with tau.
      - 0.039 T
      - 0.042 T
    * - RTL through the front-end chain, 16 sectors (``make test SUITE=fe``)
-     - 0.036 T
-     - 0.043 T
+     - 0.0295 T
+     - 0.0398 T
    * - the same with a gain step of 0.8 (+1,000 ppm) and 1.2 (-1,000 ppm)
        between the blocks
-     - 0.0504 T (missed)
-     - 0.029 T
+     - 0.0438 T
+     - 0.0299 T
    * - RTL at tau 1.45, 16 sectors (``make test SUITE=fe``)
-     - 0.113 T (missed)
-     - 0.073 T (missed)
+     - 0.0415 T
+     - 0.0382 T
 
 On the earlier channel (18.5 dB, 0.02 T) the same tests read:
 
@@ -369,21 +369,21 @@ On the earlier channel (18.5 dB, 0.02 T) the same tests read:
      - 0.046 T
      - 0.047 T
    * - RTL through the front-end chain, 16 sectors (``make test SUITE=fe``)
-     - 0.039 T
-     - 0.034 T
+     - 0.0373 T
+     - 0.0374 T
    * - the same with a gain step of 0.8 (+1,000 ppm) and 1.2 (-1,000 ppm)
        between the blocks
-     - 0.045 T
-     - 0.039 T
+     - 0.0423 T
+     - 0.0400 T
    * - RTL at tau 1.2, 16 sectors (``make test SUITE=fe``)
-     - 0.0496 T
-     - 0.061 T (missed)
+     - 0.0453 T
+     - 0.0531 T (missed)
    * - RTL at tau 1.45, 16 sectors
-     - 0.086 T (missed)
-     - 0.107 T (missed)
+     - 0.0314 T
+     - 0.0492 T
    * - RTL at tau 1.99, 16 sectors
-     - 0.133 T (missed)
-     - 0.132 T (missed)
+     - 0.0317 T
+     - 0.0351 T
 
 An earlier acquisition with 32-bit blocks 60 bits apart on the interpolated
 samples read 0.10 T at 18.5 dB, because its frequency estimate had an RMS error
