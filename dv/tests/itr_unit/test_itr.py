@@ -1241,21 +1241,31 @@ def describe(models):
     return "; ".join(parts)
 
 
-async def refinement_at(dut, tau):
-    """Random phase at +1,000 and -1,000 ppm: every output word and the integrator at the close."""
+async def both_offsets(dut, tau, acq, seed, missing):
+    """Random phase at +1,000 and -1,000 ppm: every output word and the integrator at the close.
+
+    ``missing`` names what the reference's first epoch lacks, or returns None.
+    """
     tau30 = round(tau * TAU_ONE)
-    await reset(dut, itr_par(tau=tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1]))
-    last = window_end(tau30)
+    await reset(dut, itr_par(tau=tau30, acq_kp=acq[0], acq_ki=acq[1]))
     problems = []
     for index, ppm in enumerate((1000.0, -1000.0)):
-        seq = SEQ + index
-        words = channel_words(tau30, ppm, 40 + int(100 * tau) + index, last + 20)
-        found, models = await refined_sector(Run(dut), tau30, plain(words) + [("abort",)], seq)
-        dut._log.info("tau %.2f, %+.0f ppm: %s", tau, ppm, describe(models))
-        if not models[0].refinement or "delta" not in models[0].refinement:
-            found.append("the reference did not refine")
+        words = channel_words(tau30, ppm, seed + int(100 * tau) + index, window_end(tau30) + 20)
+        found, models = await refined_sector(Run(dut), tau30, plain(words) + [("abort",)], SEQ + index, acq)
+        dut._log.info("tau %.2f, %+.0f ppm: block B words %d to %d, loaded freq %s, %s", tau, ppm,
+                      *block_b_ends(tau30), models[0].loaded_freq, describe(models))
+        lack = missing(models[0])
+        if lack:
+            found.append(f"the reference {lack}")
         problems += [f"tau {tau}, {ppm:+.0f} ppm, {len(words)} words: {p}" for p in found]
     assert not problems, "\n".join(problems)
+
+
+async def refinement_at(dut, tau):
+    def missing(model):
+        return None if model.refinement and "delta" in model.refinement else "did not refine"
+
+    await both_offsets(dut, tau, REFINE_ACQ, 40, missing)
 
 
 @cocotb.test()
@@ -1383,22 +1393,10 @@ def scaled(words, first, gain):
 
 
 async def acquisition_placed_at(dut, tau):
-    """Random phase at +1,000 and -1,000 ppm: every output word and the integrator at the close."""
-    tau30 = round(tau * TAU_ONE)
-    await reset(dut, itr_par(tau=tau30, acq_kp=PLACED_ACQ[0], acq_ki=PLACED_ACQ[1]))
-    first, last = block_b_ends(tau30)
-    problems = []
-    for index, ppm in enumerate((1000.0, -1000.0)):
-        words = channel_words(tau30, ppm, 80 + int(100 * tau) + index, window_end(tau30) + 20)
-        found, models = await refined_sector(Run(dut), tau30, plain(words) + [("abort",)], SEQ + index,
-                                              PLACED_ACQ)
-        model = models[0]
-        dut._log.info("tau %.2f, %+.0f ppm: block B words %d to %d, loaded freq %s, %s", tau, ppm, first, last,
-                      model.loaded_freq, describe(models))
-        if model.loaded_freq is None:
-            found.append("the reference did not load")
-        problems += [f"tau {tau}, {ppm:+.0f} ppm: {p}" for p in found]
-    assert not problems, "\n".join(problems)
+    def missing(model):
+        return None if model.loaded_freq is not None else "did not load"
+
+    await both_offsets(dut, tau, PLACED_ACQ, 80, missing)
 
 
 @cocotb.test()
