@@ -169,6 +169,26 @@ def test_ratio_table():
     assert itr.ratio_reciprocal(1 << 30) == 256
 
 
+def block_sums(x, tau30, first=13, last=18, ratio_first=13, ratio_last=16):
+    """Block A's result, and SF, SS and SR summed over the given words straight from the weights."""
+    freq = itr.reference_frequency(tau30)
+    real = sum(int(x[n]) * itr.COS[itr.reference_index(n, freq)] for n in range(16, 40))
+    imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, freq)] for n in range(16, 40))
+    result = itr.block_a_result(real, imag, tau30)
+    sums = [0, 0, 0]
+    for word in range(first, last + 1):
+        word_f = word_s = 0
+        for n in range(8 * word, 8 * word + 8):
+            weights = itr.block_b_weights(result, itr.reference_index(n, freq))
+            word_f += int(x[n]) * weights[0]
+            word_s += int(x[n]) * weights[1]
+            if ratio_first <= word <= ratio_last:
+                sums[2] += int(x[n]) * weights[2]
+        sums[0] += word_f >> 4
+        sums[1] += word_s >> 4
+    return result, sums
+
+
 def two_block_sums(tau, turn, gain=1.0, amplitude=300.0, phase=0.3, step_sample=104):
     """Block sums of a 2T tone turned by ``turn`` radians and scaled by ``gain`` from ``step_sample`` on."""
     tau30 = int(round(tau * 2**30))
@@ -177,21 +197,7 @@ def two_block_sums(tau, turn, gain=1.0, amplitude=300.0, phase=0.3, step_sample=
     cycles = samples * freq / 2**24 - 0.125
     scale = np.where(samples >= step_sample, gain, 1.0)
     x = np.round(scale * amplitude * np.cos(2 * np.pi * cycles + phase + (samples >= 104) * turn)).astype(int)
-    real = sum(int(x[n]) * itr.COS[itr.reference_index(n, freq)] for n in range(16, 40))
-    imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, freq)] for n in range(16, 40))
-    result = itr.block_a_result(real, imag, tau30)
-    sums = [0, 0, 0]
-    for word in range(13, 19):
-        word_f = word_s = 0
-        for n in range(8 * word, 8 * word + 8):
-            weights = itr.block_b_weights(result, itr.reference_index(n, freq))
-            word_f += int(x[n]) * weights[0]
-            word_s += int(x[n]) * weights[1]
-            if n < 136:
-                sums[2] += int(x[n]) * weights[2]
-        sums[0] += word_f >> 4
-        sums[1] += word_s >> 4
-    return result, sums
+    return block_sums(x, tau30)
 
 
 @pytest.mark.parametrize("gain", [1.0, 0.8, 1.2, 0.55, 1.9])

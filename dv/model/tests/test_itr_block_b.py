@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from swr_model import channel, flt, itr
-from test_itr import bank, sample_words
+from test_itr import bank, block_sums, sample_words
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tests" / "itr_unit"))
 import itr_ref  # noqa: E402
@@ -32,26 +32,6 @@ def preamble_words(tau30, ppm, seed, words):
     config = channel.ChannelConfig(snr_db=24.0, tau=tau30 / 2**30, ppm=ppm, jitter_rms=0.02)
     sector = channel.readback(config=config, rng=np.random.default_rng(seed), data_len=64)
     return np.clip(4 * sector.adc, -128, 127).astype(int)[:8 * words]
-
-
-def chapter_sums(x, tau30, first, last, ratio_first, ratio_last):
-    """SF, SS and SR summed over the given words straight from the weights."""
-    reference = itr.reference_frequency(tau30)
-    real = sum(int(x[n]) * itr.COS[itr.reference_index(n, reference)] for n in range(16, 40))
-    imag = -sum(int(x[n]) * itr.SIN[itr.reference_index(n, reference)] for n in range(16, 40))
-    result = itr.block_a_result(real, imag, tau30)
-    sums = [0, 0, 0]
-    for word in range(first, last + 1):
-        word_f = word_s = 0
-        for n in range(8 * word, 8 * word + 8):
-            weight_f, weight_s, weight_r = itr.block_b_weights(result, itr.reference_index(n, reference))
-            word_f += int(x[n]) * weight_f
-            word_s += int(x[n]) * weight_s
-            if ratio_first <= word <= ratio_last:
-                sums[2] += int(x[n]) * weight_r
-        sums[0] += word_f >> 4
-        sums[1] += word_s >> 4
-    return result, sums
 
 
 # PLACEMENT
@@ -126,7 +106,7 @@ def test_sums_below_the_first_step_are_over_words_13_to_18(tau30):
     x = preamble_words(tau30, -1000, 3, 28)
     model = itr.Itr([bank(tau=tau30 / 2**30, acq=(3, 0))] * 3)
     model.run(sample_words(x))
-    _, sums = chapter_sums(x, tau30, 13, 18, 13, 16)
+    _, sums = block_sums(x, tau30, 13, 18, 13, 16)
     (load,) = model.acq
     assert [load["sf"], load["ss"], load["sr"]] == sums
 
@@ -138,7 +118,7 @@ def test_sums_over_the_placed_words(tau):
     x = preamble_words(tau30, 1000, 4, plan.last + 8)
     model = itr.Itr([bank(tau=tau, acq=(3, 0))] * 3)
     model.run(sample_words(x))
-    result, sums = chapter_sums(x, tau30, plan.first, plan.last, plan.ratio_first, plan.ratio_last)
+    result, sums = block_sums(x, tau30, plan.first, plan.last, plan.ratio_first, plan.ratio_last)
     (load,) = model.acq
     assert load["block_b"] == plan and [load["sf"], load["ss"], load["sr"]] == sums
     assert load["fest"] == (-itr.ratio_reciprocal(sums[2]) * sums[0]) >> 5
