@@ -22,7 +22,7 @@ class Case:
     gain_word: int = None     # sample word from which the ADC input is scaled by gain
 
     def label(self):
-        noise = f"{self.snr_db:g} dB" if self.noise else "no noise"
+        noise = f"{self.snr_db:g} dB" if self.noise else "no AWGN"
         text = f"tau {self.tau:g}, {noise}"
         if self.gain_word is not None:
             text += f", gain {self.gain:g} from word {self.gain_word}"
