@@ -28,8 +28,11 @@ Units in brackets are optional at build time.
   own per-bank steps, on the quiet bits of the data.
 - Interpolated timing recovery with eight 6-tap, 64-phase interpolators, a
   second-order Mueller-Muller loop, zero-phase start and two-block feed-forward
-  frequency acquisition on the 192-bit preamble, normalized so that a gain
-  change between the blocks is not taken as a frequency error. The tracking
+  acquisition on the 192-bit preamble, normalized so that a gain change between
+  the blocks is not taken as a frequency error, with the second block placed by
+  bits at every tau. A frequency refinement fits a line to the phases of the
+  preamble's words up to bit 184 and corrects the frequency and phase after bit
+  192, before tracking starts. The tracking
   loop drops every term next to a large equalizer error, so bursts of wrong
   tentative decisions do not pull it off lock. A bank's tau must be 1.002 or
   more to take a bit rate 1,000 ppm above nominal. Sync-mark
@@ -102,10 +105,11 @@ the test plan also describes.
 | LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00132, missed | `make test SUITE=top_accuracy` |
 | the DDNP figures on the reduced build | as above | the same figures | `make test SUITE=top_accuracy_reduced` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
-| acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.036 T / 0.043 T (0.039 T / 0.034 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
-| acquisition at TAU 1.2 / 1.45 / 1.99, RMS phase error at bit 160, +1,000 / -1,000 ppm, 18.5 dB, 0.02 T jitter, 16 sectors | below 0.05 T | 0.0496 T / 0.0612 T (missed at -1,000 ppm); 0.0861 T / 0.1068 T (missed); 0.1331 T / 0.1320 T (missed) | `make test SUITE=fe` |
-| acquisition at TAU 1.45 on the 0.08 T channel, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.1130 T / 0.0728 T (missed) | `make test SUITE=fe` |
-| the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.0504 T (missed) / 0.029 T (0.045 T / 0.039 T on the earlier channel) | `make test SUITE=fe` |
+| acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.030 T / 0.040 T (0.037 T / 0.037 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
+| the same with a 0.8 / 1.2 gain step between the two acquisition blocks | below 0.05 T | 0.044 T / 0.030 T (0.042 T / 0.040 T on the earlier channel) | `make test SUITE=fe` |
+| acquisition at TAU 1.2 / 1.45 / 1.99, +1,000 / -1,000 ppm, 18.5 dB, 0.02 T jitter, 16 sectors | below 0.05 T | 0.045 T / 0.053 T (missed at -1,000 ppm); 0.031 T / 0.049 T; 0.032 T / 0.035 T | `make test SUITE=fe` |
+| acquisition at TAU 1.45 on the 0.08 T channel, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.042 T / 0.038 T | `make test SUITE=fe` |
+| acquisition of the timing recovery reference alone, 300 sectors, 18.5 dB, 0.02 T jitter, +1,000 / -1,000 ppm, at TAU 1.001 / 1.1 / 1.2 / 1.45 / 1.7 / 1.99 | below 0.05 T | 0.047 / 0.047 T, 0.051 / 0.050 T (missed at +1,000 ppm), 0.045 / 0.045 T, 0.044 / 0.042 T, 0.036 / 0.036 T, 0.036 / 0.036 T | `make acq-study` |
 | timing lock at the operating point with a target fitted at low noise, three 40,000-bit sectors, errors against an ideally timed detector on the same ADC codes: tau 1.001 at +1,000 / -1,000 ppm, tau 1.002 at +1,000 ppm, tau 1.3 at +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | all locked; 1.77 x (missed), 1.25 x, 1.24 x, 1.16 x, 1.08 x | `make test SUITE=top_lock` |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
@@ -141,21 +145,17 @@ with 634 passed, 0 failed, with the six tests listed in
   screen the plain crossing reads 20.86 dB, and the DDNP search has not been
   rerun. The figures above keep the earlier points, where the limit is slightly
   stricter.
-- Above tau of about 1.1 the acquisition misses 0.05 T at bit 160, because
-  blocks A and B are fixed in samples and the phase is extrapolated over more
-  bits as tau grows. At 18.5 dB with 0.02 T jitter, +1,000 / -1,000 ppm, 16
-  sectors each: 0.0496 T (met by 0.0004 T) / 0.0612 T at tau 1.2, 0.0861 T /
-  0.1068 T at 1.45 and 0.1331 T / 0.1320 T at 1.99; on the 0.08 T channel at
-  tau 1.45, 0.1130 T / 0.0728 T (`make test SUITE=fe`, the
-  `test_acquisition_tau_*` tests, seven of them known failures).
-- On the 0.08 T channel the acquisition with a 0.8 gain step at +1,000 ppm
-  reads 0.0504 T against 0.05 T (`fe`:
-  `test_acquisition_gain_step_plus_1000_ppm_default_channel`, a known failure).
-  The feed-forward frequency estimate's error is 38 % of the drift there,
-  against 19 % at 0.02 T, so the acquisition margin is thin on this channel.
-  A gain change inside block B's last two words is not removed, amplitude
-  ratios outside 0.5 to 2 are clipped, and a bank's tau must be settled five
-  cycles before its first word reaches timing recovery.
+- Between tau of about 1.1 and 1.22 the acquisition sits at the 0.05 T
+  target. There block B must end by word 19 to 21 and cannot start before word
+  13, so bit 160 lies about 40 samples past its centre, and the phase also has
+  a bias of about -0.01 T from the 2T tone's leakage where the blocks are not
+  whole half periods. The reference alone reads 0.051 T at tau 1.1 and
+  +1,000 ppm over 300 sectors (0.0509 T over 2,000, `make acq-study`), and the
+  front-end chain reads 0.053 T at tau 1.2 and -1,000 ppm over 16 sectors
+  (`fe`: `test_acquisition_tau_1_2_minus_1000_ppm`, a known failure).
+- A gain change inside block B outside its four ratio words is not removed,
+  amplitude ratios outside 0.5 to 2 are clipped, and a bank's tau must be
+  settled five cycles before its first word reaches timing recovery.
 - The LTS tracking target (0.02 T after three 40,000-bit sectors) is missed
   in one case. On the default channel all four cases come within it, but on
   the low-jitter channel at tau 1.3, which has its own calibration, the
