@@ -442,8 +442,9 @@ the top-level lock tests at the operating point (low-noise fit, three
      - None in the design. The design note states that only a loop whose step
        was too long relocks. A lock indicator from the count of kept terms would
        need a change of its own.
-     - ``make loop-study``: 2 of 6 sectors at tau 1.3 slip with the screen, one
-       of them for good, all 6 without it.
+     - None at present. With the frequency refinement no sector of
+       ``make loop-study`` or ``top_pullin`` starts tracking far enough off to
+       slip, so no run shows the case.
    * - T4
      - Word p read, word p+1 erased, word p+2 read. A rule written on bit
        indices puts the first terms of word p+2 on bits whose neighbours lie in
@@ -474,6 +475,109 @@ the top-level lock tests at the operating point (low-noise fit, three
      - low
      - One text, with the read-sequence rule at its core.
      - The timing recovery chapter.
+
+Review of the acquisition changes
+---------------------------------
+
+Two changes to timing recovery's acquisition were reviewed before their RTL,
+each by one reviewer who had only the requirements, the architecture, the
+proposal and the timing recovery and stream chapters: a frequency refinement
+over the whole preamble (A1 to A5) and block B placed by bits (A6 to A8). Both
+reviewers ran the proposals' arithmetic in copies of the unit's reference, on
+the channel of the lock tests (PW50 2 T, NRZ 18 codes, 1.65 codes of noise,
+0.08 T jitter) and on the acquisition accuracy case (18.5 dB, 0.02 T jitter).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - A1
+     - The acquisition target at bit 160 is missed above tau of about 1.1,
+       because blocks A and B were fixed in samples: at tau 2 block B ended
+       near bit 75 and the phase was extrapolated over 85 bits. The unit's
+       reference read 0.043 T at tau 1.001, 0.061 T at 1.2, 0.084 T at 1.45
+       and 0.129 T at 1.9999 (+1,000 ppm). The refinement lands after bit 192
+       and does not change it.
+     - high
+     - Block B is placed by bits (A6 to A8). Between tau 1.1 and 1.22 the
+       figure stays at the target (known issue).
+     - ``fe``: ``test_acquisition_tau_1_2_*``, ``_1_45_*``, ``_1_99_*`` and
+       the two at tau 1.45 on the 0.08 T channel, seven of eight below
+       0.05 T (0.0531 T at tau 1.2 and -1,000 ppm, a known failure).
+       ``make acq-study``.
+   * - A2
+     - The D term used the first bit of the decision after the landing edge,
+       which the NCO knows only inside that cycle, so the term could not be
+       added one cycle ahead as the NCO loop's timing needs.
+     - medium
+     - B is the first bit of the next decision after the edge before the
+       landing, and the term uses ``B - 168``. The refinement lands at the end
+       of c_U + 13, one stage a cycle.
+     - ``itr_unit``: ``refinement_tau_1_00``, ``_1_20``, ``_1_45``, ``_1_99``.
+       Model test ``test_landing_edge_and_terms``. Passes.
+   * - A3
+     - Lock at the filed level was not shown: over 1,000 sectors the refined
+       error reached 1,113 ppm at tau 1.45 and +1,000 ppm, and the
+       floating-point chain with the low-noise fit still lost 1 to 2 of 48
+       sectors at tau 1.45.
+     - medium
+     - Measured at the top level with block B placed by bits: no sector is
+       lost. The ratio to the ideally timed detector is over 1.3 in three of
+       twelve short cases (known issue).
+     - ``top_pullin``: 12 cases of 48 sectors, no sector lost or closed
+       early; 1.32 to 1.46 times the reference in three cases.
+       ``make pullin-long`` with 40,000-bit sectors.
+   * - A4
+     - P overflowed s25 on random data that the feed-forward load accepts, M
+       wrapped at s = (-2^16, -2^16), and the widths of f2, dF and the D term
+       were not given.
+     - low
+     - P is saturated to s26, f2 goes through fsat, dF is s25, M is u34 and
+       the D term is saturated to s27.
+     - Model tests ``test_estimate_at_the_largest_window_sum`` and
+       ``test_estimate_of_a_turning_tone``. Passes.
+   * - A5
+     - "A refinement of a sector that has closed does not land" could be read
+       at the input or at the packer, and the snapshot's ``freq`` differs by
+       dF between the two.
+     - low
+     - The refinement is an update in flight from c_U on, so a close lets it
+       land and a zero-phase start drops it, as for the loop's updates.
+     - ``itr_unit``: ``refinement_close_before_landing``,
+       ``refinement_servo_before_word_u``, ``refinement_servo_after_word_u``.
+       Model test ``test_close_before_the_landing``. Passes.
+   * - A6
+     - A longer block B leaves more words unprotected against a gain change:
+       with the ratio on block B's first four words, a gain of 1.2 from word
+       17 at tau 1.2103 read 0.0667 T against 0.0502 T without the step.
+     - medium
+     - The ratio is taken on words BL - 5 to BL - 2, the latest that the
+       normalization's cycle allows (0.0592 T in the same case).
+     - ``itr_unit``: ``acquisition_gain_step_after_the_ratio_words``. Passes.
+   * - A7
+     - The phase error had a fixed bias without noise (-0.016 T at tau
+       1.2103, -0.020 T at 1.45), about 0.008 T of it from the reference's
+       table index, which truncated.
+     - medium
+     - The reference phase carries an offset of 2^21 - 2^15, which rounds the
+       index. The rest of the bias (about -0.01 T at tau 1.1 and 1.45) is the
+       2T tone's leakage where the blocks are not whole half periods, and is
+       not removed.
+     - ``make acq-study``. Model test
+       ``test_float_bias_at_tau_1_1_comes_from_part_half_periods``. Passes.
+   * - A8
+     - Chapter text that named words 13 to 18 would have gone stale, and the
+       time at which BL, BF and K are taken was not given.
+     - low
+     - The chapter names BL, BF and the ratio words throughout, and they are
+       taken with F at a ``bank_load``.
+     - The timing recovery chapter. Model tests of BL, BF and the ratio words
+       at every step of tau16. Checker ``block_b_words_in_range``.
 
 Faults found in design and verification
 ---------------------------------------
