@@ -50,6 +50,11 @@ module swr_itr_acq_fine
   localparam int unsigned NormTopBit = 15;
   localparam int unsigned FirstBit = 168;
   localparam int unsigned WindowBits = 184;
+  localparam int unsigned WindowShift = 19;  // 2^16 of tau16 and 2^3 samples a word
+  localparam int unsigned PowerLow = 28;  // LM at m = 2^14
+  localparam int unsigned IndexBits = 5;
+  localparam int unsigned RatioShift = 4;  // P = Q RM >>> (LM - 4)
+  localparam int unsigned ProductShift = 16;
   localparam int unsigned StepShift = 6;
 
   typedef logic signed [RunW-1:0] run_t;
@@ -79,9 +84,10 @@ module swr_itr_acq_fine
       weight_q <= '0;
       kn_q     <= '0;
     end else begin
-      last_q   <= WordW'(((TAU_W + 8)'(fine_tau) * (TAU_W + 8)'(WindowBits)) >> 19) - WordW'(1);
+      last_q <= WordW'(((TAU_W + 8)'(fine_tau) * (TAU_W + 8)'(WindowBits)) >> WindowShift) -
+          WordW'(1);
       weight_q <= last_q - WordW'(2);
-      kn_q     <= kn_c;
+      kn_q <= kn_c;
     end
   end
 
@@ -239,21 +245,21 @@ module swr_itr_acq_fine
 
   // RECIPROCAL OF M AND THE CROSS PRODUCT
   // With m of 2^14 or more, M lies in [2^28, 2^33], so its leading one LM is 28 + lead.
-  logic        [       2:0] lead_c;
-  logic        [       4:0] index_c;
-  logic                     cross_valid_q;
-  logic        [       2:0] lead_q;
-  logic        [RecipW-1:0] recip_q;  // RM
-  logic signed [CrossW-1:0] cross_q;  // Q
+  logic        [          2:0] lead_c;
+  logic        [IndexBits-1:0] index_c;
+  logic                        cross_valid_q;
+  logic        [          2:0] lead_q;
+  logic        [   RecipW-1:0] recip_q;  // RM
+  logic signed [   CrossW-1:0] cross_q;  // Q
 
   always_comb begin
-    if (power_q[33]) lead_c = 3'd5;
-    else if (power_q[32]) lead_c = 3'd4;
-    else if (power_q[31]) lead_c = 3'd3;
-    else if (power_q[30]) lead_c = 3'd2;
-    else if (power_q[29]) lead_c = 3'd1;
-    else lead_c = 3'd0;
-    index_c = 5'(power_q >> (6'd23 + 6'(lead_c)));
+    lead_c = '0;
+    for (int b = PowerLow + 1; b < PowerW; b++) begin
+      if (power_q[b]) begin
+        lead_c = 3'(b - PowerLow);
+      end
+    end
+    index_c = IndexBits'(power_q >> (6'(PowerLow - IndexBits) + 6'(lead_c)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,7 +285,7 @@ module swr_itr_acq_fine
   logic signed [RatioW-1:0] ratio_q;
   logic                     ratio_valid_q;
 
-  assign ratio_shifted_c = prod_q >>> (6'd24 + 6'(lead_q));
+  assign ratio_shifted_c = prod_q >>> (6'(PowerLow - RatioShift) + 6'(lead_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,10 +335,10 @@ module swr_itr_acq_fine
       scale_valid_q <= ratio_valid_q && !fine_clear;
       rate_valid_q  <= scale_valid_q && !fine_clear;
       if (ratio_valid_q) begin
-        scale_q <= ScaleW'(scale_prod_c >>> 16);
+        scale_q <= ScaleW'(scale_prod_c >>> ProductShift);
       end
       if (scale_valid_q) begin
-        rate_q <= RateW'(rate_prod_c >>> 16);
+        rate_q <= RateW'(rate_prod_c >>> ProductShift);
       end
     end
   end
