@@ -6,19 +6,14 @@ from concurrent.futures import ProcessPoolExecutor
 import numpy as np
 
 from swr_model import channel, flt
-from swr_model.lts_measure import relative_to_run2, tracking_error
+from swr_model.lts_measure import TRACKING_CASES, relative_to_run2, tracking_error
 
 SNR_DB = channel.OPERATING_SNR_DB
 SECTOR_BITS = 40000
 SECTORS = 3
 LIMIT_T = 0.02
 
-CASES = {
-    "single_rise_run1": ((0.15, 0, 0, 0, 0, 0, 0, 0), 301),
-    "single_fall_run4": ((0, 0, 0, 0, 0, 0, 0, -0.15), 302),
-    "several_classes": ((0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 303),
-    "common_offset": (tuple(float(v) + 0.05 for v in (0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10)), 304),
-}
+CASES = {name: (shifts, seed) for (name, shifts), seed in zip(TRACKING_CASES.items(), (301, 302, 303, 304))}
 
 # The loop steps of the top-level LTS bank in the chain's units: gain shift 6, baseline shift 4, LMS shift 8
 # and target shift 2. The LTS loop reads the written bits, which stand in for the detector's final decisions.
@@ -29,12 +24,22 @@ DESIGN = dict(BANK_STEPS, tgt_en=True, lts_shift=12, gain_step_data=2.0**-9, bas
               loop_select="quiet", quiet_reach=(-2, 2))
 DRIFT = dict(amplitude_drift=0.05 / SECTOR_BITS, offset_drift=0.05 / SECTOR_BITS)
 
+# 0.5 code RMS noise on an NRZ level of 18 codes, each zone calibrated at its own tau, and a bit-rate offset
+# drawn for every sector within +-200 ppm. Each case runs once at every tau, on a seed of its own.
+LOW_JITTER = dict(snr_db=float(20 * np.log10(18.0 / 0.5)), adc_peak=18.0, jitter_rms=0.02)
+LOW_JITTER_TAUS = (1.05, 1.2, 1.35, 1.5)
+LOW_JITTER_PPM = 200.0
+
+# A floored LMS step adds half an accumulator LSB (2^-12 tap code) to every adapted tap on every word of
+# eight bits. A tap code is 1024 times the front-end gain per unit of a float tap.
+FLOORED_LMS_DRIFT = 0.5 / 8 * 2.0**-12
+
 
 # CHAIN RUNS
 
 
-def settings(**overrides):
-    config = flt.calibrate(channel.ChannelConfig(snr_db=SNR_DB))
+def settings(channel_config=None, **overrides):
+    config = flt.calibrate(channel_config or channel.ChannelConfig(snr_db=SNR_DB))
     return dataclasses.replace(config, lts_en=True, **overrides)
 
 
@@ -61,7 +66,8 @@ def sync_errors(result, sector, known=False):
     return errors
 
 
-def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB, **channel_options):
+def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB, adc_peak=20.0, max_ppm=0.0,
+          **channel_options):
     """Estimates after each sector, every adapted value carried from sector to sector as a bank does."""
     rng = np.random.default_rng(seed)
     history, syncs, fronts = [], [], []
@@ -69,8 +75,10 @@ def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB
         # a drift runs on from sector to sector instead of starting again at each one
         amplitude = 1.0 + channel_options.get("amplitude_drift", 0.0) * bits * number
         offset = channel_options.get("offset_drift", 0.0) * bits * number
-        channel_config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=float(rng.uniform()),
-                                               adc_peak=20.0 * amplitude, offset=offset, **channel_options)
+        phase = float(rng.uniform())
+        ppm = float(rng.uniform(-max_ppm, max_ppm)) if max_ppm else 0.0
+        channel_config = channel.ChannelConfig(snr_db=snr_db, class_shift=tuple(shifts), phase=phase, ppm=ppm,
+                                               adc_peak=adc_peak * amplitude, offset=offset, **channel_options)
         sector = channel.readback(None, channel_config, rng, data_len=bits)
         result = flt.FloatChain(config).run(sector)
         carried = dict(lts_est=tuple(result.lts_est))
@@ -144,6 +152,37 @@ def estimator_gain(calibration, amplitude, klass, kernel_delta=(0.0,) * 4, secto
     zero = estimate(np.zeros(8))
     want = relative_to_run2(shifts)
     return (estimate(shifts)[klass] - zero[klass]) / want[klass], zero
+
+
+# LOW-JITTER CHANNEL
+
+
+def _low_jitter_case(args):
+    name, tau, seed, floored = args
+    options = dict(LOW_JITTER, tau=tau)
+    config = settings(channel.ChannelConfig(**options), **DESIGN)
+    if floored:
+        config = dataclasses.replace(config, lms_drift=FLOORED_LMS_DRIFT / (1024.0 * config.gain))
+    shifts = TRACKING_CASES[name]
+    history, _, syncs, _ = track(shifts, seed, config, max_ppm=LOW_JITTER_PPM, **options)
+    return tracking_error(history[-1], shifts), any(slip for _, slip in syncs)
+
+
+def print_low_jitter(jobs):
+    work = [(name, tau, 321 + 10 * k + n, floored) for floored in (False, True)
+            for k, name in enumerate(TRACKING_CASES) for n, tau in enumerate(LOW_JITTER_TAUS)]
+    with ProcessPoolExecutor(jobs) as pool:
+        done = list(pool.map(_low_jitter_case, work))
+    print(f"worst class error (T) on the low-jitter channel at tau {', '.join(map(str, LOW_JITTER_TAUS))}, "
+          "one seed each")
+    for (name, tau, seed, floored), (error, slipped) in zip(work, done):
+        if tau == LOW_JITTER_TAUS[0]:
+            print(f"  {'LMS step floored' if floored else 'design':18s} {name:18s}", end="")
+        print(f"{worst(error):9.4f} (class {int(np.argmax(np.abs(error)))})" + ("*" if slipped else " "), end="")
+        if tau == LOW_JITTER_TAUS[-1]:
+            print()
+    print("  * a sector of the run slipped a bit, so its estimates are not a loop figure")
+    print()
 
 
 # REPORT
@@ -245,10 +284,11 @@ def print_sync(sectors=200, seed=7):
 
 def main(argv=None):
     parser = argparse.ArgumentParser()
-    parser.add_argument("--part", choices=["estimator", "prior", "design", "drift", "sync", "all"], default="all")
+    parser.add_argument("--part", choices=["estimator", "prior", "design", "drift", "sync", "low_jitter", "all"],
+                        default="all")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args(argv)
-    parts = ["estimator", "prior", "design", "drift", "sync"] if args.part == "all" else [args.part]
+    parts = ["estimator", "prior", "design", "drift", "sync", "low_jitter"] if args.part == "all" else [args.part]
     if "estimator" in parts:
         print_estimator()
     if "prior" in parts:
@@ -273,6 +313,8 @@ def main(argv=None):
                     run_rows(rows, jobs=args.jobs, channel_options=DRIFT), fronts=True)
     if "sync" in parts:
         print_sync()
+    if "low_jitter" in parts:
+        print_low_jitter(args.jobs)
     return 0
 
 

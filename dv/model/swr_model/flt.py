@@ -58,6 +58,7 @@ class FltConfig:
     tgt_step: float = 2.0**-13
     lms_en: bool = True
     tgt_en: bool = True
+    lms_drift: float = 0.0           # added to every adapted tap per bit, as a floored fixed-point step would
 
     # timing recovery
     tau: float = 1.001
@@ -327,7 +328,7 @@ class FloatChain:
                 expected -= shifted
                 error[j] = y[j] - expected
                 if config.lms_en:
-                    fir -= config.lms_step * error[j] * windows[j] * adapt_mask
+                    fir -= (config.lms_step * error[j] * windows[j] - config.lms_drift) * adapt_mask
                 if config.tgt_en:
                     past = np.array([levels[1], levels[2]])
                     target[1:] += config.tgt_step * error[j] * past

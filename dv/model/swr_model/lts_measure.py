@@ -4,6 +4,15 @@ import numpy as np
 
 from .lts import transition_class
 
+# Shifts per class (T) of the four tracking cases: one run-1 class, one run-4+ class, every class, and
+# every class with a common offset of 0.05 T, which the loop must not see
+TRACKING_CASES = {
+    "single_rise_run1": (0.15, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0),
+    "single_fall_run4": (0.0, 0.0, 0.0, 0.0, 0.0, 0.0, 0.0, -0.15),
+    "several_classes": (0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15),
+    "common_offset": tuple(v + 0.05 for v in (0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10)),
+}
+
 
 def shifted_samples(bits, g1, g2, shifts, noise=0.0, rng=None):
     """Equalized samples (1/16 target unit) of bits whose transitions are moved by shifts (1/256 T).

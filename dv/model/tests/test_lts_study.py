@@ -62,3 +62,16 @@ def test_sync_mark_sliced_on_its_own_bits_survives_a_run1_shift():
         known.append(lts_study.sync_errors(result, sector, known=True))
     assert max(known) <= 2
     assert max(tentative) >= max(known)
+
+
+def test_floored_lms_step_makes_the_run4_classes_read_late():
+    """Two 20,000-bit sectors of the low-jitter channel with no shift, the drift four times a floored step's."""
+    options = dict(lts_study.LOW_JITTER, tau=1.3)
+    config = lts_study.settings(channel.ChannelConfig(**options), **lts_study.DESIGN)
+    late = []
+    for drift in (0.0, 4 * lts_study.FLOORED_LMS_DRIFT / (1024 * config.gain)):
+        history, *_ = lts_study.track((0.0,) * 8, 315, dataclasses.replace(config, lms_drift=drift), sectors=2,
+                                      bits=20000, **options)
+        late.append(history[-1][[3, 7]])
+    assert np.all(np.abs(late[0]) < 0.01)
+    assert np.all(late[1] - late[0] > 0.015)

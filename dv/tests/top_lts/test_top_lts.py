@@ -13,7 +13,7 @@ import test_top  # noqa: E402
 from topenv import SectorPlan, make_bank, port_sectors, sector_rows  # noqa: E402
 from swr_model import channel  # noqa: E402
 from swr_model.fixed import PKG, wrap  # noqa: E402
-from swr_model.lts_measure import relative_to_run2, tracking_error  # noqa: E402
+from swr_model.lts_measure import TRACKING_CASES, relative_to_run2, tracking_error  # noqa: E402
 
 LTS_EST_LO = 0x0050
 LTS_EST_HI = 0x0054
@@ -170,26 +170,25 @@ async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CH
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_single_class_rise_run1(dut):
     """+0.15 T on class 0 (rising after a run of 1) alone."""
-    await track(dut, "single_rise_run1", (0.15, 0, 0, 0, 0, 0, 0, 0), 301)
+    await track(dut, "single_rise_run1", TRACKING_CASES["single_rise_run1"], 301)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_single_class_fall_run4(dut):
     """-0.15 T on class 7 (falling after a run of 4 or more), the rarest class."""
-    await track(dut, "single_fall_run4", (0, 0, 0, 0, 0, 0, 0, -0.15), 302)
+    await track(dut, "single_fall_run4", TRACKING_CASES["single_fall_run4"], 302)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_several_classes(dut):
     """A different shift on every class, run-2 classes included, up to 0.15 T."""
-    await track(dut, "several_classes", (0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 303)
+    await track(dut, "several_classes", TRACKING_CASES["several_classes"], 303)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_common_offset(dut):
     """Several classes with +0.05 T added to every class, which the loop must not see."""
-    base = np.array((0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10))
-    await track(dut, "common_offset", tuple(float(v) for v in base + 0.05), 304)
+    await track(dut, "common_offset", TRACKING_CASES["common_offset"], 304)
 
 
 # LOW-JITTER CHANNEL
@@ -198,29 +197,28 @@ async def test_lts_common_offset(dut):
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_single_class_rise_run1_low_jitter(dut):
     """+0.15 T on class 0 alone, on the low-jitter channel at tau 1.3 with its own calibration."""
-    await track(dut, "single_rise_run1_low_jitter", (0.15, 0, 0, 0, 0, 0, 0, 0), 311,
+    await track(dut, "single_rise_run1_low_jitter", TRACKING_CASES["single_rise_run1"], 311,
                 lts_channel=LOW_JITTER_CHANNEL)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_single_class_fall_run4_low_jitter(dut):
     """-0.15 T on class 7 alone, on the low-jitter channel."""
-    await track(dut, "single_fall_run4_low_jitter", (0, 0, 0, 0, 0, 0, 0, -0.15), 312,
+    await track(dut, "single_fall_run4_low_jitter", TRACKING_CASES["single_fall_run4"], 312,
                 lts_channel=LOW_JITTER_CHANNEL)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_several_classes_low_jitter(dut):
     """The several-class shifts on the low-jitter channel."""
-    await track(dut, "several_classes_low_jitter", (0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 313,
+    await track(dut, "several_classes_low_jitter", TRACKING_CASES["several_classes"], 313,
                 lts_channel=LOW_JITTER_CHANNEL)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_common_offset_low_jitter(dut):
     """The common-offset shifts on the low-jitter channel."""
-    base = np.array((0.10, 0.0, -0.05, 0.10, -0.05, 0.0, 0.05, -0.10))
-    await track(dut, "common_offset_low_jitter", tuple(float(v) for v in base + 0.05), 314,
+    await track(dut, "common_offset_low_jitter", TRACKING_CASES["common_offset"], 314,
                 lts_channel=LOW_JITTER_CHANNEL)
 
 
@@ -230,7 +228,7 @@ async def test_lts_common_offset_low_jitter(dut):
 @cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_lts_with_front_end_drift(dut):
     """The several-class shifts with amplitude and baseline drifting inside sectors 1 and 2."""
-    await track(dut, "front_end_drift", (0.12, 0.03, -0.10, 0.15, -0.08, -0.03, 0.06, -0.15), 305, drift_from=1)
+    await track(dut, "front_end_drift", TRACKING_CASES["several_classes"], 305, drift_from=1)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="us")
