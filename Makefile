@@ -4,12 +4,13 @@ SUITE ?=
 BUILD := build
 FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
-.PHONY: help test sim-test model-test lts-study loop-study lint elab formal coverage mutants synth pnr ci clean
+.PHONY: help test sim-test model-test lts-study lts-seeds loop-study lint elab formal coverage mutants synth pnr ci clean
 
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
+	@echo "make lts-seeds                           LTS tracking over four seeds and taus per case, low-jitter channel (not part of CI)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
 	@echo "make lint                                lint of every shipped build"
 	@echo "make elab                                synthesis read with latch, loop and driver checks"
@@ -33,6 +34,10 @@ model-test:
 
 lts-study:
 	cd dv/model && $(PYTHON) lts_study.py --jobs $(NPROC)
+
+lts-seeds:
+	$(PYTHON) dv/tests/top_lts/seeds/summary.py --clear
+	$(SIMRUN) $(SIMRUN_ARGS) top_lts/seeds; status=$$?; $(PYTHON) dv/tests/top_lts/seeds/summary.py; exit $$status
 
 loop-study:
 	cd dv/model && $(PYTHON) loop_study.py --jobs $(NPROC)
