@@ -62,7 +62,6 @@ module swr_eq_state
   logic tgt_en_q;
   logic [3:0] lms_shift_q;
   logic [3:0] tgt_shift_q;
-  lms_sum_t lms_half_q;  // half the LSB of the LMS step, zero at shift 0
   logic [SWR_SEQ_W-1:0] sos_seq_q;
 
   assign load = emit_ctl.valid && emit_ctl.bank_load;
@@ -80,13 +79,11 @@ module swr_eq_state
       tgt_en_q    <= 1'b0;
       lms_shift_q <= '0;
       tgt_shift_q <= '0;
-      lms_half_q  <= '0;
     end else if (load) begin
       lms_en_q    <= load_bank.eq.lms_en;
       tgt_en_q    <= load_bank.eq.tgt_en;
       lms_shift_q <= load_bank.eq.lms_shift;
       tgt_shift_q <= load_bank.eq.tgt_shift;
-      lms_half_q  <= (LmsSumW'(1) << load_bank.eq.lms_shift) >> 1;
     end
   end
 
@@ -183,9 +180,7 @@ module swr_eq_state
   // TOTALS
   // The step shifts are applied here, a cycle ahead of the accumulators. They
   // change only at a bank load, and an update that straddles one is dropped
-  // by its sequence number anyway. The LMS step is rounded, because a floored
-  // step adds half an accumulator LSB to every tap on every word, and the taps
-  // then settle with a low-frequency tail that the target cannot hold.
+  // by its sequence number anyway.
   logic use_g3;
   logic [SWR_SEQ_W-1:0] seq_g3;
   logic [SWR_BANK_W-1:0] bank_g3;
@@ -207,7 +202,7 @@ module swr_eq_state
   always_ff @(posedge clk) begin
     if (use_g2) begin
       for (int j = 0; j < SWR_FIR_TAPS; j++) begin
-        lms_g3[j] <= (LmsSumW'(lms_g2[j][0]) + LmsSumW'(lms_g2[j][1]) + lms_half_q) >>> lms_shift_q;
+        lms_g3[j] <= (LmsSumW'(lms_g2[j][0]) + LmsSumW'(lms_g2[j][1])) >>> lms_shift_q;
       end
       for (int i = 0; i < SWR_TGT_TAPS; i++) begin
         tgt_g3[i] <= (TgtSumW'(tgt_g2[i][0]) + TgtSumW'(tgt_g2[i][1])) >>> tgt_shift_q;

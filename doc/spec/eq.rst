@@ -227,14 +227,8 @@ Each adapted tap j (0, 1, 2, 5, 6, 7, 8, 9) has a 22-bit accumulator with
 The products and signed errors are registered at the end of R+3, the sums of
 lanes 0-3 and 4-7 at R+4 and the totals at R+5. At the end of R+6
 
-* ``acc_j = sat(acc_j - round(G_j, lms_shift), 22)``, with ``round(G_j, 0) = G_j``,
+* ``acc_j = sat(acc_j - (G_j >>> lms_shift), 22)``,
 * ``acc_gi = sat(acc_gi + (S_i >>> tgt_shift), 20)``, in the word's bank.
-
-The LMS step is rounded because a floored step adds half an accumulator LSB
-to every adapted tap on every word. The loop can only balance that with a
-standing gradient, and the taps then settle with a low-frequency tail beyond
-the target's reach, which the LTS loop reads as a late shift of the run-4+
-classes (see the LTS chapter).
 
 A word emitted in cycle E' uses the new taps when ``E' >= R + 7``.
 

@@ -256,7 +256,7 @@ class Equalizer:
         if self.lms_en:
             for tap in range(TAPS):
                 if tap not in FIXED_TAPS:
-                    step = round_shift(gradient_fir[tap], self.lms_shift)
+                    step = floor_shift(gradient_fir[tap], self.lms_shift)
                     self.acc_fir[tap] = sat(self.acc_fir[tap] - step, FIR_ACC_W)
         if self.tgt_en:
             bank = ctl["bank"]

@@ -112,17 +112,6 @@ def test_lms_update_lands_ten_cycles_after_emit():
     assert all(word.fir[3] == 256 and word.fir[4] == 0 for word in out)
 
 
-def test_lms_step_is_rounded():
-    # samples of 17 decide 1 and leave e = 1, so a full window gives a gradient of 8 * 17 = 136, which
-    # rounds to one accumulator LSB at shift 8; samples of 15 give -120, which rounds to none
-    adapted = [0, 1, 2, 5, 6, 7, 8, 9]
-    for sample, low, high in ((17, -14, -10), (15, 0, 0)):
-        model = eq.Equalizer([bank(tgt=(0, 0), lms_en=1, lms_shift=8)] * 3)
-        model.run(stream([[sample] * 8] * 20))
-        assert all(low <= model.acc_fir[tap] <= high for tap in adapted), (sample, model.acc_fir)
-        assert model.acc_fir[3] == 256 << 12 and model.acc_fir[4] == 0
-
-
 def test_no_adaptation_on_preamble_servo_or_other_sector():
     rng = np.random.default_rng(5)
     words = stream(rng.integers(-60, 60, (30, 8)))
