@@ -177,7 +177,7 @@ def print_low_jitter(jobs):
           "one seed each")
     for (name, tau, seed, floored), (error, slipped) in zip(work, done):
         if tau == LOW_JITTER_TAUS[0]:
-            print(f"  {'LMS step floored' if floored else 'design':18s} {name:18s}", end="")
+            print(f"  {'LMS step floored' if floored else 'LMS step unbiased':18s} {name:18s}", end="")
         print(f"{worst(error):9.4f} (class {int(np.argmax(np.abs(error)))})" + ("*" if slipped else " "), end="")
         if tau == LOW_JITTER_TAUS[-1]:
             print()
