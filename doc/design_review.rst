@@ -92,7 +92,7 @@ First review
      - high
      - Timing and LMS errors use the LTS-corrected expected sample. Estimates are
        relative to the preamble's run-2 transitions, whose mean is held at zero.
-     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on the low-jitter channel, listed as a known failure.
+     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on the low-jitter channel, listed as a known failure, and the seed runs there (``make lts-seeds``) miss in all four cases.
    * - R11
      - A head switch deferred after a short sector leaves the next sector on the
        wrong bank.

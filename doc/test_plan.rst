@@ -244,6 +244,10 @@ low-jitter channel, whose settings are below where they differ from the
 default. Every sector draws its bit-rate offset and its phase at random. The
 bank's tau is the channel's, and its FIR, target and kernel correction come
 from the floating-point calibration of that channel (``flt.calibrate``).
+``top_lts`` runs each case once on the low-jitter channel at tau 1.3. The seed
+runs (``make lts-seeds``, suite ``top_lts/seeds``) repeat each case once at
+each of four other taus, on seeds of their own, and record every run's figure.
+They take about 45 minutes with two simulators at once and are not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +261,7 @@ from the floating-point calibration of that channel (``flt.calibrate``).
    * - noise
      - 0.5 code rms (SNR 31.13 dB)
    * - nominal tau, channel and bank
-     - 1.3
+     - 1.3 (``top_lts``), 1.05, 1.2, 1.35 and 1.5 (seed runs)
    * - bit-rate offset
      - uniform within +-200 ppm, per sector
 

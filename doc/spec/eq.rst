@@ -230,6 +230,10 @@ lanes 0-3 and 4-7 at R+4 and the totals at R+5. At the end of R+6
 * ``acc_j = sat(acc_j - (G_j >>> lms_shift), 22)``,
 * ``acc_gi = sat(acc_gi + (S_i >>> tgt_shift), 20)``, in the word's bank.
 
+Note that the floored LMS step adds half an accumulator LSB to every adapted
+tap on every word, on average. The transition-shift loop chapter (section
+Low-jitter channel) gives what that drift does to the class estimates.
+
 A word emitted in cycle E' uses the new taps when ``E' >= R + 7``.
 
 When an update changes ``g1`` or ``g2`` of a bank, ``eq_ddnp_tgt`` is valid in

@@ -558,17 +558,13 @@ transition next to a zero LLR. The detector also gives LLR 0 to decided bits
 whose metric difference is below ``2^llr_shift``, so that rule drops the
 transitions that noise pushed towards the competing path, a one-sided
 selection that can pull every class towards zero. These figures are therefore
-a best case for the loop as built. The rerun with the floating-point detector,
-and with several seeds per case, has not been made.
+a best case for the loop as built. The rerun with the floating-point detector
+has not been made.
 
-The loop as built misses the requirement's figure in one case. In the
-top-level tests all four cases come within 0.02 T on the default channel. On
-the low-jitter channel at tau 1.3, with its own calibration, the common-offset
-case misses, and class 7 carries the largest error in all four cases there,
-also where no shift is injected on it. The miss stands as a known issue with
-the measured figures. The floating-point figures of this section were taken
-before the timing loop screened its tracking terms and have not been rerun
-since.
+In the top-level tests the loop as built comes within 0.02 T in all four
+cases on the default channel, and misses it on the low-jitter channel below.
+The floating-point figures of this section were taken before the timing loop
+screened its tracking terms and have not been rerun since.
 
 .. list-table:: Worst class error after three sectors (T), design
    :header-rows: 1
@@ -649,6 +645,76 @@ about 0.01 T, and the figure under drift is missed.
      - 0.5709 (a bit slipped)
      - 0.6858 (a bit slipped)
      - 0.6543 (a bit slipped)
+
+Low-jitter channel
+~~~~~~~~~~~~~~~~~~
+
+With little jitter and noise the estimates are limited by how closely the
+equalized response follows the target. We measure the loop on a low-jitter
+channel, whose settings are in the test plan, with each zone at its own tau
+and calibration.
+
+A tail of the equalized response beyond the target, at bit ``i-3`` and older,
+is read as a shift of the run-4+ classes, because every bit of their run has
+the same level and adds the tail coherently. The equalizer floors its LMS
+step, which adds half an accumulator LSB to every adapted tap on every word.
+The loop can balance that only with a standing gradient, and the taps move
+into a low-frequency tail that grows over the three sectors, so the run-4+
+classes read late. The floating-point chain shows the same with that drift
+added (``lms_drift``). The table gives the worst of four runs, one seed at
+each of tau 1.05, 1.2, 1.35 and 1.5 (``make lts-study``, part
+``low_jitter``).
+
+.. list-table:: Worst class error after three sectors (T), low-jitter channel, floating-point chain
+   :header-rows: 1
+
+   * - LMS step
+     - single rise run 1
+     - single fall run 4+
+     - several classes
+     - common offset
+   * - unbiased
+     - 0.0087
+     - 0.0077
+     - 0.0077
+     - 0.0078
+   * - floored, as in the design
+     - 0.0277 (class 7)
+     - 0.0285 (class 7)
+     - 0.0339 (class 7)
+     - 0.0302 (class 7)
+
+The design misses the tracking target on this channel in all four cases, and
+class 7 carries the largest error in every run. The seed runs take one seed
+at each of the same four taus (``make lts-seeds``), and 13 of their 16 runs
+miss. ``top_lts`` runs each case once at tau 1.3.
+
+.. list-table:: Worst class error after three sectors (T), low-jitter channel, design
+   :header-rows: 1
+
+   * - runs
+     - single rise run 1
+     - single fall run 4+
+     - several classes
+     - common offset
+   * - ``make lts-seeds``, worst of four
+     - 0.0234
+     - 0.0289
+     - 0.0289
+     - 0.0258
+   * - ``top_lts``, tau 1.3
+     - 0.0156
+     - 0.0133
+     - 0.0172
+     - 0.0219
+
+A rounded step removes the drift but is not a mend on its own. With the step
+rounded, the top-level tests met the target on this channel in every run, but
+on the default channel they read the run-4+ classes early by more than
+0.02 T, and the front-end drift test missed its gain bound. There the
+equalizer leaves a tail of the opposite sign, which the drift of the floored
+step had been offsetting. The step stays floored until the default channel
+has a mend of its own.
 
 Sync mark
 ~~~~~~~~~
