@@ -65,6 +65,11 @@ async def test_single_fall_run4_tau_150(dut):
     await run(dut, "single_fall_run4", 334, 1.5)
 
 
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_fall_run4_tau_1372(dut):
+    await run(dut, "single_fall_run4", 335, 1.372)
+
+
 # EVERY CLASS
 
 
