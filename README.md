@@ -183,6 +183,14 @@ with 634 passed, 0 failed, with the six tests listed in
   RMS, and no sector of `make loop-study` or `top_pullin` starts that far off,
   but the tail beyond 1,000 ppm is not measured below one in a thousand
   sectors. No lock indicator flags such a sector.
+- The lock tests at the operating point with the low-noise fit sit at their
+  1.3 x limit near tau 1.0. At tau 1.001 and -1,000 ppm the test reads 1.33 x
+  on its seed (`top_lock`: `test_lock_operating_point_tau_1001_minus_1000_ppm`,
+  a known failure), where three other seeds read 0.92 x, 1.10 x and 1.19 x; at
+  tau 1.002 and +1,000 ppm four seeds read 1.16 x to 1.33 x, its own 1.29 x.
+  Every sector keeps lock and the errors are spread over the sectors, so the
+  figure follows the loop's own noise path, which each change of acquisition
+  moves.
 - The pull-in tests lose no sector, but three of the twelve cases read more
   than 1.3 times the ideally timed detector's errors over their 98,304 bits
   of short sectors: 1.46 x at tau 1.2 with the low-noise fit and 0 ppm, 1.38 x
