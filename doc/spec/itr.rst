@@ -85,7 +85,7 @@ sector without ``bank_load``.
        operating point).
    * - ``itr.acq_kp_shift``, ``itr.acq_ki_shift``
      - preamble loop gains. A nonzero ``acq_kp_shift`` also enables the
-       feed-forward load.
+       feed-forward load and the frequency refinement.
    * - ``itr.trk_kp_shift``, ``itr.trk_ki_shift``
      - tracking loop gains
    * - ``itr.sync_pattern``, ``itr.sync_len``, ``itr.sync_max_err``,
