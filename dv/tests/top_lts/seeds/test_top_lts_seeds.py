@@ -42,6 +42,26 @@ async def test_single_rise_run1_tau_150(dut):
     await run(dut, "single_rise_run1", 324, 1.5)
 
 
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_rise_run1_tau_110(dut):
+    await run(dut, "single_rise_run1", 325, 1.1)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_rise_run1_tau_125(dut):
+    await run(dut, "single_rise_run1", 326, 1.25)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_rise_run1_tau_140(dut):
+    await run(dut, "single_rise_run1", 327, 1.4)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_rise_run1_tau_145(dut):
+    await run(dut, "single_rise_run1", 328, 1.45)
+
+
 # ONE RUN-4+ CLASS
 
 
@@ -70,6 +90,26 @@ async def test_single_fall_run4_tau_1372(dut):
     await run(dut, "single_fall_run4", 335, 1.372)
 
 
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_fall_run4_tau_110(dut):
+    await run(dut, "single_fall_run4", 336, 1.1)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_fall_run4_tau_125(dut):
+    await run(dut, "single_fall_run4", 337, 1.25)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_fall_run4_tau_140(dut):
+    await run(dut, "single_fall_run4", 338, 1.4)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_single_fall_run4_tau_145(dut):
+    await run(dut, "single_fall_run4", 339, 1.45)
+
+
 # EVERY CLASS
 
 
@@ -93,6 +133,26 @@ async def test_several_classes_tau_150(dut):
     await run(dut, "several_classes", 344, 1.5)
 
 
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_several_classes_tau_110(dut):
+    await run(dut, "several_classes", 345, 1.1)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_several_classes_tau_125(dut):
+    await run(dut, "several_classes", 346, 1.25)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_several_classes_tau_140(dut):
+    await run(dut, "several_classes", 347, 1.4)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_several_classes_tau_145(dut):
+    await run(dut, "several_classes", 348, 1.45)
+
+
 # COMMON OFFSET
 
 
@@ -114,3 +174,23 @@ async def test_common_offset_tau_135(dut):
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_common_offset_tau_150(dut):
     await run(dut, "common_offset", 354, 1.5)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_common_offset_tau_110(dut):
+    await run(dut, "common_offset", 355, 1.1)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_common_offset_tau_125(dut):
+    await run(dut, "common_offset", 356, 1.25)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_common_offset_tau_140(dut):
+    await run(dut, "common_offset", 357, 1.4)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_common_offset_tau_145(dut):
+    await run(dut, "common_offset", 358, 1.45)
