@@ -280,8 +280,9 @@ bank's tau is the channel's, and its FIR, target and kernel correction come
 from the floating-point calibration of that channel (``flt.calibrate``).
 ``top_lts`` runs each case once on the low-jitter channel at tau 1.3. The seed
 runs (``make lts-seeds``, suite ``top_lts/seeds``) repeat each case once at
-each of four other taus, on seeds of their own, and record every run's figure.
-They take about 45 minutes with two simulators at once and are not part of CI.
+each of eight other taus, and the run-4+ case also at tau 1.372, on seeds of
+their own, and record every run's figure. Each run takes about 100 s, and they
+are not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +296,8 @@ They take about 45 minutes with two simulators at once and are not part of CI.
    * - noise
      - 0.5 code rms (SNR 31.13 dB)
    * - nominal tau, channel and bank
-     - 1.3 (``top_lts``), 1.05, 1.2, 1.35 and 1.5 (seed runs)
+     - 1.3 (``top_lts``), 1.05, 1.1, 1.2, 1.25, 1.35, 1.4, 1.45 and 1.5, and
+       1.372 for the run-4+ case (seed runs)
    * - bit-rate offset
      - uniform within +-200 ppm, per sector
 

@@ -685,9 +685,10 @@ each of tau 1.05, 1.2, 1.35 and 1.5 (``make lts-study``, part
      - 0.0302 (class 7)
 
 The design misses the tracking target on this channel in all four cases, and
-class 7 carries the largest error in every run. The seed runs take one seed
-at each of the same four taus (``make lts-seeds``), and 13 of their 16 runs
-miss. ``top_lts`` runs each case once at tau 1.3.
+class 7 carries the largest error in every run. The seed runs take one seed at
+each of tau 1.05, 1.1, 1.2, 1.25, 1.35, 1.4, 1.45 and 1.5, and a ninth at 1.372
+for the run-4+ case (``make lts-seeds``), and 28 of their 33 runs miss.
+``top_lts`` runs each case once at tau 1.3.
 
 .. list-table:: Worst class error after three sectors (T), low-jitter channel, design
    :header-rows: 1
@@ -697,11 +698,11 @@ miss. ``top_lts`` runs each case once at tau 1.3.
      - single fall run 4+
      - several classes
      - common offset
-   * - ``make lts-seeds``, worst of four
+   * - ``make lts-seeds``, worst of eight or nine
      - 0.0234
      - 0.0289
      - 0.0289
-     - 0.0258
+     - 0.0297
    * - ``top_lts``, tau 1.3
      - 0.0156
      - 0.0133

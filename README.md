@@ -114,6 +114,7 @@ the test plan also describes.
 | timing pull-in at the operating point, 0.08 T jitter, 1.65 codes of noise, 48 sectors of 2,048 data bits per case: tau 1.2 and 1.45, targets fitted at low noise and at the operating noise, 0 / +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.04 x to 1.46 x, three cases over 1.3 x (missed), 1.21 x over all twelve | `make test SUITE=top_pullin` |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
+| the same on the low-jitter channel, eight seeds per case at tau 1.05 to 1.5 (nine for the run-4+ case), worst of the runs | within 0.02 T | 0.0234 T, 0.0289 T, 0.0289 T, 0.0297 T (missed in all four, 28 of 33 runs) | `make lts-seeds` (not part of CI) |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +71 ps / -40.4 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,228,676 cells, 215,822 um2 | `make synth` |
 
@@ -158,15 +159,20 @@ with 634 passed, 0 failed, with the six tests listed in
   amplitude ratios outside 0.5 to 2 are clipped, and a bank's tau must be
   settled five cycles before its first word reaches timing recovery.
 - The LTS tracking target (0.02 T after three 40,000-bit sectors) is missed
-  in one case. On the default channel all four cases come within it, but on
-  the low-jitter channel at tau 1.3, which has its own calibration, the
-  common-offset case reads 0.0219 T (`make test SUITE=top_lts`,
-  `test_lts_common_offset_low_jitter`, a known failure). Class 7 carries the
-  largest error in all four cases on that channel (0.013 T to 0.022 T late),
-  also where no shift is injected on it, and its cause is not found. Each case
-  runs on one fixed seed, so the spread over seeds is not measured. The LTS
-  chapter's floating-point study (`make lts-study`) was taken before the
-  tracking screen and has not been rerun.
+  on the low-jitter channel in all four cases. Over eight seeds per case at
+  taus from 1.05 to 1.5, and a ninth for the run-4+ case at 1.372
+  (`make lts-seeds`, not part of CI), 28 of 33 runs miss, worst 0.0234 T with
+  one run-1 class, 0.0289 T with one run-4+ class, 0.0289 T with several
+  classes and 0.0297 T with a common offset, class 7 late in every run. These
+  seeds are not a bound on the worst case. In CI only the common-offset case
+  at tau 1.3 misses (0.0219 T, `test_lts_common_offset_low_jitter`). The cause
+  is the equalizer's floored LMS step, whose drift leaves a tail that the
+  run-4+ classes read as a late shift. A rounded step meets the target on that
+  channel but reads those classes more than 0.02 T early on the default
+  channel, so the step stays floored (see the LTS chapter). All four cases
+  meet 0.02 T on the default channel. The LTS chapter's floating-point study
+  was taken before the tracking screen and, apart from its low-jitter part,
+  has not been rerun.
 - The kernel correction calibrated for the low-jitter channel has 35/64 on
   tap 1, which the signed 6-bit field cannot hold, so its bank carries 31/64.
 - The timing loop keeps lock at tau 1.001 and +1,000 ppm, but the true rate
