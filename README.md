@@ -112,6 +112,7 @@ the test plan also describes.
 | acquisition of the timing recovery reference alone, 300 sectors, 18.5 dB, 0.02 T jitter, +1,000 / -1,000 ppm, at TAU 1.001 / 1.1 / 1.2 / 1.45 / 1.7 / 1.99 | below 0.05 T | 0.047 / 0.047 T, 0.051 / 0.050 T (missed at +1,000 ppm), 0.045 / 0.045 T, 0.044 / 0.042 T, 0.036 / 0.036 T, 0.036 / 0.036 T | `make acq-study` |
 | timing lock at the operating point with a target fitted at low noise, three 40,000-bit sectors, errors against an ideally timed detector on the same ADC codes: tau 1.001 at +1,000 / -1,000 ppm, tau 1.002 at +1,000 ppm, tau 1.3 at +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | all locked; 1.77 x (missed), 1.25 x, 1.24 x, 1.16 x, 1.08 x | `make test SUITE=top_lock` |
 | timing pull-in at the operating point, 0.08 T jitter, 1.65 codes of noise, 48 sectors of 2,048 data bits per case: tau 1.2 and 1.45, targets fitted at low noise and at the operating noise, 0 / +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.04 x to 1.46 x, three cases over 1.3 x (missed), 1.21 x over all twelve | `make test SUITE=top_pullin` |
+| the same with 48 sectors of 40,000 data bits per case, as filed | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.09 x to 1.21 x, 1.15 x over all twelve (19,380 reference errors) | `make pullin-long` (not part of CI) |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
 | the same on the low-jitter channel, eight seeds per case at tau 1.05 to 1.5 (nine for the run-4+ case), worst of the runs | within 0.02 T | 0.0234 T, 0.0289 T, 0.0289 T, 0.0297 T (missed in all four, 28 of 33 runs) | `make lts-seeds` (not part of CI) |
@@ -203,7 +204,9 @@ with 634 passed, 0 failed, with the six tests listed in
   at tau 1.2 with the operating-noise fit and -1,000 ppm, 1.32 x at tau 1.45
   with the operating-noise fit and +1,000 ppm (`top_pullin`, known failures).
   Each case has 41 to 110 reference errors, so its ratio moves by about 0.15
-  with the noise alone, and the twelve cases together read 1.21 x.
+  with the noise alone, and the twelve cases together read 1.21 x. With
+  40,000-bit sectors every case meets 1.3 x (`make pullin-long`, 1.09 x to
+  1.21 x).
 - The screen holds the loop on a written preamble that runs past bit 192 only
   while the slicer's late state leaves large errors, which needs g1 of about
   1/2 or more. A target with g2 above 1/2 and g1 below 1/2 would let that
