@@ -47,34 +47,55 @@ module swr_itr_acq_coef
   // tau changes only at a bank load, seven cycles or more before block A's sums are
   // complete, so this six-cycle chain has settled when they arrive. tau is copied first
   // to keep the shared parameter register off the square, and the square is registered
-  // as two byte products.
-  logic [ TAU_W-1:0] tau_q;
-  logic [ TAU_W-1:0] tau_d1_q;
-  logic [      25:0] tt_high_q;  // tau times its high bits
-  logic [      24:0] tt_low_q;  // tau times its low byte
-  logic [      17:0] tt_q;  // tau^2, 2^-16
-  logic [      22:0] tau55_q;  // (55 tau16) >> 1
-  logic [      25:0] te_q;  // tau (160 tau - 27.5), 2^-16
-  logic [GainFW-1:0] gf_q;
-  logic [GainSW-1:0] gs_q;
+  // in carry-save form.
+  localparam int unsigned SquareW = 2 * TAU_W;
+
+  logic [  TAU_W-1:0]              tau_q;
+  logic [  TAU_W-1:0]              tau_d1_q;
+  logic [        1:0][SquareW-1:0] square_c;  // sum and carry
+  logic [        1:0][SquareW-1:0] square_q;
+  logic [SquareW-1:0]              square_sum_c;
+  logic [       17:0]              tt_q;  // tau^2, 2^-16
+  logic [       22:0]              tau55_q;  // (55 tau16) >> 1
+  logic [       25:0]              te_q;  // tau (160 tau - 27.5), 2^-16
+  logic [ GainFW-1:0]              gf_q;
+  logic [ GainSW-1:0]              gs_q;
+
+  swr_itr_acq_prod #(
+      .A_W     (TAU_W),
+      .A_SIGNED(1'b0),
+      .B_W     (TAU_W + 1),
+      .OUT_W   (SquareW)
+  ) u_square (
+      .prod_a    (tau_q),
+      .prod_b    ($signed({1'b0, tau_q})),
+      .prod_sum  (square_c[0]),
+      .prod_carry(square_c[1])
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(SquareW)
+  ) u_square_add (
+      .add_a  (square_q[0]),
+      .add_b  (square_q[1]),
+      .add_sum(square_sum_c)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tau_q     <= '0;
-      tau_d1_q  <= '0;
-      tt_high_q <= '0;
-      tt_low_q  <= '0;
-      tt_q      <= '0;
-      tau55_q   <= '0;
-      te_q      <= '0;
+      tau_q    <= '0;
+      tau_d1_q <= '0;
+      square_q <= '0;
+      tt_q     <= '0;
+      tau55_q  <= '0;
+      te_q     <= '0;
     end else begin
-      tau_q     <= coef_tau;
-      tau_d1_q  <= tau_q;
-      tt_high_q <= 26'(tau_q) * 26'(tau_q[TAU_W-1:8]);
-      tt_low_q  <= 25'(tau_q) * 25'(tau_q[7:0]);
-      tt_q      <= 18'(((34'(tt_high_q) << 8) + 34'(tt_low_q)) >> 16);
-      tau55_q   <= 23'(((24'(tau_d1_q) << 6) - (24'(tau_d1_q) << 3) - 24'(tau_d1_q)) >> 1);
-      te_q      <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
+      tau_q    <= coef_tau;
+      tau_d1_q <= tau_q;
+      square_q <= square_c;
+      tt_q     <= 18'(square_sum_c >> 16);
+      tau55_q  <= 23'(((24'(tau_d1_q) << 6) - (24'(tau_d1_q) << 3) - 24'(tau_d1_q)) >> 1);
+      te_q     <= (26'(tt_q) << 7) + (26'(tt_q) << 5) - 26'(tau55_q);
     end
   end
 
@@ -113,84 +134,70 @@ module swr_itr_acq_coef
   assign coef_ratio_last  = ratio_last_q;
 
   // GAINS OF FREQUENCY AND STEP
-  // GF = (TT K) >> 20 and GS = (TE K) >> 26 take the high and the low byte of K apart,
-  // one product a cycle each, and their sum in the next cycle.
-  localparam int unsigned GainPartFW = SWR_ITR_TT_W + 9;
-  localparam int unsigned GainPartSW = $bits(te_q) + 9;
+  // GF = (TT K) >> 20 and GS = (TE K) >> 26 are registered as carry-save products and
+  // added in the next cycle. The products are positive and fit their widths.
+  localparam int unsigned GainProdFW = SWR_ITR_TT_W + GainBW + 1;
+  localparam int unsigned GainProdSW = $bits(te_q) + GainBW + 1;
 
-  logic signed [GainPartFW-1:0] tt_k_high_c;
-  logic signed [GainPartFW-1:0] tt_k_low_c;
-  logic signed [GainPartSW-1:0] te_k_high_c;
-  logic signed [GainPartSW-1:0] te_k_low_c;
-  logic        [GainPartFW-2:0] tt_k_high_q;
-  logic        [GainPartFW-2:0] tt_k_low_q;
-  logic        [GainPartSW-2:0] te_k_high_q;
-  logic        [GainPartSW-2:0] te_k_low_q;
+  logic [1:0][GainProdFW-1:0] tt_k_c;  // sum and carry
+  logic [1:0][GainProdSW-1:0] te_k_c;
+  logic [1:0][GainProdFW-1:0] tt_k_q;
+  logic [1:0][GainProdSW-1:0] te_k_q;
 
   swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (GainBW),
       .A_SIGNED(1'b0),
       .B_W     (SWR_ITR_TT_W + 1),
-      .OUT_W   (GainPartFW)
-  ) u_tt_k_high (
-      .prod_a  (gain_b_q[15:8]),
-      .prod_b  ($signed({1'b0, tt_q})),
-      .prod_out(tt_k_high_c)
+      .OUT_W   (GainProdFW)
+  ) u_tt_k (
+      .prod_a    (gain_b_q),
+      .prod_b    ($signed({1'b0, tt_q})),
+      .prod_sum  (tt_k_c[0]),
+      .prod_carry(tt_k_c[1])
   );
 
   swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (SWR_ITR_TT_W + 1),
-      .OUT_W   (GainPartFW)
-  ) u_tt_k_low (
-      .prod_a  (gain_b_q[7:0]),
-      .prod_b  ($signed({1'b0, tt_q})),
-      .prod_out(tt_k_low_c)
-  );
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (GainBW),
       .A_SIGNED(1'b0),
       .B_W     ($bits(te_q) + 1),
-      .OUT_W   (GainPartSW)
-  ) u_te_k_high (
-      .prod_a  (gain_b_q[15:8]),
-      .prod_b  ($signed({1'b0, te_q})),
-      .prod_out(te_k_high_c)
+      .OUT_W   (GainProdSW)
+  ) u_te_k (
+      .prod_a    (gain_b_q),
+      .prod_b    ($signed({1'b0, te_q})),
+      .prod_sum  (te_k_c[0]),
+      .prod_carry(te_k_c[1])
   );
 
-  swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     ($bits(te_q) + 1),
-      .OUT_W   (GainPartSW)
-  ) u_te_k_low (
-      .prod_a  (gain_b_q[7:0]),
-      .prod_b  ($signed({1'b0, te_q})),
-      .prod_out(te_k_low_c)
+  logic [GainProdFW-1:0] tt_k_sum_c;
+  logic [GainProdSW-1:0] te_k_sum_c;
+
+  swr_itr_acq_add #(
+      .WIDTH(GainProdFW)
+  ) u_tt_k_add (
+      .add_a  (tt_k_q[0]),
+      .add_b  (tt_k_q[1]),
+      .add_sum(tt_k_sum_c)
   );
 
-  // The products are positive, so their sign bits are dropped.
-  logic unused_gain_sign;
-  assign unused_gain_sign = ^{tt_k_high_c[GainPartFW-1], tt_k_low_c[GainPartFW-1],
-                              te_k_high_c[GainPartSW-1], te_k_low_c[GainPartSW-1]};
+  swr_itr_acq_add #(
+      .WIDTH(GainProdSW)
+  ) u_te_k_add (
+      .add_a  (te_k_q[0]),
+      .add_b  (te_k_q[1]),
+      .add_sum(te_k_sum_c)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tt_k_high_q <= '0;
-      tt_k_low_q  <= '0;
-      te_k_high_q <= '0;
-      te_k_low_q  <= '0;
-      gf_q        <= '0;
-      gs_q        <= '0;
+      tt_k_q <= '0;
+      te_k_q <= '0;
+      gf_q   <= '0;
+      gs_q   <= '0;
     end else begin
-      tt_k_high_q <= tt_k_high_c[GainPartFW-2:0];
-      tt_k_low_q  <= tt_k_low_c[GainPartFW-2:0];
-      te_k_high_q <= te_k_high_c[GainPartSW-2:0];
-      te_k_low_q  <= te_k_low_c[GainPartSW-2:0];
-      gf_q        <= GainFW'(((42'(tt_k_high_q) << 8) + 42'(tt_k_low_q)) >> 20);
-      gs_q        <= GainSW'(((42'(te_k_high_q) << 8) + 42'(te_k_low_q)) >> 26);
+      tt_k_q <= tt_k_c;
+      te_k_q <= te_k_c;
+      gf_q   <= GainFW'(tt_k_sum_c >> 20);
+      gs_q   <= GainSW'(te_k_sum_c >> 26);
     end
   end
 
@@ -346,187 +353,99 @@ module swr_itr_acq_coef
   end
 
   // SCALED COMPONENTS
-  // The products with RT are split at its byte boundary and added in the next cycle.
-  localparam int unsigned PartFW = CoarseFW + 8;
-  localparam int unsigned PartSW = CoarseSW + 8;
-  localparam int unsigned PartRW = AmpW + 8;
-  localparam int unsigned CompFW = PartFW + 8;
-  localparam int unsigned CompSW = PartSW + 8;
-  localparam int unsigned CompRW = PartRW + 8;
+  // The products with RT are registered in carry-save form and added in the next cycle.
+  localparam int unsigned CompFW = CoarseFW + RecipW;
+  localparam int unsigned CompSW = CoarseSW + RecipW;
+  localparam int unsigned CompRW = AmpW + RecipW;
 
-  logic signed [PartFW-1:0] part_f_re_high_q;
-  logic signed [PartFW-1:0] part_f_re_low_q;
-  logic signed [PartFW-1:0] part_f_im_high_q;
-  logic signed [PartFW-1:0] part_f_im_low_q;
-  logic signed [PartSW-1:0] part_s_re_high_q;
-  logic signed [PartSW-1:0] part_s_re_low_q;
-  logic signed [PartSW-1:0] part_s_im_high_q;
-  logic signed [PartSW-1:0] part_s_im_low_q;
-  logic signed [PartRW-1:0] part_r_re_high_q;
-  logic signed [PartRW-1:0] part_r_re_low_q;
-  logic signed [PartRW-1:0] part_r_im_high_q;
-  logic signed [PartRW-1:0] part_r_im_low_q;
-  logic part_ready_q;
-  swr_itr_comp_t comp_q;
-  logic comp_valid_q;
-
-  logic signed [PartFW-1:0] part_f_re_high_c;
+  logic          [1:0][CompFW-1:0] part_f_re_c;  // sum and carry
+  logic          [1:0][CompFW-1:0] part_f_im_c;
+  logic          [1:0][CompSW-1:0] part_s_re_c;
+  logic          [1:0][CompSW-1:0] part_s_im_c;
+  logic          [1:0][CompRW-1:0] part_r_re_c;
+  logic          [1:0][CompRW-1:0] part_r_im_c;
+  logic          [1:0][CompFW-1:0] part_f_re_q;
+  logic          [1:0][CompFW-1:0] part_f_im_q;
+  logic          [1:0][CompSW-1:0] part_s_re_q;
+  logic          [1:0][CompSW-1:0] part_s_im_q;
+  logic          [1:0][CompRW-1:0] part_r_re_q;
+  logic          [1:0][CompRW-1:0] part_r_im_q;
+  logic                            part_ready_q;
+  swr_itr_comp_t                   comp_q;
+  logic                            comp_valid_q;
 
   swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (RecipW),
       .A_SIGNED(1'b0),
       .B_W     (CoarseFW),
-      .OUT_W   (PartFW)
-  ) u_part_f_re_high (
-      .prod_a  (rt_q[15:8]),
-      .prod_b  (coarse_f_re_q),
-      .prod_out(part_f_re_high_c)
+      .OUT_W   (CompFW)
+  ) u_part_f_re (
+      .prod_a    (rt_q),
+      .prod_b    (coarse_f_re_q),
+      .prod_sum  (part_f_re_c[0]),
+      .prod_carry(part_f_re_c[1])
   );
 
-  logic signed [PartFW-1:0] part_f_re_low_c;
-
   swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (RecipW),
       .A_SIGNED(1'b0),
       .B_W     (CoarseFW),
-      .OUT_W   (PartFW)
-  ) u_part_f_re_low (
-      .prod_a  (rt_q[7:0]),
-      .prod_b  (coarse_f_re_q),
-      .prod_out(part_f_re_low_c)
+      .OUT_W   (CompFW)
+  ) u_part_f_im (
+      .prod_a    (rt_q),
+      .prod_b    (coarse_f_im_q),
+      .prod_sum  (part_f_im_c[0]),
+      .prod_carry(part_f_im_c[1])
   );
 
-  logic signed [PartFW-1:0] part_f_im_high_c;
-
   swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (CoarseFW),
-      .OUT_W   (PartFW)
-  ) u_part_f_im_high (
-      .prod_a  (rt_q[15:8]),
-      .prod_b  (coarse_f_im_q),
-      .prod_out(part_f_im_high_c)
-  );
-
-  logic signed [PartFW-1:0] part_f_im_low_c;
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (CoarseFW),
-      .OUT_W   (PartFW)
-  ) u_part_f_im_low (
-      .prod_a  (rt_q[7:0]),
-      .prod_b  (coarse_f_im_q),
-      .prod_out(part_f_im_low_c)
-  );
-
-  logic signed [PartSW-1:0] part_s_re_high_c;
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (RecipW),
       .A_SIGNED(1'b0),
       .B_W     (CoarseSW),
-      .OUT_W   (PartSW)
-  ) u_part_s_re_high (
-      .prod_a  (rt_q[15:8]),
-      .prod_b  (coarse_s_re_q),
-      .prod_out(part_s_re_high_c)
+      .OUT_W   (CompSW)
+  ) u_part_s_re (
+      .prod_a    (rt_q),
+      .prod_b    (coarse_s_re_q),
+      .prod_sum  (part_s_re_c[0]),
+      .prod_carry(part_s_re_c[1])
   );
 
-  logic signed [PartSW-1:0] part_s_re_low_c;
-
   swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (RecipW),
       .A_SIGNED(1'b0),
       .B_W     (CoarseSW),
-      .OUT_W   (PartSW)
-  ) u_part_s_re_low (
-      .prod_a  (rt_q[7:0]),
-      .prod_b  (coarse_s_re_q),
-      .prod_out(part_s_re_low_c)
+      .OUT_W   (CompSW)
+  ) u_part_s_im (
+      .prod_a    (rt_q),
+      .prod_b    (coarse_s_im_q),
+      .prod_sum  (part_s_im_c[0]),
+      .prod_carry(part_s_im_c[1])
   );
 
-  logic signed [PartSW-1:0] part_s_im_high_c;
-
   swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (CoarseSW),
-      .OUT_W   (PartSW)
-  ) u_part_s_im_high (
-      .prod_a  (rt_q[15:8]),
-      .prod_b  (coarse_s_im_q),
-      .prod_out(part_s_im_high_c)
-  );
-
-  logic signed [PartSW-1:0] part_s_im_low_c;
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (CoarseSW),
-      .OUT_W   (PartSW)
-  ) u_part_s_im_low (
-      .prod_a  (rt_q[7:0]),
-      .prod_b  (coarse_s_im_q),
-      .prod_out(part_s_im_low_c)
-  );
-
-  logic signed [PartRW-1:0] part_r_re_high_c;
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (RecipW),
       .A_SIGNED(1'b0),
       .B_W     (AmpW),
-      .OUT_W   (PartRW)
-  ) u_part_r_re_high (
-      .prod_a  (rt_q[15:8]),
-      .prod_b  (ra_q),
-      .prod_out(part_r_re_high_c)
+      .OUT_W   (CompRW)
+  ) u_part_r_re (
+      .prod_a    (rt_q),
+      .prod_b    (ra_q),
+      .prod_sum  (part_r_re_c[0]),
+      .prod_carry(part_r_re_c[1])
   );
-
-  logic signed [PartRW-1:0] part_r_re_low_c;
 
   swr_itr_acq_prod #(
-      .A_W     (8),
+      .A_W     (RecipW),
       .A_SIGNED(1'b0),
       .B_W     (AmpW),
-      .OUT_W   (PartRW)
-  ) u_part_r_re_low (
-      .prod_a  (rt_q[7:0]),
-      .prod_b  (ra_q),
-      .prod_out(part_r_re_low_c)
+      .OUT_W   (CompRW)
+  ) u_part_r_im (
+      .prod_a    (rt_q),
+      .prod_b    (ia_q),
+      .prod_sum  (part_r_im_c[0]),
+      .prod_carry(part_r_im_c[1])
   );
 
-  logic signed [PartRW-1:0] part_r_im_high_c;
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (AmpW),
-      .OUT_W   (PartRW)
-  ) u_part_r_im_high (
-      .prod_a  (rt_q[15:8]),
-      .prod_b  (ia_q),
-      .prod_out(part_r_im_high_c)
-  );
-
-  logic signed [PartRW-1:0] part_r_im_low_c;
-
-  swr_itr_acq_prod #(
-      .A_W     (8),
-      .A_SIGNED(1'b0),
-      .B_W     (AmpW),
-      .OUT_W   (PartRW)
-  ) u_part_r_im_low (
-      .prod_a  (rt_q[7:0]),
-      .prod_b  (ia_q),
-      .prod_out(part_r_im_low_c)
-  );
-
-  // high byte times 2^8 plus low byte, in carry-select form
   logic [CompFW-1:0] comp_f_re_c;
   logic [CompFW-1:0] comp_f_im_c;
   logic [CompSW-1:0] comp_s_re_c;
@@ -537,48 +456,48 @@ module swr_itr_acq_coef
   swr_itr_acq_add #(
       .WIDTH(CompFW)
   ) u_add_f_re (
-      .add_a  (CompFW'(part_f_re_high_q) << 8),
-      .add_b  (CompFW'(part_f_re_low_q)),
+      .add_a  (part_f_re_q[0]),
+      .add_b  (part_f_re_q[1]),
       .add_sum(comp_f_re_c)
   );
 
   swr_itr_acq_add #(
       .WIDTH(CompFW)
   ) u_add_f_im (
-      .add_a  (CompFW'(part_f_im_high_q) << 8),
-      .add_b  (CompFW'(part_f_im_low_q)),
+      .add_a  (part_f_im_q[0]),
+      .add_b  (part_f_im_q[1]),
       .add_sum(comp_f_im_c)
   );
 
   swr_itr_acq_add #(
       .WIDTH(CompSW)
   ) u_add_s_re (
-      .add_a  (CompSW'(part_s_re_high_q) << 8),
-      .add_b  (CompSW'(part_s_re_low_q)),
+      .add_a  (part_s_re_q[0]),
+      .add_b  (part_s_re_q[1]),
       .add_sum(comp_s_re_c)
   );
 
   swr_itr_acq_add #(
       .WIDTH(CompSW)
   ) u_add_s_im (
-      .add_a  (CompSW'(part_s_im_high_q) << 8),
-      .add_b  (CompSW'(part_s_im_low_q)),
+      .add_a  (part_s_im_q[0]),
+      .add_b  (part_s_im_q[1]),
       .add_sum(comp_s_im_c)
   );
 
   swr_itr_acq_add #(
       .WIDTH(CompRW)
   ) u_add_r_re (
-      .add_a  (CompRW'(part_r_re_high_q) << 8),
-      .add_b  (CompRW'(part_r_re_low_q)),
+      .add_a  (part_r_re_q[0]),
+      .add_b  (part_r_re_q[1]),
       .add_sum(comp_r_re_c)
   );
 
   swr_itr_acq_add #(
       .WIDTH(CompRW)
   ) u_add_r_im (
-      .add_a  (CompRW'(part_r_im_high_q) << 8),
-      .add_b  (CompRW'(part_r_im_low_q)),
+      .add_a  (part_r_im_q[0]),
+      .add_b  (part_r_im_q[1]),
       .add_sum(comp_r_im_c)
   );
 
@@ -599,33 +518,21 @@ module swr_itr_acq_coef
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      part_f_re_high_q <= '0;
-      part_f_re_low_q  <= '0;
-      part_f_im_high_q <= '0;
-      part_f_im_low_q  <= '0;
-      part_s_re_high_q <= '0;
-      part_s_re_low_q  <= '0;
-      part_s_im_high_q <= '0;
-      part_s_im_low_q  <= '0;
-      part_r_re_high_q <= '0;
-      part_r_re_low_q  <= '0;
-      part_r_im_high_q <= '0;
-      part_r_im_low_q  <= '0;
-      comp_q           <= '0;
+      part_f_re_q <= '0;
+      part_f_im_q <= '0;
+      part_s_re_q <= '0;
+      part_s_im_q <= '0;
+      part_r_re_q <= '0;
+      part_r_im_q <= '0;
+      comp_q    <= '0;
     end else begin
       if (rt_ready_q) begin
-        part_f_re_high_q <= part_f_re_high_c;
-        part_f_re_low_q  <= part_f_re_low_c;
-        part_f_im_high_q <= part_f_im_high_c;
-        part_f_im_low_q  <= part_f_im_low_c;
-        part_s_re_high_q <= part_s_re_high_c;
-        part_s_re_low_q  <= part_s_re_low_c;
-        part_s_im_high_q <= part_s_im_high_c;
-        part_s_im_low_q  <= part_s_im_low_c;
-        part_r_re_high_q <= part_r_re_high_c;
-        part_r_re_low_q  <= part_r_re_low_c;
-        part_r_im_high_q <= part_r_im_high_c;
-        part_r_im_low_q  <= part_r_im_low_c;
+        part_f_re_q <= part_f_re_c;
+        part_f_im_q <= part_f_im_c;
+        part_s_re_q <= part_s_re_c;
+        part_s_im_q <= part_s_im_c;
+        part_r_re_q <= part_r_re_c;
+        part_r_im_q <= part_r_im_c;
       end
       if (part_ready_q) begin
         comp_q <= '{

@@ -60,15 +60,26 @@ module swr_itr_acq_ref
   logic     [SWR_BANKS-1:0][         34:0] bank_corr_c;  // R0 e
 
   for (genvar b = 0; b < SWR_BANKS; b++) begin : g_bank
+    logic [1:0][33:0] rows;  // sum and carry
+
     swr_itr_acq_prod #(
         .A_W     (R0W),
         .A_SIGNED(1'b0),
         .B_W     (18),
         .OUT_W   (34)
     ) u_tau_r0 (
-        .prod_a  (bank_r0_q[b]),
-        .prod_b  ($signed({1'b0, bank_tau_q[b]})),
-        .prod_out(bank_product_c[b])
+        .prod_a    (bank_r0_q[b]),
+        .prod_b    ($signed({1'b0, bank_tau_q[b]})),
+        .prod_sum  (rows[0]),
+        .prod_carry(rows[1])
+    );
+
+    swr_itr_acq_add #(
+        .WIDTH(34)
+    ) u_tau_r0_add (
+        .add_a  (rows[0]),
+        .add_b  (rows[1]),
+        .add_sum(bank_product_c[b])
     );
 
     // 2^18 R0 - R0 e
