@@ -70,8 +70,40 @@ module swr_itr_acq_fine
   // before word 2.
   logic [       WordW-1:0] last_q;
   logic [       WordW-1:0] weight_q;  // U - 2
-  logic [SWR_ITR_KN_W-1:0] kn_q;
   logic [SWR_ITR_KN_W-1:0] kn_c;
+
+  // KN is held as radix-4 digits, -2 to 2 as magnitude and sign, with a kept copy for
+  // each third of the scale's row bits, so a digit drives about 15 bits.
+  localparam int unsigned KnDigits = SWR_ITR_KN_W / 2 + 1;
+  localparam int unsigned ScaleProdW = RatioW + SWR_ITR_KN_W + 1;
+  localparam int unsigned ScaleCopies = 3;
+  localparam int unsigned ScaleCopyW = (ScaleProdW + ScaleCopies - 1) / ScaleCopies;
+
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [KnDigits-1:0] kn_digits_t;
+
+  function automatic kn_digits_t recode(input logic [SWR_ITR_KN_W-1:0] value);
+    logic [2*KnDigits:0] bits;
+    kn_digits_t digits;
+    bits = (2 * KnDigits + 1)'({value, 1'b0});
+    for (int i = 0; i < KnDigits; i++) begin
+      unique case (bits[2*i+:3])
+        3'b001, 3'b010: digits[i] = '{neg: 1'b0, two: 1'b0, one: 1'b1};
+        3'b011:         digits[i] = '{neg: 1'b0, two: 1'b1, one: 1'b0};
+        3'b100:         digits[i] = '{neg: 1'b1, two: 1'b1, one: 1'b0};
+        3'b101, 3'b110: digits[i] = '{neg: 1'b1, two: 1'b0, one: 1'b1};
+        default:        digits[i] = '0;
+      endcase
+    end
+    return digits;
+  endfunction
+
+  (* keep *) kn_digits_t [ScaleCopies-1:0] kn_digits_q;
 
   swr_itr_kn u_kn (
       .words(last_q - WordW'(1)),
@@ -80,14 +112,16 @@ module swr_itr_acq_fine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_q   <= '0;
+      last_q <= '0;
       weight_q <= '0;
-      kn_q     <= '0;
+      kn_digits_q <= '0;
     end else begin
       last_q <= WordW'(((TAU_W + 8)'(fine_tau) * (TAU_W + 8)'(WindowBits)) >> WindowShift) -
           WordW'(1);
       weight_q <= last_q - WordW'(2);
-      kn_q <= kn_c;
+      for (int c = 0; c < ScaleCopies; c++) begin
+        kn_digits_q[c] <= recode(kn_c);
+      end
     end
   end
 
@@ -223,9 +257,60 @@ module swr_itr_acq_fine
     return moment_t'(value);
   endfunction
 
-  logic                 power_valid_q;
-  logic    [PowerW-1:0] power_q;  // M
-  moment_t [       1:0] scaled_q;  // c
+  // Carry-save rows at the width of Q RM. Narrower sums take the low bits.
+  typedef logic [ProdW-1:0] row_t;
+
+  function automatic row_t sum3(input row_t x, input row_t y, input row_t z);
+    return x ^ y ^ z;
+  endfunction
+
+  function automatic row_t carry3(input row_t x, input row_t y, input row_t z);
+    return ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  function automatic row_t [1:0] compress(input row_t a, input row_t b, input row_t c,
+                                          input row_t d);
+    row_t [1:0] out;
+    out[0] = sum3(sum3(a, b, c), carry3(a, b, c), d);
+    out[1] = carry3(sum3(a, b, c), carry3(a, b, c), d);
+    return out;
+  endfunction
+
+  // M is registered in carry-save form. Only its leading bits are used, in the next cycle.
+  logic    [1:0][PowerW-1:0] square_re_c;  // sum and carry
+  logic    [1:0][PowerW-1:0] square_im_c;
+  row_t    [1:0]             power_c;
+  logic                      power_valid_q;
+  logic    [1:0][PowerW-1:0] power_q;  // M
+  moment_t [1:0]             scaled_q;  // c
+
+  swr_itr_acq_prod #(
+      .A_W     (NormW),
+      .A_SIGNED(1'b1),
+      .B_W     (NormW),
+      .OUT_W   (PowerW)
+  ) u_square_re (
+      .prod_a    (norm_q[0]),
+      .prod_b    (norm_q[0]),
+      .prod_sum  (square_re_c[0]),
+      .prod_carry(square_re_c[1])
+  );
+
+  swr_itr_acq_prod #(
+      .A_W     (NormW),
+      .A_SIGNED(1'b1),
+      .B_W     (NormW),
+      .OUT_W   (PowerW)
+  ) u_square_im (
+      .prod_a    (norm_q[1]),
+      .prod_b    (norm_q[1]),
+      .prod_sum  (square_im_c[0]),
+      .prod_carry(square_im_c[1])
+  );
+
+  assign power_c = compress(
+      row_t'(square_re_c[0]), row_t'(square_re_c[1]), row_t'(square_im_c[0]), row_t'(square_im_c[1])
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,7 +320,8 @@ module swr_itr_acq_fine
     end else begin
       power_valid_q <= norm_valid_q && !fine_clear;
       if (norm_valid_q) begin
-        power_q <= PowerW'(norm_q[0] * norm_q[0]) + PowerW'(norm_q[1] * norm_q[1]);
+        power_q[0] <= PowerW'(power_c[0]);
+        power_q[1] <= PowerW'(power_c[1]);
         for (int i = 0; i < 2; i++) begin
           scaled_q[i] <= sat_moment(moment_q[i] >>> shift_q);
         end
@@ -245,47 +331,115 @@ module swr_itr_acq_fine
 
   // RECIPROCAL OF M AND THE CROSS PRODUCT
   // With m of 2^14 or more, M lies in [2^28, 2^33], so its leading one LM is 28 + lead.
+  // Q is registered in two parts, by the signed high bits of s and by its low byte, so
+  // that each part has a short carry chain. The product with RM puts them together.
+  localparam int unsigned CrossPartW = MomentW + 9;
+
+  typedef logic signed [CrossPartW-1:0] cross_part_t;
+
+  logic        [   PowerW-1:0] power_sum_c;
   logic        [          2:0] lead_c;
   logic        [IndexBits-1:0] index_c;
+  logic signed [          8:0] high_re_c;  // s[16:8]
+  logic signed [          8:0] high_im_c;
+  logic signed [          8:0] low_re_c;  // s[7:0]
+  logic signed [          8:0] low_im_c;
   logic                        cross_valid_q;
   logic        [          2:0] lead_q;
   logic        [   RecipW-1:0] recip_q;  // RM
-  logic signed [   CrossW-1:0] cross_q;  // Q
+  cross_part_t                 cross_high_q;  // Q = 2^8 high + low
+  cross_part_t                 cross_low_q;
+
+  swr_itr_acq_add #(
+      .WIDTH(PowerW)
+  ) u_power_add (
+      .add_a  (power_q[0]),
+      .add_b  (power_q[1]),
+      .add_sum(power_sum_c)
+  );
 
   always_comb begin
     lead_c = '0;
     for (int b = PowerLow + 1; b < PowerW; b++) begin
-      if (power_q[b]) begin
+      if (power_sum_c[b]) begin
         lead_c = 3'(b - PowerLow);
       end
     end
-    index_c = IndexBits'(power_q >> (6'(PowerLow - IndexBits) + 6'(lead_c)));
+    index_c = IndexBits'(power_sum_c >> (6'(PowerLow - IndexBits) + 6'(lead_c)));
   end
+
+  assign high_re_c = norm_q[0][NormW-1:8];
+  assign high_im_c = norm_q[1][NormW-1:8];
+  assign low_re_c  = {1'b0, norm_q[0][7:0]};
+  assign low_im_c  = {1'b0, norm_q[1][7:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cross_valid_q <= 1'b0;
       lead_q        <= '0;
       recip_q       <= '0;
-      cross_q       <= '0;
+      cross_high_q  <= '0;
+      cross_low_q   <= '0;
     end else begin
       cross_valid_q <= power_valid_q && !fine_clear;
       if (power_valid_q) begin
-        lead_q  <= lead_c;
+        lead_q <= lead_c;
         recip_q <= swr_itr_recip_power(index_c);
-        cross_q <= CrossW'(scaled_q[1] * norm_q[0]) - CrossW'(scaled_q[0] * norm_q[1]);
+        cross_high_q <= CrossPartW'(scaled_q[1] * high_re_c) - CrossPartW'(scaled_q[0] * high_im_c);
+        cross_low_q <= CrossPartW'(scaled_q[1] * low_re_c) - CrossPartW'(scaled_q[0] * low_im_c);
       end
     end
   end
 
   // RATIO P = Q / M IN 2^-20
-  logic signed [ ProdW-1:0] prod_q;  // Q RM
-  logic                     prod_valid_q;
-  logic signed [ ProdW-1:0] ratio_shifted_c;
-  logic signed [RatioW-1:0] ratio_q;
-  logic                     ratio_valid_q;
+  // Q RM is registered in carry-save form and added in the cycle of the shift.
+  logic        [       1:0][ProdW-9:0] prod_high_c;  // sum and carry
+  logic        [       1:0][ProdW-1:0] prod_low_c;
+  row_t        [       1:0]            prod_c;
+  logic        [       1:0][ProdW-1:0] prod_q;  // Q RM
+  logic                                prod_valid_q;
+  logic        [ ProdW-1:0]            prod_sum_c;
+  logic signed [ ProdW-1:0]            ratio_shifted_c;
+  logic signed [RatioW-1:0]            ratio_q;
+  logic                                ratio_valid_q;
 
-  assign ratio_shifted_c = prod_q >>> (6'(PowerLow - RatioShift) + 6'(lead_q));
+  swr_itr_acq_prod #(
+      .A_W     (RecipW),
+      .A_SIGNED(1'b0),
+      .B_W     (CrossPartW),
+      .OUT_W   (ProdW - 8)
+  ) u_prod_high (
+      .prod_a    (recip_q),
+      .prod_b    (cross_high_q),
+      .prod_sum  (prod_high_c[0]),
+      .prod_carry(prod_high_c[1])
+  );
+
+  swr_itr_acq_prod #(
+      .A_W     (RecipW),
+      .A_SIGNED(1'b0),
+      .B_W     (CrossPartW),
+      .OUT_W   (ProdW)
+  ) u_prod_low (
+      .prod_a    (recip_q),
+      .prod_b    (cross_low_q),
+      .prod_sum  (prod_low_c[0]),
+      .prod_carry(prod_low_c[1])
+  );
+
+  assign prod_c = compress(
+      prod_low_c[0], prod_low_c[1], row_t'(prod_high_c[0]) << 8, row_t'(prod_high_c[1]) << 8
+  );
+
+  swr_itr_acq_add #(
+      .WIDTH(ProdW)
+  ) u_prod_add (
+      .add_a  (prod_q[0]),
+      .add_b  (prod_q[1]),
+      .add_sum(prod_sum_c)
+  );
+
+  assign ratio_shifted_c = $signed(prod_sum_c) >>> (6'(PowerLow - RatioShift) + 6'(lead_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +451,7 @@ module swr_itr_acq_fine
       prod_valid_q  <= cross_valid_q && !fine_clear;
       ratio_valid_q <= prod_valid_q && !fine_clear;
       if (cross_valid_q) begin
-        prod_q <= ProdW'(cross_q) * $signed({1'b0, recip_q});
+        prod_q <= prod_c;
       end
       if (prod_valid_q) begin
         if (ratio_shifted_c > ProdW'((1 << (RatioW - 1)) - 1)) begin
@@ -312,18 +466,71 @@ module swr_itr_acq_fine
   end
 
   // FREQUENCY f2 AND THE STEP dF
-  localparam int unsigned ScaleProdW = RatioW + SWR_ITR_KN_W + 1;
+  // The scale's product takes KN's digit rows. The one that completes a negated row sits
+  // in a free low bit of the next row, and the top digit is never negative, because KN
+  // is unsigned. Nine rows go to two in four levels, then a carry-select sum.
   localparam int unsigned RateProdW = ScaleW + SWR_ITR_TT_W + 1;
 
-  logic signed [ScaleProdW-1:0] scale_prod_c;
+  function automatic row_t [KnDigits-1:0] scale_rows(input logic [ScaleProdW-1:0] value,
+                                                     input kn_digits_t [ScaleCopies-1:0] copies);
+    row_t [  KnDigits-1:0] rows;
+    logic [ScaleProdW-1:0] magnitude;
+    logic [ScaleProdW-1:0] negate;
+    logic [ScaleProdW-1:0] row;
+    for (int i = 0; i < KnDigits; i++) begin
+      for (int b = 0; b < ScaleProdW; b++) begin
+        magnitude[b] = (copies[b/ScaleCopyW][i].one && value[b]) ||
+            (copies[b/ScaleCopyW][i].two && (b > 0) && value[(b+ScaleProdW-1)%ScaleProdW]);
+        negate[b] = copies[b/ScaleCopyW][i].neg;
+      end
+      row = (magnitude ^ negate) << (2 * i);
+      rows[i] = row_t'(row);
+    end
+    for (int i = 0; i < KnDigits - 1; i++) begin
+      rows[i+1][2*i] = copies[0][i].neg;
+    end
+    return rows;
+  endfunction
+
+  row_t        [  KnDigits-1:0] scale_rows_c;
+  row_t        [           5:0] scale_level1_c;
+  row_t        [           3:0] scale_level2_c;
+  row_t        [           2:0] scale_level3_c;
+  row_t        [           1:0] scale_level4_c;
+  logic        [ScaleProdW-1:0] scale_prod_c;
   logic signed [ RateProdW-1:0] rate_prod_c;
   logic signed [    ScaleW-1:0] scale_q;  // (P KN) >>> 16
   logic signed [     RateW-1:0] rate_q;  // -f2 before the clip
   logic                         scale_valid_q;
   logic                         rate_valid_q;
 
-  assign scale_prod_c = ScaleProdW'(ratio_q) * $signed({1'b0, kn_q});
-  assign rate_prod_c  = RateProdW'(scale_q) * $signed({1'b0, fine_tt});
+  assign scale_rows_c = scale_rows(ScaleProdW'(ratio_q), kn_digits_q);
+
+  always_comb begin
+    for (int g = 0; g < 3; g++) begin
+      scale_level1_c[2*g]   = sum3(scale_rows_c[3*g], scale_rows_c[3*g+1], scale_rows_c[3*g+2]);
+      scale_level1_c[2*g+1] = carry3(scale_rows_c[3*g], scale_rows_c[3*g+1], scale_rows_c[3*g+2]);
+    end
+    scale_level2_c[0] = sum3(scale_level1_c[0], scale_level1_c[1], scale_level1_c[2]);
+    scale_level2_c[1] = carry3(scale_level1_c[0], scale_level1_c[1], scale_level1_c[2]);
+    scale_level2_c[2] = sum3(scale_level1_c[3], scale_level1_c[4], scale_level1_c[5]);
+    scale_level2_c[3] = carry3(scale_level1_c[3], scale_level1_c[4], scale_level1_c[5]);
+    scale_level3_c[0] = sum3(scale_level2_c[0], scale_level2_c[1], scale_level2_c[2]);
+    scale_level3_c[1] = carry3(scale_level2_c[0], scale_level2_c[1], scale_level2_c[2]);
+    scale_level3_c[2] = scale_level2_c[3];
+    scale_level4_c[0] = sum3(scale_level3_c[0], scale_level3_c[1], scale_level3_c[2]);
+    scale_level4_c[1] = carry3(scale_level3_c[0], scale_level3_c[1], scale_level3_c[2]);
+  end
+
+  swr_itr_acq_add #(
+      .WIDTH(ScaleProdW)
+  ) u_scale_add (
+      .add_a  (ScaleProdW'(scale_level4_c[0])),
+      .add_b  (ScaleProdW'(scale_level4_c[1])),
+      .add_sum(scale_prod_c)
+  );
+
+  assign rate_prod_c = RateProdW'(scale_q) * $signed({1'b0, fine_tt});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +542,7 @@ module swr_itr_acq_fine
       scale_valid_q <= ratio_valid_q && !fine_clear;
       rate_valid_q  <= scale_valid_q && !fine_clear;
       if (ratio_valid_q) begin
-        scale_q <= ScaleW'(scale_prod_c >>> ProductShift);
+        scale_q <= ScaleW'($signed(scale_prod_c) >>> ProductShift);
       end
       if (scale_valid_q) begin
         rate_q <= RateW'(rate_prod_c >>> ProductShift);
@@ -379,16 +586,30 @@ module swr_itr_acq_fine
 
   // DRIFT OF dF
   // B is the first bit of the decision after the loop registers take the steps. Two
-  // decisions are still to come when the drift's product is formed, so the last stage adds
-  // the multiple of the one before and takes the one of the current decision by its count.
+  // decisions are still to come when the drift's product is formed. That stage also takes
+  // the multiple of the first by its count, and the last stage takes the one of the current
+  // decision by its count.
   logic      [SWR_ITR_COUNT_W-1:0] count_q;  // instants of the last cycle's decision
   logic                            drift_valid_q;
-  factor_t                         factor_q;
+  factor_t                         factor_q;  // B - 168 less the current decision's count
   drift_t                          drift_q;
+  multiple_t                       before_q;  // multiple of the decision before
   multiple_t [         Counts-1:0] multiple_q;  // j dF
+  multiple_t [         Counts-1:0] multiple_c;
+  multiple_t                       before_c;
   factor_t                         factor_c;
 
   assign factor_c = first_q + factor_t'(count_q);
+
+  always_comb begin
+    before_c = '0;
+    for (int j = 0; j < Counts; j++) begin
+      multiple_c[j] = multiple_t'(delta_q) * multiple_t'(j);
+      if (nco_count == SWR_ITR_COUNT_W'(j)) begin
+        before_c = multiple_c[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,16 +617,16 @@ module swr_itr_acq_fine
       drift_valid_q <= 1'b0;
       factor_q      <= '0;
       drift_q       <= '0;
+      before_q      <= '0;
       multiple_q    <= '0;
     end else begin
       count_q       <= nco_count;
       drift_valid_q <= delta_valid_q && !fine_clear;
       if (delta_valid_q) begin
-        factor_q <= factor_c;
-        drift_q  <= drift_t'(delta_q) * drift_t'(factor_c);
-        for (int j = 0; j < Counts; j++) begin
-          multiple_q[j] <= multiple_t'(delta_q) * multiple_t'(j);
-        end
+        factor_q   <= factor_c + factor_t'(nco_count);
+        drift_q    <= drift_t'(delta_q) * drift_t'(factor_c);
+        before_q   <= before_c;
+        multiple_q <= multiple_c;
       end
     end
   end
@@ -422,24 +643,22 @@ module swr_itr_acq_fine
     return StepW'(shifted);
   endfunction
 
-  multiple_t              before_c;  // multiple of the last cycle's count
-  step_t     [Counts-1:0] step_c;
-  step_t                  step_pick_c;
+  // The steps are kept as nets, so that synthesis does not move the saturation behind the
+  // pick. The count arrives late in the cycle, and the pick alone must follow it.
+  (* keep *) step_t [Counts-1:0] step_c;
+  step_t step_pick_c;
 
   always_comb begin
-    before_c = '0;
-    for (int j = 0; j < Counts; j++) begin
-      if (count_q == SWR_ITR_COUNT_W'(j)) begin
-        before_c = multiple_q[j];
-      end
-    end
     for (int j = 0; j < Counts; j++) begin
       factor_t factor;
       drift_t  drift;
-      factor = factor_q + factor_t'(count_q) + factor_t'(j);
-      drift = drift_q + drift_t'(before_c) + drift_t'(multiple_q[j]);
+      factor = factor_q + factor_t'(j);
+      drift = drift_q + drift_t'(before_q) + drift_t'(multiple_q[j]);
       step_c[j] = (factor < 0) ? '0 : sat_step(drift);
     end
+  end
+
+  always_comb begin
     step_pick_c = '0;
     for (int j = 0; j < Counts; j++) begin
       if (nco_count == SWR_ITR_COUNT_W'(j)) begin
