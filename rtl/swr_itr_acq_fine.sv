@@ -643,8 +643,8 @@ module swr_itr_acq_fine
     return StepW'(shifted);
   endfunction
 
-  // The steps are kept as nets, so that synthesis does not move the saturation behind the
-  // pick. The count arrives late in the cycle, and the pick alone must follow it.
+  // The steps are kept as nets ahead of the pick, because the count arrives late in the
+  // cycle and only the pick should follow it.
   (* keep *) step_t [Counts-1:0] step_c;
   step_t step_pick_c;
 
