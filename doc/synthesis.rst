@@ -95,10 +95,10 @@ Two timings are reported, and we read them differently:
   450 ps below the estimate, so we use it to rank units and find paths, not
   to sign off.
 
-Figures from ``make synth`` on the default build at the end of the third
-round of timing fixes below. The last column gives the worst slack of the run
-at the start of that round, on the RTL of the second round with the later unit
-changes.
+Figures from ``make synth NPROC=3`` on the default build at the end of the
+fourth round of timing fixes below. The last column gives the worst slack of
+the run at the start of that round, on the RTL with the frequency refinement
+and block B placed by bits.
 
 .. list-table::
    :header-rows: 1
@@ -109,93 +109,97 @@ changes.
      - Worst slack, ideal clocks (ps)
      - Start of the round (ps)
    * - swr_fe
-     - 11,568
-     - 1,646.4
-     - 142.1
-     - 144.1
+     - 11,595
+     - 1,648.9
+     - 111.8
+     - 179.0
    * - swr_tad
-     - 3,222
-     - 474.8
-     - 62.6
-     - 50.6
+     - 3,264
+     - 479.4
+     - 247.7
+     - 162.7
    * - swr_itr
-     - 135,554
-     - 19,278.8
-     - -40.4
-     - -68.9
+     - 153,999
+     - 21,691.7
+     - -34.0
+     - -130.4
    * - swr_eq
-     - 65,042
-     - 9,622.4
-     - 61.2
-     - 2.1
+     - 65,457
+     - 9,644.5
+     - 73.5
+     - 73.8
    * - swr_det
-     - 279,400
-     - 54,999.9
-     - 24.7
-     - -7.9
+     - 276,712
+     - 54,840.9
+     - 29.7
+     - 25.7
    * - swr_ddnp
-     - 606,535
-     - 80,637.7
+     - 607,487
+     - 80,652.9
      - 71.0
      - 71.0
    * - swr_lts
-     - 56,767
-     - 7,794.7
-     - 46.7
-     - 108.5
+     - 56,965
+     - 7,802.5
+     - 127.6
+     - 133.6
    * - swr_mon
-     - 9,503
-     - 1,450.1
-     - 279.8
-     - 400.9
+     - 9,510
+     - 1,456.5
+     - 395.5
+     - 354.3
    * - swr_cfg
-     - 42,932
-     - 7,534.1
-     - 376.7
-     - 436.8
+     - 43,897
+     - 7,589.5
+     - 537.5
+     - 321.4
    * - swr_out
-     - 10,598
-     - 32,002.1
-     - 364.2
-     - 211.1
+     - 10,689
+     - 32,000.9
+     - 298.3
+     - 350.6
    * - swr_reset_sync
      - 3
      - 0.8
      - 1,880.7
      - 1,880.7
    * - swr_top, own logic
-     - 7,552
-     - 379.8
-     - 484.2
-     - 475.2
+     - 7,549
+     - 381.5
+     - 478.8
+     - 489.5
    * - Total
-     - 1,228,676
-     - 215,821.5
-     - -40.4
-     - -68.9
+     - 1,247,127
+     - 218,190.1
+     - -34.0
+     - -130.4
 
-The design holds 173,546 register bits. Macros are counted as cells, and their
-area is included. swr_itr grew by about 220 um2 (1 %) over the round. The other
-units did not change, and their cells and area moved between the two runs by
-up to 510 um2 (swr_ddnp).
+The design holds 174,725 register bits. Macros are counted as cells, and their
+area is included. swr_itr grew by about 560 um2 (2.7 %) over the round. The
+refinement grew from 1,254 to 2,003 um2, and block A's coefficients shrank by
+95 um2. The other units did not change, and their cells and area moved between
+the two runs by up to 68 um2 (swr_det).
 
-By the layout estimate the clock is met with 71 ps to spare, against 39 ps at
-the start of the round. The latest path is the word sum of acquisition block B
-(``u_itr/u_acq/u_corr_b/part_sum_q`` to ``word_q``). The estimate's module
-paths still give three register-to-border items less than their share of the
-period: ``ddnp_det_bm`` out of the lanes (-51.8 ps), ``det_ddnp_bm_req`` out of
-the engines (-23.5 ps) and the framer's ``nbits_q`` to the engines (-8.5 ps).
-Each is a register driving a module port with no logic behind it on that side.
+By the layout estimate the clock is met with 148 ps to spare, against 53 ps at
+the start of the round. The latest path is the refinement's ``M`` into its
+reciprocal (``u_itr/u_acq/u_fine/power_q`` to ``recip_q``). The estimate's
+module paths still give three register-to-border items less than their share
+of the period: ``ddnp_det_bm`` out of the lanes (-51.8 ps), ``det_ddnp_bm_req``
+out of the engines (-24.5 ps) and the framer's ``nbits_q`` to the engines
+(-10.2 ps). Each is a register driving a module port with no logic behind it
+on that side.
 
-With ideal clocks seven endpoint groups miss, all in swr_itr. Three are in the
-timing loop (``loop_nco_phase_trk`` -40.4, ``loop_nco_freq_trk`` -29.5,
-``term_q`` -7.6 ps), whose RTL the round did not change. The others are block
-B's word sum (``u_corr_b/word_q`` -34.1 ps), the NCO's ``delta_q`` (-17.6 ps)
-and the step's load products (``word_s_q`` -16.2, ``acc_s_q`` -0.5 ps). The
-ideal-clock figures of unchanged RTL move by up to about 300 ps between runs,
-so single groups near zero are not settled by one run. Synthesis gives the
-same netlist for the same RTL, but in this round ``u_eq/prod_p`` read +2.1,
--77.5 and -4.0 ps in three runs that changed only swr_itr.
+With ideal clocks five endpoint groups miss, all in the acquisition of swr_itr.
+Three are the load's products (``u_load/acc_f_q`` -34.0, ``acc_s_q`` -23.3,
+``word_s_q`` -6.1 ps), whose RTL the round did not change. The others are the
+refinement's part of ``Q`` by the high bits of ``s`` (``u_fine/cross_high_q``
+-14.3 ps) and a half product of block A's step component
+(``u_coef/half_s_re_high_q`` -5.0 ps). The ideal-clock figures of unchanged
+RTL move by up to about 300 ps between runs, so single groups near zero are
+not settled by one run. Synthesis gives the same netlist for the same RTL, and
+a repeated run of the last RTL gave the same figures, but ``u_load/acc_f_q``
+read between +28.8 and -34.0 ps in the five runs of this round, which changed
+only the acquisition's coefficients and refinement.
 
 The build aims at 90 % of the period (see ``tools/README.rst``), because at
 the full period synthesis spent the estimate's spare time on area and the
@@ -471,9 +475,82 @@ The NCO's path from ``pos_q`` through the count and the load test to
 ``delta_q`` and ``freq_q`` has the least margin in the NCO. The load select
 drives 51 register inputs behind the count.
 
+Fourth round of timing fixes
+----------------------------
+
+This round shortened the acquisition's once-a-sector chains, block A's
+coefficients and the frequency refinement, which led the ideal-clock timing
+after the refinement and block B placed by bits were added. The work moves
+between stages, and no result moves to another cycle. The scaled components
+are ready seven cycles after word 4, GF and GS six cycles after a bank load,
+and the refinement lands at the end of c_U + 13, as the Timing recovery
+chapter fixes them. The timing recovery unit, front-end chain and top-level
+testbenches pass unchanged. Before is the run at the start of the round and
+after is the last run, both ``make synth NPROC=3``. "Better than" gives the
+least slack of the twenty worst endpoint groups, 33.7 ps in the last run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Change
+     - Before (ps)
+     - After (ps)
+   * - Block A's scaled components (``rt_q`` to ``part_s_re_high_q``,
+       ``part_f_re_high_q``, ``part_f_im_high_q``, ``part_s_im_high_q``,
+       ``part_s_re_low_q``)
+     - Each product with RT is registered as one carry-save pair instead of two
+       byte products with their sums, and the next stage adds the pair.
+     - -130.4, -127.3, -115.7, -48.9, -26.0
+     - better than 33.7
+   * - Gains of tau (``gain_b_q`` to ``te_k_low_q``, ``tt_q`` to
+       ``tt_k_high_q``)
+     - TE K and TT K are registered as carry-save pairs and added with the split
+       adder in the GS and GF stage. tau^2 is registered the same way.
+     - -62.8, -20.5
+     - better than 33.7
+   * - Refinement ``Q`` (``norm_q`` to ``cross_q``)
+     - ``Q`` is registered in two parts, by the signed high bits of ``s``
+       (``cross_high_q``) and by its low byte (``cross_low_q``), each with a
+       short carry chain.
+     - -77.5
+     - -14.3, 33.7
+   * - Refinement ``Q RM`` (``recip_q`` to ``prod_q``)
+     - Both parts of ``Q`` are multiplied by RM in carry-save form, and the
+       ratio's stage adds the pair before its shift and clip (``ratio_q``).
+     - -42.9
+     - 19.1
+   * - Refinement ``M`` (``norm_q`` to ``power_q``)
+     - ``M`` is registered in carry-save form from the two squares, and the
+       reciprocal's stage adds it before the leading-one search.
+     - -33.2
+     - 20.0
+   * - Refinement scale (``kn_q`` to ``scale_q``)
+     - KN is held as radix-4 digits, recoded when KN is formed, with a kept
+       copy for each third of the row bits. Nine rows go to two in four levels
+       and a carry-select sum.
+     - -43.3
+     - 21.8
+
+The acquisition's product module ends in carry-save form and takes up to
+24 bits of its row operand, so a stage can register a product without a carry
+chain. Where a product must be complete in its own cycle, a carry-select sum
+follows it in that cycle.
+
+The refinement's drift stage also registers the multiple of dF by the count of
+its own decision (``before_q``), so the step stage adds registers only. The
+nine steps are kept nets (``step_c``), because the decision's count reaches
+the step stage late in the cycle from the NCO, and only its pick should follow
+it on the way to ``loop_nco_phase_trk`` (8.9 ps in the last run). The KN digit
+copies carry ``keep`` for the same reason as NR's.
+
+The rate's product (``scale_q`` to ``rate_q``) stays as synthesis builds it. A
+carry-save form from the rows of TT and a split sum was slower in the
+whole-design runs, with or without a kept copy of TT.
+
 Run time
 --------
 
-The last run of the full design took 207 s of wall time, 212 s of CPU time
+The last run of the full design took 377 s of wall time, 340 s of CPU time
 and 1.9 GB of memory on the team machine (8 cores, shared with other work). The
 step is a release step and does not run in CI.
