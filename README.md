@@ -116,8 +116,8 @@ the test plan also describes.
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
 | the same on the low-jitter channel, eight seeds per case at tau 1.05 to 1.5 (nine for the run-4+ case), worst of the runs | within 0.02 T | 0.0234 T, 0.0289 T, 0.0289 T, 0.0297 T (missed in all four, 28 of 33 runs) | `make lts-seeds` (not part of CI) |
-| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +71 ps / -40.4 ps (missed with ideal clocks) | `make synth` |
-| cells and area of the default build | | 1,228,676 cells, 215,822 um2 | `make synth` |
+| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +148 ps / -34.0 ps (missed with ideal clocks) | `make synth` |
+| cells and area of the default build | | 1,247,127 cells, 218,190 um2 | `make synth` |
 
 On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
 landed mutants with their equivalence proofs) took about 13 minutes and ended
@@ -230,16 +230,18 @@ with 634 passed, 0 failed, with the six tests listed in
   measured, the kernel calibration is not specified, and the bit-slip rate is
   not measured. No directed test loads a different LTS step shift right before
   a window end.
-- 480 MHz is met by the layout estimate (+71 ps) but missed with ideal clocks
-  after the third round: seven endpoint groups of swr_itr, three in the timing
-  loop's filter and term stage (worst -40.4 ps, `loop_nco_phase_trk`), block
-  B's word sum (-34.1 ps), the NCO's `delta_q` (-17.6 ps) and the step's load
-  products (-16.2 ps). The estimate's module paths give three
-  register-to-border items less than their share (`ddnp_det_bm` -51.8 ps,
-  `det_ddnp_bm_req` -23.5 ps, framer `nbits_q` -8.5 ps). Ideal-clock figures of
-  unchanged RTL move by up to about 300 ps between runs, the build aims at
-  90 % of the period, and the LTS loop's split adders rely on kept nets that
-  another synthesis tool might fold back. `doc/synthesis.rst` has the list.
+- 480 MHz is met by the layout estimate (+148 ps) but missed with ideal clocks
+  after the fourth round: five endpoint groups of timing recovery's
+  acquisition, the feed-forward load's sums (`acc_f_q` -34.0 ps, `acc_s_q`
+  -23.3 ps, `word_s_q` -6.1 ps), the refinement's cross product
+  (`cross_high_q` -14.3 ps) and a coefficient product (`half_s_re_high_q`
+  -5.0 ps). The estimate's module paths give three register-to-border items
+  less than their share (`ddnp_det_bm` -51.8 ps, `det_ddnp_bm_req` -24.5 ps,
+  framer `nbits_q` -10.2 ps). Ideal-clock figures of unchanged RTL move by up
+  to about 300 ps between runs (the load's sums read +28.8 to -34.0 ps over
+  five runs), the build aims at 90 % of the period, and the LTS loop's split
+  adders and the refinement's kept step nets rely on kept nets that another
+  synthesis tool might fold back. `doc/synthesis.rst` has the list.
 - Mutants: m008 (the equalizer's hold flag reset value) holds the second of
   the two waivers, with the holding register proved and the equalizer part
   undecided after 900 s. m035 and m039 are proved equal by a miter of the
