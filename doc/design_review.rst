@@ -527,11 +527,12 @@ the channel of the lock tests (PW50 2 T, NRZ 18 codes, 1.65 codes of noise,
        sectors at tau 1.45.
      - medium
      - Measured at the top level with block B placed by bits: no sector is
-       lost. The ratio to the ideally timed detector is over 1.3 in three of
-       twelve short cases (known issue).
+       lost. With 2,048-bit sectors the ratio to the ideally timed detector is
+       over 1.3 in three of twelve cases (known issue).
      - ``top_pullin``: 12 cases of 48 sectors, no sector lost or closed
        early; 1.32 to 1.46 times the reference in three cases.
-       ``make pullin-long`` with 40,000-bit sectors.
+       ``make pullin-long``, the same cases with 40,000-bit sectors: every
+       case within 1.3 (1.09 to 1.21).
    * - A4
      - P overflowed s25 on random data that the feed-forward load accepts, M
        wrapped at s = (-2^16, -2^16), and the widths of f2, dF and the D term
