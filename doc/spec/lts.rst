@@ -561,8 +561,11 @@ selection that can pull every class towards zero. These figures are therefore
 a best case for the loop as built. The rerun with the floating-point detector
 has not been made.
 
-In the top-level tests the loop as built comes within 0.02 T in all four
-cases on the default channel, and misses it on the low-jitter channel below.
+In the top-level tests the loop as built comes within 0.02 T in three cases
+on the default channel and misses it with a common offset, where class 2 reads
+0.028 T off and the rising classes read early and the falling ones late from
+the second sector on, for a cause not yet found. It misses the target on the
+low-jitter channel below.
 The floating-point figures of this section were taken before the timing loop
 screened its tracking terms and have not been rerun since.
 

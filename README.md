@@ -114,7 +114,7 @@ the test plan also describes.
 | timing pull-in at the operating point, 0.08 T jitter, 1.65 codes of noise, 48 sectors of 2,048 data bits per case: tau 1.2 and 1.45, targets fitted at low noise and at the operating noise, 0 / +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.04 x to 1.46 x, three cases over 1.3 x (missed), 1.21 x over all twelve | `make test SUITE=top_pullin` |
 | the same with 48 sectors of 40,000 data bits per case, as filed | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.09 x to 1.21 x, 1.15 x over all twelve (19,380 reference errors) | `make pullin-long` (not part of CI) |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0125 T; low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0281 T (missed); low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
 | the same on the low-jitter channel, eight seeds per case at tau 1.05 to 1.5 (nine for the run-4+ case), worst of the runs | within 0.02 T | 0.0234 T, 0.0289 T, 0.0289 T, 0.0297 T (missed in all four, 28 of 33 runs) | `make lts-seeds` (not part of CI) |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +148 ps / -34.0 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,247,127 cells, 218,190 um2 | `make synth` |
@@ -170,8 +170,13 @@ with 634 passed, 0 failed, with the six tests listed in
   is the equalizer's floored LMS step, whose drift leaves a tail that the
   run-4+ classes read as a late shift. A rounded step meets the target on that
   channel but reads those classes more than 0.02 T early on the default
-  channel, so the step stays floored (see the LTS chapter). All four cases
-  meet 0.02 T on the default channel. The LTS chapter's floating-point study
+  channel, so the step stays floored (see the LTS chapter). On the default
+  channel three cases meet 0.02 T, and the common-offset case misses with
+  class 2 0.0281 T off (`test_lts_common_offset`, a known failure). That test
+  read 0.0125 T before the frequency refinement, with the same seed and
+  estimates that agree after the first sector, and it diverges in the second
+  and third sectors, rising classes early and falling classes late by up to
+  0.016 T. The cause is not found. The LTS chapter's floating-point study
   was taken before the tracking screen and, apart from its low-jitter part,
   has not been rerun.
 - The kernel correction calibrated for the low-jitter channel has 35/64 on
