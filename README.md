@@ -98,11 +98,11 @@ the test plan also describes.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x 1e-3 | 1.21 x (1.21e-3; the floating-point chain reads 1.28e-3 on the same sectors); every sector the first after a switch 1.11 x | `make test SUITE=top_accuracy` |
-| BER, shipped DDNP configuration and LTS loop on, three settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.00 x (1.00e-3; on the same sectors the floating-point DDNP SOVA reads 8.59e-4 and floating-point plain Viterbi 1.27e-3) | `make test SUITE=top_accuracy` |
-| BER, the same, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.17 x (1.17e-3; floating-point DDNP 1.10e-3, plain Viterbi 1.59e-3 on the same sectors) | `make test SUITE=top_accuracy` |
-| BER with means, predictors and variances all adapting, against the floating-point reference with the same enables on the same sectors | at most 1.3 x | 1.13 x (1.88e-3 against 1.67e-3; plain Viterbi 1.24e-3) | `make test SUITE=top_accuracy_all` |
-| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00132, missed | `make test SUITE=top_accuracy` |
+| BER, plain Viterbi configuration, five sectors on one bank, 2 x 10^5 bits | at most 1.3 x 1e-3 | 1.22 x (1.22e-3; the floating-point chain reads 1.25e-3 on the same sectors); every sector the first after a switch 1.09 x | `make test SUITE=top_accuracy` |
+| BER, shipped DDNP configuration and LTS loop on, three settling sectors, then 204,800 measured bits | at most 1.3 x 1e-3 | 1.05 x (1.05e-3; on the same sectors the floating-point DDNP SOVA reads 8.25e-4 and floating-point plain Viterbi 1.25e-3) | `make test SUITE=top_accuracy` |
+| BER, the same, every sector the first after a head switch, bank loaded from that head's snapshot | at most 1.3 x 1e-3 | 1.18 x (1.18e-3; floating-point DDNP 1.13e-3, plain Viterbi 1.64e-3 on the same sectors) | `make test SUITE=top_accuracy` |
+| BER with means, predictors and variances all adapting, against the floating-point reference with the same enables on the same sectors | at most 1.3 x | 1.07 x (1.70e-3 against 1.59e-3; plain Viterbi 1.24e-3) | `make test SUITE=top_accuracy_all` |
+| LLR quality against the floating-point DDNP SOVA, loss of mutual information | at most 0.000975 | 0.00116, missed | `make test SUITE=top_accuracy` |
 | the DDNP figures on the reduced build | as above | the same figures | `make test SUITE=top_accuracy_reduced` |
 | ADC-to-LLR latency over every bit of a 40,960-bit sector, both builds | at most 320 cycles | 305 cycles | `make test SUITE=top`, `SUITE=top_reduced` |
 | acquisition at TAU 1.001, RMS phase error at preamble bit 160, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.030 T / 0.040 T (0.037 T / 0.037 T on the earlier 0.02 T channel) | `make test SUITE=fe` |
@@ -137,8 +137,8 @@ with 634 passed, 0 failed, with the six tests listed in
   mean and predictor adaptation off, so the shipped detector does not use its
   noise predictors. The DDNP chapter gives the study.
 - On the 0.08 T channel the LLR quality test misses (loss of mutual
-  information 0.00132 against 0.000975) in both builds. The RTL's DDNP figures
-  read 1.06 to 1.17 times the floating-point reference on the same sectors.
+  information 0.00116 against 0.000975) in both builds. The RTL's DDNP figures
+  read 1.04 to 1.27 times the floating-point reference on the same sectors.
   The LLR limit comes from one five-sector measurement of the point at 1.3e-3,
   which read 1.19e-3, so it may be tighter than meant; it is kept as it
   stands. While the LLR test fails on the design, the deliberate test bug
