@@ -173,10 +173,12 @@ with 634 passed, 0 failed, with the six tests listed in
   channel, so the step stays floored (see the LTS chapter). On the default
   channel three cases meet 0.02 T, and the common-offset case misses with
   class 2 0.0281 T off (`test_lts_common_offset`, a known failure). That test
-  read 0.0125 T before the frequency refinement, with the same seed and
-  estimates that agree after the first sector, and it diverges in the second
-  and third sectors, rising classes early and falling classes late by up to
-  0.016 T. The cause is not found. The LTS chapter's floating-point study
+  read 0.0125 T before the acquisition changes. With the refinement alone, and
+  with the rounded reference index alone (the refinement's landing forced off
+  in a copy of the RTL), the loops settle on the same other estimates, rising
+  classes early and falling classes late by up to 0.016 T, so the figure
+  depends on how each sector starts rather than on either change. The cause is
+  not found. The LTS chapter's floating-point study
   was taken before the tracking screen and, apart from its low-jitter part,
   has not been rerun.
 - The kernel correction calibrated for the low-jitter channel has 35/64 on
