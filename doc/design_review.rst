@@ -430,9 +430,9 @@ the top-level lock tests at the operating point (low-noise fit, three
      - The Parameters table gives tau of 1.002 or more for a bit rate 1,000 ppm
        above nominal, and the design note explains the bound. Tau 1.001 at
        +1,000 ppm stays a known limit.
-     - Top-level lock runs at +1,000 ppm: every sector locked, 1.77, 1.28 and
-       1.13 times the ideally timed detector's errors at tau 1.001, 1.002 and
-       1.003. The test at tau 1.001 misses its 1.3 limit.
+     - Top-level lock runs at +1,000 ppm: every sector locked, 1.67 and 1.29
+       times the ideally timed detector's errors at tau 1.001 and 1.002
+       (``top_lock``). The test at tau 1.001 misses its 1.3 limit.
    * - T3
      - A loop that slips with its step too short does not lock again: the
        screened term's mean over a cycle (+0.04) moves ``freq`` toward a

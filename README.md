@@ -110,7 +110,7 @@ the test plan also describes.
 | acquisition at TAU 1.2 / 1.45 / 1.99, +1,000 / -1,000 ppm, 18.5 dB, 0.02 T jitter, 16 sectors | below 0.05 T | 0.045 T / 0.053 T (missed at -1,000 ppm); 0.031 T / 0.049 T; 0.032 T / 0.035 T | `make test SUITE=fe` |
 | acquisition at TAU 1.45 on the 0.08 T channel, +1,000 / -1,000 ppm, 16 sectors | below 0.05 T | 0.042 T / 0.038 T | `make test SUITE=fe` |
 | acquisition of the timing recovery reference alone, 300 sectors, 18.5 dB, 0.02 T jitter, +1,000 / -1,000 ppm, at TAU 1.001 / 1.1 / 1.2 / 1.45 / 1.7 / 1.99 | below 0.05 T | 0.047 / 0.047 T, 0.051 / 0.050 T (missed at +1,000 ppm), 0.045 / 0.045 T, 0.044 / 0.042 T, 0.036 / 0.036 T, 0.036 / 0.036 T | `make acq-study` |
-| timing lock at the operating point with a target fitted at low noise, three 40,000-bit sectors, errors against an ideally timed detector on the same ADC codes: tau 1.001 at +1,000 / -1,000 ppm, tau 1.002 at +1,000 ppm, tau 1.3 at +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | all locked; 1.77 x (missed), 1.25 x, 1.24 x, 1.16 x, 1.08 x | `make test SUITE=top_lock` |
+| timing lock at the operating point with a target fitted at low noise, three 40,000-bit sectors, errors against an ideally timed detector on the same ADC codes: tau 1.001 at +1,000 / -1,000 ppm, tau 1.002 at +1,000 ppm, tau 1.3 at +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | all locked; 1.67 x (missed), 1.33 x (missed), 1.29 x, 1.18 x, 1.04 x | `make test SUITE=top_lock` |
 | timing pull-in at the operating point, 0.08 T jitter, 1.65 codes of noise, 48 sectors of 2,048 data bits per case: tau 1.2 and 1.45, targets fitted at low noise and at the operating noise, 0 / +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.04 x to 1.46 x, three cases over 1.3 x (missed), 1.21 x over all twelve | `make test SUITE=top_pullin` |
 | the same with 48 sectors of 40,000 data bits per case, as filed | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.09 x to 1.21 x, 1.15 x over all twelve (19,380 reference errors) | `make pullin-long` (not part of CI) |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
@@ -120,9 +120,10 @@ the test plan also describes.
 | cells and area of the default build | | 1,247,127 cells, 218,190 um2 | `make synth` |
 
 On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
-landed mutants with their equivalence proofs) took about 13 minutes and ended
-with 634 passed, 0 failed, with the six tests listed in
-`dv/tests/known_failures.txt` reported as known failures.
+landed mutants with their equivalence proofs) took about 32 minutes and ended
+with 825 passed, 0 failed, with the eleven tests of CI's suites listed in
+`dv/tests/known_failures.txt` reported as known failures (the list also holds
+the seed runs of `make lts-seeds`, which CI does not run).
 
 ## Known issues
 
@@ -186,7 +187,7 @@ with 634 passed, 0 failed, with the six tests listed in
 - The timing loop keeps lock at tau 1.001 and +1,000 ppm, but the true rate
   then lies on the lower bound of `freq`, so the loop's frequency noise is
   clipped on one side and the instants run late. The lock test there reads
-  1.77 times the errors of the ideally timed detector against 1.3 (`top_lock`:
+  1.67 times the errors of the ideally timed detector against 1.3 (`top_lock`:
   `test_lock_operating_point_tau_1001_plus_1000_ppm`, a known failure). Below
   tau 1.001 a bit rate 1,000 ppm above nominal lies beyond the bound and the
   sector overruns.
