@@ -79,26 +79,14 @@ module swr_itr_acq_fine
   localparam int unsigned ScaleCopies = 3;
   localparam int unsigned ScaleCopyW = (ScaleProdW + ScaleCopies - 1) / ScaleCopies;
 
-  typedef struct packed {
-    logic neg;
-    logic two;
-    logic one;
-  } digit_t;
-
-  typedef digit_t [KnDigits-1:0] kn_digits_t;
+  typedef swr_itr_digit_t [KnDigits-1:0] kn_digits_t;
 
   function automatic kn_digits_t recode(input logic [SWR_ITR_KN_W-1:0] value);
     logic [2*KnDigits:0] bits;
     kn_digits_t digits;
     bits = (2 * KnDigits + 1)'({value, 1'b0});
     for (int i = 0; i < KnDigits; i++) begin
-      unique case (bits[2*i+:3])
-        3'b001, 3'b010: digits[i] = '{neg: 1'b0, two: 1'b0, one: 1'b1};
-        3'b011:         digits[i] = '{neg: 1'b0, two: 1'b1, one: 1'b0};
-        3'b100:         digits[i] = '{neg: 1'b1, two: 1'b1, one: 1'b0};
-        3'b101, 3'b110: digits[i] = '{neg: 1'b1, two: 1'b0, one: 1'b1};
-        default:        digits[i] = '0;
-      endcase
+      digits[i] = swr_itr_digit(bits[2*i+:3]);
     end
     return digits;
   endfunction

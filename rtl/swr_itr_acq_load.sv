@@ -34,13 +34,7 @@ module swr_itr_acq_load
   typedef logic signed [ProdSW-1:0] prod_s_t;
   typedef logic [ProdSW-1:0] row_t;
 
-  typedef struct packed {
-    logic neg;
-    logic two;
-    logic one;
-  } digit_t;
-
-  typedef digit_t [Digits-1:0] digits_t;
+  typedef swr_itr_digit_t [Digits-1:0] digits_t;
 
   // Radix-4 digits of a normalization value, -2 to 2, as magnitude and sign
   function automatic digits_t recode(input norm_t value);
@@ -48,13 +42,7 @@ module swr_itr_acq_load
     digits_t digits;
     bits = {value[NormW-1], value, 1'b0};
     for (int i = 0; i < Digits; i++) begin
-      unique case (bits[2*i+:3])
-        3'b001, 3'b010: digits[i] = '{neg: 1'b0, two: 1'b0, one: 1'b1};
-        3'b011:         digits[i] = '{neg: 1'b0, two: 1'b1, one: 1'b0};
-        3'b100:         digits[i] = '{neg: 1'b1, two: 1'b1, one: 1'b0};
-        3'b101, 3'b110: digits[i] = '{neg: 1'b1, two: 1'b0, one: 1'b1};
-        default:        digits[i] = '0;
-      endcase
+      digits[i] = swr_itr_digit(bits[2*i+:3]);
     end
     return digits;
   endfunction

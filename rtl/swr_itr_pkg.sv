@@ -453,4 +453,22 @@ package swr_itr_pkg;
     return swr_itr_cos(phase - 8'd64);
   endfunction
 
+  // RADIX-4 DIGITS
+  // A digit of -2 to 2 as magnitude and sign, from three overlapping bits of its value
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } swr_itr_digit_t;
+
+  function automatic swr_itr_digit_t swr_itr_digit(input logic [2:0] bits);
+    unique case (bits)
+      3'b001, 3'b010: return '{neg: 1'b0, two: 1'b0, one: 1'b1};
+      3'b011:         return '{neg: 1'b0, two: 1'b1, one: 1'b0};
+      3'b100:         return '{neg: 1'b1, two: 1'b1, one: 1'b0};
+      3'b101, 3'b110: return '{neg: 1'b1, two: 1'b0, one: 1'b1};
+      default:        return '0;
+    endcase
+  endfunction
+
 endpackage
