@@ -1464,3 +1464,242 @@ async def acquisition_erasure_in_the_longer_block_b(dut):
             found.append("the case does not hold")
         problems += [f"erasure in word {word}: {p}" for p in found]
     assert not problems, "\n".join(problems)
+
+
+# SECTORS WITH NO ACTIVE BANK
+# Such a sector runs on bank 0 with bank_miss, and bank 0 stays writable, so its tau can be
+# any 32-bit value and can change while the sector runs. Its data is not used, so only its
+# framing is checked, and the sector on a legal bank after it is checked in full.
+
+NO_BANK_ACQ = (2, 8)
+
+
+def no_bank_par(tau30):
+    return itr_par(tau=tau30, acq_kp=NO_BANK_ACQ[0], acq_ki=NO_BANK_ACQ[1])
+
+
+async def reset_banks_zero(dut, first_word=0):
+    """Reset with every bank at zero. ``first_word`` is on the input in the first cycle out of reset."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.in_word.value = 0
+    dut.fb_word.value = 0
+    dut.eq_par.value = 0
+    for bank in range(3):
+        getattr(dut, f"itr_par{bank}").value = 0
+        getattr(dut, f"det_par{bank}").value = DET_PAR.pack(data_words=16)
+    await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.in_word.value = first_word
+    await FallingEdge(dut.clk)
+
+
+def no_bank_word(samples=None, seq=SEQ, **ctl):
+    return x_word(samples, seq=seq, bank=0, status={"bank_miss": 1}, **ctl)
+
+
+async def no_bank_sector(run, words, seq, started=False, taus=None):
+    """sos, then one sample word a cycle, then read gate falls. ``taus`` maps a word index to the
+    tau that firmware writes into bank 0 as that word enters."""
+    if not started:
+        await run.step(no_bank_word(sos=1, bank_load=1, seq=seq))
+    for index, smp in enumerate(words):
+        if taus and index in taus:
+            run.dut.itr_par0.value = no_bank_par(taus[index])
+        await run.step(no_bank_word(smp, seq=seq))
+    await run.step(no_bank_word(abort=1, seq=seq))
+
+
+def no_bank_problems(run, seqs):
+    """Each sector has one sos first and one close last, and the close carries bank_miss."""
+    problems = []
+    for seq in seqs:
+        words = [w for w in run.words if w[1]["seq"] == seq]
+        if not words:
+            problems.append(f"sector {seq:#x}: no output word")
+            continue
+        closes = [w for w in words if w[1]["close"]]
+        if not words[0][1]["sos"] or sum(w[1]["sos"] for w in words) != 1:
+            problems.append(f"sector {seq:#x}: the sos word is not the single first word")
+        if len(closes) != 1 or closes[0] is not words[-1]:
+            problems.append(f"sector {seq:#x}: {len(closes)} close words, or a word after the close")
+        elif closes[0][1]["status"]["bank_miss"] != 1:
+            problems.append(f"sector {seq:#x}: close without bank_miss")
+    return problems
+
+
+async def bank_one_sector(dut, run, seq, tau=1.2, bank_miss=0):
+    """Firmware programs bank 1 and its sector follows: bit-exact, with the load and the refinement."""
+    tau30 = round(tau * TAU_ONE)
+    dut.itr_par1.value = itr_par(tau=tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1])
+    # the reference step trails a bank's tau by five cycles
+    await run.idle(6)
+    model = Itr(tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1])
+    ctl = dict(bank=1, seq=seq, status={"bank_miss": bank_miss})
+    await run.step(x_word(sos=1, bank_load=1, **ctl))
+    for smp in channel_words(tau30, 1000.0, 110 + seq, window_end(tau30) + 20):
+        model.push(smp)
+        await run.step(x_word(smp, **ctl))
+    model.flush()
+    await run.step(x_word(abort=1, **ctl))
+    await run.idle(20)
+    part = Run(dut)
+    part.words = [w for w in run.words if w[1]["seq"] == seq]
+    problems = []
+    try:
+        check_stream(part, model.z, {"abort_rg": 1, "itr_overrun": 0, "bank_miss": bank_miss})
+    except AssertionError as error:
+        problems.append(f"bank 1 sector: {error}")
+    if model.loaded_freq is None or "delta" not in (model.refinement or {}):
+        problems.append("bank 1 sector: the case does not hold, the reference did not load and refine")
+    return problems
+
+
+async def no_bank_then_bank_one(dut, run, sectors, seq=0x40, gaps=(2, 5, 3, 4)):
+    """Short sectors with no active bank, a few idle cycles apart, then a sector on bank 1."""
+    for index, words in enumerate(sectors):
+        await no_bank_sector(run, words, seq + index)
+        await run.idle(gaps[index % len(gaps)])
+    problems = await bank_one_sector(dut, run, seq + len(sectors))
+    return no_bank_problems(run, range(seq, seq + len(sectors))) + problems
+
+
+@cocotb.test()
+async def no_bank_at_reset_tau_zero(dut):
+    """Bank 0 at its reset value (tau 0): four short bank-miss sectors close, and bank 1 reads exactly."""
+    await reset_banks_zero(dut)
+    rng = random.Random(41)
+    run = Run(dut)
+    sectors = [random_words(rng, length) for length in (3, 7, 12, 20)]
+    problems = await no_bank_then_bank_one(dut, run, sectors)
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def no_bank_from_the_first_cycle_out_of_reset(dut):
+    """Read gate is already high in the cycle that reset ends, with bank 0 at tau 0."""
+    seq = 0x50
+    await reset_banks_zero(dut, no_bank_word(sos=1, bank_load=1, seq=seq))
+    rng = random.Random(42)
+    run = Run(dut)
+    await no_bank_sector(run, random_words(rng, 5), seq, started=True)
+    await run.idle(3)
+    sectors = [random_words(rng, length) for length in (4, 9, 20)]
+    problems = await no_bank_then_bank_one(dut, run, sectors, seq + 1)
+    assert not problems, "\n".join(no_bank_problems(run, [seq]) + problems)
+
+
+@cocotb.test()
+async def no_bank_after_a_reset_in_traffic(dut):
+    """Reset in the middle of a bank-1 sector, then bank-miss sectors on a zeroed bank 0 from the first
+    cycle out of reset, then bank 1 again."""
+    tau30 = round(1.2 * TAU_ONE)
+    await reset_banks_zero(dut)
+    dut.itr_par1.value = itr_par(tau=tau30, acq_kp=REFINE_ACQ[0], acq_ki=REFINE_ACQ[1])
+    rng = random.Random(43)
+    run = Run(dut)
+    await run.idle(6)
+    await run.step(x_word(sos=1, bank_load=1, bank=1, seq=0x5F))
+    for smp in channel_words(tau30, -1000.0, 143, 30):
+        await run.step(x_word(smp, bank=1, seq=0x5F))
+    dut.rst_n.value = 0
+    await run.step(x_word(random_words(rng, 1)[0], bank=1, seq=0x5F))
+    dut.rst_n.value = 1
+    run.words = []
+    sectors = [random_words(rng, length) for length in (3, 11, 16, 20)]
+    problems = await no_bank_then_bank_one(dut, run, sectors, 0x60)
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def no_bank_tau_half(dut):
+    """Bank 0 at tau 0.5: short bank-miss sectors overrun at their first decision and close."""
+    await reset_banks_zero(dut)
+    rng = random.Random(44)
+    run = Run(dut)
+    dut.itr_par0.value = no_bank_par(round(0.5 * TAU_ONE))
+    await run.idle(6)
+    sectors = [random_words(rng, length) for length in (3, 10, 20)]
+    problems = await no_bank_then_bank_one(dut, run, sectors, 0x70)
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def no_bank_tau_just_below_one(dut):
+    """Bank 0 at tau 0.995 with the acquisition on a 40-word preamble, which runs block A, block B (words 13
+    to 17) and the load before the carry would overrun. The bank-1 sector after it must still be exact."""
+    await reset_banks_zero(dut)
+    run = Run(dut)
+    dut.itr_par0.value = no_bank_par(round(0.995 * TAU_ONE))
+    await run.idle(6)
+    problems = await no_bank_then_bank_one(dut, run, [channel_words(TAU_ONE, 0.0, 144, 40)], 0x78)
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def no_bank_tau_changing(dut):
+    """Firmware writes bank 0's tau while bank-miss sectors run: within five cycles before a start, and
+    in mid-sector, between 0, values below 1.0 and legal values."""
+    await reset_banks_zero(dut)
+    run = Run(dut)
+    preamble = channel_words(round(1.2 * TAU_ONE), 0.0, 145, 60)
+    plans = (
+        (3, {1: round(1.2 * TAU_ONE)}),
+        (20, {0: 0, 6: round(0.5 * TAU_ONE), 13: round(1.45 * TAU_ONE)}),
+        (60, {2: round(0.995 * TAU_ONE), 30: 0}),
+        (12, {4: round(1.99 * TAU_ONE)}),
+        (60, {40: round(1.001 * TAU_ONE)}),
+    )
+    for index, (length, taus) in enumerate(plans):
+        await no_bank_sector(run, preamble[:length], 0x80 + index, taus=taus)
+        # the next start comes within the five cycles of the reference step
+        dut.itr_par0.value = no_bank_par(round((1.0 + 0.2 * index) * TAU_ONE) if index % 2 else 0)
+        await run.idle(2)
+    problems = await bank_one_sector(dut, run, 0x80 + len(plans))
+    assert not problems, "\n".join(no_bank_problems(run, range(0x80, 0x80 + len(plans))) + problems)
+
+
+@cocotb.test()
+async def no_bank_tau_two_and_above(dut):
+    """Bank 0 holds tau 2.0, 2.1, 2.3 and 3.5, which the register takes, on bank-miss sectors with the
+    acquisition on. The acquisition reads tau modulo 2, so it places its words for 0, 0.1, 0.3 and 1.5."""
+    await reset_banks_zero(dut)
+    run = Run(dut)
+    sectors = (
+        (2.0, channel_words(TAU_ONE, 0.0, 146, 200, 8 * 200)),
+        (2.1, channel_words(TAU_ONE, 0.0, 147, 30)),
+        (2.3, channel_words(TAU_ONE, 0.0, 148, 60)),
+        (3.5, channel_words(round(1.5 * TAU_ONE), 0.0, 149, 200, 8 * 200)),
+    )
+    for index, (tau, words) in enumerate(sectors):
+        dut.itr_par0.value = no_bank_par(round(tau * TAU_ONE))
+        await run.idle(6)
+        await no_bank_sector(run, words, 0x90 + index)
+        await run.idle(4)
+    problems = await bank_one_sector(dut, run, 0x90 + len(sectors))
+    assert not problems, "\n".join(no_bank_problems(run, range(0x90, 0x90 + len(sectors))) + problems)
+
+
+@cocotb.test()
+async def no_bank_ratio_words_low(dut):
+    """Bank 0 at tau 2.45 puts the acquisition's ratio words at 2 to 5. The bank-1 sector after it must
+    still be exact."""
+    await reset_banks_zero(dut)
+    run = Run(dut)
+    dut.itr_par0.value = no_bank_par(round(2.45 * TAU_ONE))
+    await run.idle(6)
+    problems = await no_bank_then_bank_one(dut, run, [channel_words(TAU_ONE, 0.0, 150, 40)], 0xA0)
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def bank_miss_on_an_active_bank(dut):
+    """A bank-miss sector on an active bank (its ID differs from the head and zone) runs on a legal,
+    write-protected tau, so it is checked like any other sector, here at tau 1.2 and 1.99."""
+    await reset_banks_zero(dut)
+    run = Run(dut)
+    problems = []
+    for index, tau in enumerate((1.2, 1.99)):
+        problems += await bank_one_sector(dut, run, 0xB0 + index, tau, bank_miss=1)
+    assert not problems, "\n".join(problems)
