@@ -57,6 +57,15 @@ module swr_itr_chk
   assign in_ctl  = fe_itr_word.ctl;
   assign out_ctl = itr_eq_word.ctl;
 
+  // TAU IN RANGE
+  // A sector with no active bank runs on bank 0, which firmware may still write, so its tau
+  // can hold any value. The acquisition reads tau modulo 2 and the NCO reads all of it.
+  logic acq_tau_in_range;  // bits 30:14 in [1.0, 2.0)
+  logic tau_in_range;  // whole loaded tau in [1.0, 2.0)
+
+  assign acq_tau_in_range = acq_tau[16];
+  assign tau_in_range     = par_in_use.tau[31:30] == 2'b01;
+
   // OUTPUT FRAMING
   logic       out_closed_q;
   logic       synced_q;
@@ -140,9 +149,11 @@ module swr_itr_chk
   no_decision_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) nco_restart |-> !nco_decide);
 
+  // Both load checks hold only for tau in range, because the load's bit count and block B's
+  // last word follow it.
   load_after_block_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-    nco_load && acq_nco_enable |-> acq_nco_ready);
+    tau_in_range && nco_load && acq_nco_enable |-> acq_nco_ready);
 
   // ACQUISITION REFERENCE AND SUMS
   // The reference step of a bank trails its tau by five cycles.
@@ -173,21 +184,22 @@ module swr_itr_chk
     acq_load && !(in_ctl.status.bank_miss && (acq_bank == '0)) |-> load_age >= 3'd4);
 
   // Block B's last word is multiplied by the normalization, and the load adds block A's phase.
-  // Word 11's push forms the products of word 13's weights, the first of block B.
+  // Word 11's push forms the products of word 13's weights, the first of block B. Block A
+  // ends only for U of 4 or more, and its phase is ready in time only for BL of 18 or more.
   scaled_components_before_block_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_push && acq_word == 6'd11 |-> acq_comp_valid);
+    acq_tau_in_range && acq_push && acq_word == 6'd11 |-> acq_comp_valid);
 
   normalization_before_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_b_last |-> acq_norm_ready && acq_phase_ready);
+    acq_tau_in_range && acq_b_last |-> acq_norm_ready && acq_phase_ready);
 
   // BLOCK B PLACED BY BITS
   // The words follow the loaded tau within three cycles, so they are checked from word 13
   // on, for every tau in [1.0, 2.0).
   block_b_words_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_push && (acq_word >= 6'd13) && acq_tau[16]
+    acq_push && (acq_word >= 6'd13) && acq_tau_in_range
     |-> (acq_b_end >= 6'd18) && (acq_b_end <= 6'd36)
         && (acq_b_first >= 6'd13) && (acq_b_first <= acq_b_end));
 
@@ -212,11 +224,13 @@ module swr_itr_chk
 
   load_three_cycles_after_block_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-    nco_load && acq_nco_enable |-> b_end_seen_q && (b_end_age_q == 2'd3));
+    tau_in_range && nco_load && acq_nco_enable |-> b_end_seen_q && (b_end_age_q == 2'd3));
 
   // FREQUENCY REFINEMENT
   // The refinement takes the loop registers 12 cycles after word U enters and lands at the
-  // next edge, once an epoch at most, and a zero-phase start in between drops it.
+  // next edge, once an epoch at most, and a zero-phase start in between drops it. U lies in
+  // 22 to 44 only for the acquisition's tau in range. Outside it U can be 63, where the word
+  // index stops, so word U repeats.
   localparam int unsigned FineLand = 12;
 
   logic                fine_landed_q;
@@ -241,10 +255,11 @@ module swr_itr_chk
 
   fine_window_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fine_word |-> fine_last >= 6'd22 && fine_last <= 6'd44);
+    acq_tau_in_range && fine_word |-> fine_last >= 6'd22 && fine_last <= 6'd44);
 
   fine_once_per_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |-> !fine_landed_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_tau_in_range && fine_valid |-> !fine_landed_q);
 
   // Bits 0 to FineLand-2 of the zero-phase history cover the cycles after word U. A start
   // in the refinement's own cycle clears the loop registers instead.
@@ -253,14 +268,15 @@ module swr_itr_chk
     fine_valid |-> fine_last_d_q[FineLand-1] && (fine_zps_d_q[FineLand-2:0] == '0));
 
   // The tracking registers carry the refinement, so no returned update may meet it. Words
-  // read in the preamble give zero terms.
+  // read in the preamble give zero terms. Word U lies before bit 184 only for tau in range.
   fine_alone_in_tracking_registers :
-  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |-> loop_trk_error == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tau_in_range && fine_valid |-> loop_trk_error == '0);
 
   // The drift's factor B - 168 is held in ten bits, and at most 16 bits follow this count.
   fine_factor_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fine_rate_valid |-> nco_acq_bits <= swr_itr_bit_t'(168 + 495));
+    acq_tau_in_range && fine_rate_valid |-> nco_acq_bits <= swr_itr_bit_t'(168 + 495));
 
   // HELD SNAPSHOT ENTRIES
   // A close that leaves after the next sos must find its own sector's freq.
