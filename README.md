@@ -223,13 +223,24 @@ the seed runs of `make lts-seeds`, which CI does not run).
   With exactly 192 preamble bits after the rise, some noiseless sectors close
   with `no_sync`, because the settled bit grid can sit one bit behind the
   written bits.
-- The timing recovery checker does not check the tau-settled rule for a
-  bank-miss load of bank 0, and its one-sync-per-sector property does not
+- The timing recovery checker checks the acquisition's placement, the load and
+  the refinement only while the loaded tau lies in [1.0, 2.0), which a sector
+  with no active bank need not have. It does not check the tau-settled rule for
+  a bank-miss load of bank 0, and its one-sync-per-sector property does not
   follow a sector once the next one has started. A sync decision that lands
   after its sector closed takes its data length from the bank loaded at that
   time, which the abort's flush always makes unseen; no test reaches it. The
   unit test of a last tail bit formed in the flush never hit the case of a
   bit decided before the flush.
+- After a sector with no active bank, whose bank 0 held a tau outside
+  [1.0, 2.0), the next sector on a legal bank can start wrong. A tau below 1.0
+  that is not a multiple of 1/64 leaves its positive lower bound of `freq` in
+  the NCO for one cycle after the next start, which raises that sector's
+  `freq` (`itr_unit`: `no_bank_tau_just_below_one`). A tau of 2.32 to 2.47,
+  which the acquisition reads as 0.32 to 0.47, places the amplitude ratio on
+  words 2 to 5, and the ratio words follow a new tau three cycles late, so
+  words 0 to 2 of the next sector enter its ratio (`itr_unit`:
+  `no_bank_ratio_words_low`). Both are known failures.
 - Open findings of the review of the LTS redesign (L2, L6 to L14 in the review
   table): the study uses the written bits, preamble-flagged words adapt at the
   preamble steps until the sync decision, dense data holds gain and baseline,
