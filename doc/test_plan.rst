@@ -121,6 +121,12 @@ Top-level cases
 * A stall longer than the buffer, with every sector appearing once and in order.
 * Record FIFO full while the data buffer has room.
 * Reset in mid-traffic, with an APB access in the first cycle after reset.
+* Four sectors of 3 to 20 random ADC words with no bank committed, which run on
+  bank 0 at its reset value (tau zero), after the power-on reset, with read
+  gate high as a reset ends, and after a reset in mid-traffic. Each closes once
+  with ``bank_miss`` on the port and at the formatter, and a sector on a bank
+  committed afterwards must decode bit-exact. The ``top`` and ``top_reduced``
+  suites bind the timing recovery checker for these.
 * A sync position in the same cycle as the close word, and a close right after
   a window with history samples but no data bits, followed with no gap by the
   next sector (``det``).

@@ -215,18 +215,20 @@ class TopEnv:
 
         self.sink.set_pause_generator(pauses())
 
-    async def reset(self, cycles=3, keep_rows=False):
-        """Reset for some cycles; with ``keep_rows`` the ADC and gate rows go on until the release."""
+    async def reset(self, cycles=3, keep_rows=False, through=False):
+        """Reset for some cycles; with ``keep_rows`` the ADC and gate rows go on until the release,
+        and with ``through`` past it as well."""
         self.resets += 1
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
-        if not keep_rows:
+        if not (keep_rows or through):
             self.rows.clear()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
-        self.rows.clear()
-        self.drained.set()
+        if not through:
+            self.rows.clear()
+            self.drained.set()
 
     async def cycles(self, count):
         for _ in range(count):
