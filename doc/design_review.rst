@@ -744,3 +744,28 @@ test.
      - The tau-settled property leaves out a ``bank_miss`` load of bank 0,
        whose data is not used.
      - ``top_hazard``: ``test_bank0_tau_written_at_a_bank_miss_start``. Passes.
+   * - V19
+     - Right after reset no bank is active, and a sector runs on bank 0 with
+       ``bank_miss`` while bank 0 holds its reset value, tau 0. The
+       refinement's last word then reads 63, and the timing recovery checker's
+       window property fails on a legal input. The top-level suites did not
+       bind that checker, so only a bench with it bound saw the failure.
+     - low
+     - The acquisition's placement, load and refinement properties hold only
+       while the loaded tau lies in [1.0, 2.0). No premise reads
+       ``bank_miss``, so a bank-miss sector on an active bank stays checked.
+       ``top`` and ``top_reduced`` bind the checker.
+     - ``top``, ``top_reduced``: ``test_no_bank_short_sectors_after_reset``,
+       ``test_no_bank_read_gate_high_as_reset_ends``,
+       ``test_no_bank_after_reset_mid_traffic``, ``test_bank_miss``.
+       ``itr_unit``: the ``no_bank_*`` tests and
+       ``bank_miss_on_an_active_bank``. Passes, apart from the two tests of V20.
+   * - V20
+     - After a no-active-bank sector on bank 0 at tau 0.995, the next sector
+       on a legal bank starts with the old sector's positive lower bound of
+       ``freq``. After one at tau 2.45, which the acquisition reads as 0.45,
+       words 0 to 2 of the next sector enter its amplitude ratio.
+     - medium
+     - Open. The data of the sector that follows is wrong.
+     - ``itr_unit``: ``no_bank_tau_just_below_one``,
+       ``no_bank_ratio_words_low``. Known failures.
