@@ -240,7 +240,24 @@ the seed runs of `make lts-seeds`, which CI does not run).
   which the acquisition reads as 0.32 to 0.47, places the amplitude ratio on
   words 2 to 5, and the ratio words follow a new tau three cycles late, so
   words 0 to 2 of the next sector enter its ratio (`itr_unit`:
-  `no_bank_ratio_words_low`). Both are known failures.
+  `no_bank_ratio_words_low`). Both are known failures. At the top level a
+  sector at tau 0.999 leaves the committed sector after it with 76 bit errors,
+  and one at tau 0.9 makes it close with `no_sync` (`top_hazard`:
+  `test_commit_after_no_bank_sector_at_tau_0_999`, `_0_9`).
+- A sector with no active bank whose bank 0 holds a data length below 16 words
+  fires the timing recovery checker's `markers_before_their_words` on that
+  legal input, and a data length of 0 leaves the monitor's sum store stuck, so
+  every later sector reads no error samples until reset (`top_hazard`:
+  `test_no_bank_data_length_at_limits`,
+  `test_commit_after_no_bank_sector_with_no_data_words`).
+- LTS estimates that a sector with no active bank reports after bank 0 has been
+  committed and loaded for the next sector reach that sector's DDNP copy, so
+  its LLRs differ from the chain model's (98 of 512 in
+  `top_hazard`: `test_commit_bank0_behind_no_bank_sector_with_lts_loop`, 108
+  in `test_no_bank_sectors_back_to_back_then_commit`). Its hard bits and
+  save-buffer entries are right. The DDNP chapter states the same for that
+  sector's adaptation steps, which also contradicts the rule that its data is
+  not used.
 - Open findings of the review of the LTS redesign (L2, L6 to L14 in the review
   table): the study uses the written bits, preamble-flagged words adapt at the
   preamble steps until the sync decision, dense data holds gain and baseline,
