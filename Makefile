@@ -10,7 +10,7 @@ help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
-	@echo "make lts-seeds                           LTS tracking over four seeds and taus per case, low-jitter channel (not part of CI)"
+	@echo "make lts-seeds                           LTS tracking, 105 seed runs on the default and low-jitter channels, about a minute each (not part of CI)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
 	@echo "make acq-study [SECTORS=n]               acquisition accuracy of the fixed-point model (about a minute)"
 	@echo "make pullin-long                         timing pull-in suite with 40,000-bit sectors, not part of CI (about half an hour a test)"
@@ -39,7 +39,7 @@ lts-study:
 
 lts-seeds:
 	$(PYTHON) dv/tests/top_lts/seeds/summary.py --clear
-	$(SIMRUN) $(SIMRUN_ARGS) top_lts/seeds; status=$$?; $(PYTHON) dv/tests/top_lts/seeds/summary.py; exit $$status
+	$(SIMRUN) $(SIMRUN_ARGS) top_lts/seeds; status=$$?; $(PYTHON) dv/tests/top_lts/seeds/summary.py || status=1; exit $$status
 
 loop-study:
 	cd dv/model && $(PYTHON) loop_study.py --jobs $(NPROC)

@@ -5,8 +5,10 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from test_top_lts import LOW_JITTER_CHANNEL, LtsChannel, track  # noqa: E402
+from test_top_lts import DEFAULT_CHANNEL, LOW_JITTER_CHANNEL, LtsChannel, track  # noqa: E402
 from swr_model.lts_measure import TRACKING_CASES  # noqa: E402
+
+CASES = dict(TRACKING_CASES, no_shift=(0.0,) * 8)
 
 
 def low_jitter(tau):
@@ -16,10 +18,18 @@ def low_jitter(tau):
 
 
 async def run(dut, case, seed, tau):
-    await track(dut, f"seeds_{case}_tau_{tau}_seed_{seed}", TRACKING_CASES[case], seed, lts_channel=low_jitter(tau))
+    await track(dut, f"seeds_low_jitter_{case}_tau_{tau}_seed_{seed}", CASES[case], seed,
+                lts_channel=low_jitter(tau))
 
 
-# ONE RUN-1 CLASS
+async def run_default(dut, case, seed, tau=None):
+    """The default channel at its own tau, or in a zone at another tau with that zone's own calibration."""
+    lts_channel = DEFAULT_CHANNEL if tau is None else LtsChannel(DEFAULT_CHANNEL.snr_db, (("tau", tau),))
+    name = f"seeds_default_{case}_tau_{lts_channel.config().tau}_seed_{seed}"
+    await track(dut, name, CASES[case], seed, lts_channel=lts_channel)
+
+
+# LOW-JITTER CHANNEL, ONE RUN-1 CLASS
 
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
@@ -62,7 +72,7 @@ async def test_single_rise_run1_tau_145(dut):
     await run(dut, "single_rise_run1", 328, 1.45)
 
 
-# ONE RUN-4+ CLASS
+# LOW-JITTER CHANNEL, ONE RUN-4+ CLASS
 
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
@@ -110,7 +120,7 @@ async def test_single_fall_run4_tau_145(dut):
     await run(dut, "single_fall_run4", 339, 1.45)
 
 
-# EVERY CLASS
+# LOW-JITTER CHANNEL, EVERY CLASS
 
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
@@ -153,7 +163,7 @@ async def test_several_classes_tau_145(dut):
     await run(dut, "several_classes", 348, 1.45)
 
 
-# COMMON OFFSET
+# LOW-JITTER CHANNEL, COMMON OFFSET
 
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
@@ -194,3 +204,384 @@ async def test_common_offset_tau_140(dut):
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_common_offset_tau_145(dut):
     await run(dut, "common_offset", 358, 1.45)
+
+
+# LOW-JITTER CHANNEL, REPEATS AT THE WORST TAUS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_rise_run1_tau_1334_seed_981(dut):
+    await run(dut, "single_rise_run1", 981, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_rise_run1_tau_1334_seed_982(dut):
+    await run(dut, "single_rise_run1", 982, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_rise_run1_tau_1334_seed_983(dut):
+    await run(dut, "single_rise_run1", 983, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_rise_run1_tau_1334_seed_984(dut):
+    await run(dut, "single_rise_run1", 984, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_fall_run4_tau_1372_seed_985(dut):
+    await run(dut, "single_fall_run4", 985, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_fall_run4_tau_1372_seed_986(dut):
+    await run(dut, "single_fall_run4", 986, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_fall_run4_tau_1372_seed_987(dut):
+    await run(dut, "single_fall_run4", 987, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_single_fall_run4_tau_1372_seed_988(dut):
+    await run(dut, "single_fall_run4", 988, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_several_classes_tau_120_seed_911(dut):
+    await run(dut, "several_classes", 911, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_several_classes_tau_120_seed_912(dut):
+    await run(dut, "several_classes", 912, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_several_classes_tau_120_seed_913(dut):
+    await run(dut, "several_classes", 913, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_several_classes_tau_120_seed_914(dut):
+    await run(dut, "several_classes", 914, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_common_offset_tau_145_seed_916(dut):
+    await run(dut, "common_offset", 916, 1.45)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_common_offset_tau_145_seed_917(dut):
+    await run(dut, "common_offset", 917, 1.45)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_common_offset_tau_145_seed_918(dut):
+    await run(dut, "common_offset", 918, 1.45)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_common_offset_tau_145_seed_919(dut):
+    await run(dut, "common_offset", 919, 1.45)
+
+
+# DEFAULT CHANNEL, ONE RUN-1 CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_931(dut):
+    await run_default(dut, "single_rise_run1", 931)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_932(dut):
+    await run_default(dut, "single_rise_run1", 932)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_933(dut):
+    await run_default(dut, "single_rise_run1", 933)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_934(dut):
+    await run_default(dut, "single_rise_run1", 934)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_935(dut):
+    await run_default(dut, "single_rise_run1", 935)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_936(dut):
+    await run_default(dut, "single_rise_run1", 936)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_937(dut):
+    await run_default(dut, "single_rise_run1", 937)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_rise_run1_seed_938(dut):
+    await run_default(dut, "single_rise_run1", 938)
+
+
+# DEFAULT CHANNEL, ONE RUN-4+ CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_941(dut):
+    await run_default(dut, "single_fall_run4", 941)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_942(dut):
+    await run_default(dut, "single_fall_run4", 942)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_943(dut):
+    await run_default(dut, "single_fall_run4", 943)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_944(dut):
+    await run_default(dut, "single_fall_run4", 944)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_945(dut):
+    await run_default(dut, "single_fall_run4", 945)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_946(dut):
+    await run_default(dut, "single_fall_run4", 946)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_947(dut):
+    await run_default(dut, "single_fall_run4", 947)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_single_fall_run4_seed_948(dut):
+    await run_default(dut, "single_fall_run4", 948)
+
+
+# DEFAULT CHANNEL, EVERY CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_951(dut):
+    await run_default(dut, "several_classes", 951)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_952(dut):
+    await run_default(dut, "several_classes", 952)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_953(dut):
+    await run_default(dut, "several_classes", 953)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_954(dut):
+    await run_default(dut, "several_classes", 954)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_955(dut):
+    await run_default(dut, "several_classes", 955)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_956(dut):
+    await run_default(dut, "several_classes", 956)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_957(dut):
+    await run_default(dut, "several_classes", 957)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_several_classes_seed_958(dut):
+    await run_default(dut, "several_classes", 958)
+
+
+# DEFAULT CHANNEL, COMMON OFFSET
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_971(dut):
+    await run_default(dut, "common_offset", 971)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_972(dut):
+    await run_default(dut, "common_offset", 972)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_973(dut):
+    await run_default(dut, "common_offset", 973)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_974(dut):
+    await run_default(dut, "common_offset", 974)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_975(dut):
+    await run_default(dut, "common_offset", 975)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_976(dut):
+    await run_default(dut, "common_offset", 976)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_977(dut):
+    await run_default(dut, "common_offset", 977)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_common_offset_seed_978(dut):
+    await run_default(dut, "common_offset", 978)
+
+
+# DEFAULT CHANNEL, NO SHIFT
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_881(dut):
+    await run_default(dut, "no_shift", 881)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_882(dut):
+    await run_default(dut, "no_shift", 882)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_883(dut):
+    await run_default(dut, "no_shift", 883)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_884(dut):
+    await run_default(dut, "no_shift", 884)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_885(dut):
+    await run_default(dut, "no_shift", 885)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_886(dut):
+    await run_default(dut, "no_shift", 886)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_887(dut):
+    await run_default(dut, "no_shift", 887)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_no_shift_seed_888(dut):
+    await run_default(dut, "no_shift", 888)
+
+
+# DEFAULT CHANNEL AT TAU 1.3
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_rise_run1_seed_891(dut):
+    await run_default(dut, "single_rise_run1", 891, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_rise_run1_seed_892(dut):
+    await run_default(dut, "single_rise_run1", 892, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_rise_run1_seed_893(dut):
+    await run_default(dut, "single_rise_run1", 893, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_rise_run1_seed_894(dut):
+    await run_default(dut, "single_rise_run1", 894, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_fall_run4_seed_895(dut):
+    await run_default(dut, "single_fall_run4", 895, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_fall_run4_seed_896(dut):
+    await run_default(dut, "single_fall_run4", 896, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_fall_run4_seed_897(dut):
+    await run_default(dut, "single_fall_run4", 897, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_single_fall_run4_seed_898(dut):
+    await run_default(dut, "single_fall_run4", 898, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_several_classes_seed_901(dut):
+    await run_default(dut, "several_classes", 901, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_several_classes_seed_902(dut):
+    await run_default(dut, "several_classes", 902, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_several_classes_seed_903(dut):
+    await run_default(dut, "several_classes", 903, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_several_classes_seed_904(dut):
+    await run_default(dut, "several_classes", 904, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_common_offset_seed_905(dut):
+    await run_default(dut, "common_offset", 905, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_common_offset_seed_906(dut):
+    await run_default(dut, "common_offset", 906, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_common_offset_seed_907(dut):
+    await run_default(dut, "common_offset", 907, 1.3)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_tau_130_common_offset_seed_908(dut):
+    await run_default(dut, "common_offset", 908, 1.3)
