@@ -275,14 +275,32 @@ tests run on the default channel beside them.
 
 The four LTS tracking cases run on the default channel and again on a
 low-jitter channel, whose settings are below where they differ from the
-default. Every sector draws its bit-rate offset and its phase at random. The
-bank's tau is the channel's, and its FIR, target and kernel correction come
-from the floating-point calibration of that channel (``flt.calibrate``).
-``top_lts`` runs each case once on the low-jitter channel at tau 1.3. The seed
-runs (``make lts-seeds``, suite ``top_lts/seeds``) repeat each case once at
-each of eight other taus, and the run-4+ case also at tau 1.372, on seeds of
-their own, and record every run's figure. Each run takes about 100 s, and they
-are not part of CI.
+default. Every sector draws its phase at random, and on the low-jitter channel
+also its bit-rate offset. The bank's tau is the channel's, and its FIR, target
+and kernel correction come from the floating-point calibration of that channel
+(``flt.calibrate``). ``top_lts`` runs each case once on the default channel
+and once on the low-jitter channel at tau 1.3.
+
+The seed runs (``make lts-seeds``, suite ``top_lts/seeds``) repeat the cases on
+seeds of their own, one test per run, so that a bias of the loop can be told
+from the scatter between runs:
+
+* default channel at tau 1.001: eight seeds per case, and eight runs with no
+  shift on any class;
+* default channel in a zone at tau 1.3, with that zone's own calibration: four
+  seeds per case;
+* low-jitter channel: each case once at each of tau 1.05, 1.1, 1.2, 1.25, 1.35,
+  1.4, 1.45 and 1.5, the run-4+ case also at tau 1.372, and four more seeds
+  each for the run-1 case at tau 1.334, the run-4+ case at tau 1.372, the
+  several-class case at tau 1.2 and the common-offset case at tau 1.45.
+
+Each run records its figure in ``build/results/top.json``. The summary
+(``dv/tests/top_lts/seeds/summary.py``) groups the runs by channel and case,
+with the default channel's two taus apart and the low-jitter taus pooled. For
+each group it prints the runs, those over 0.02 T and the worst error with its
+class, and for each class the mean and standard deviation of the signed error
+over the runs. It fails when a declared run left no record. A run takes about
+a minute, and the seed runs are not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +315,7 @@ are not part of CI.
      - 0.5 code rms (SNR 31.13 dB)
    * - nominal tau, channel and bank
      - 1.3 (``top_lts``), 1.05, 1.1, 1.2, 1.25, 1.35, 1.4, 1.45 and 1.5, and
-       1.372 for the run-4+ case (seed runs)
+       1.334 and 1.372 (seed runs)
    * - bit-rate offset
      - uniform within +-200 ppm, per sector
 
