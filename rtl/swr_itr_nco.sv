@@ -171,16 +171,19 @@ module swr_itr_nco
 
   assign load = !loaded_q && (seq_nco_decide ? load_step[count] : load_step[0]);
 
-  // Lower bound of freq, so that tau + freq never falls below one sample per bit
+  // Lower bound of freq, so that tau + freq never falls below one sample per bit.
+  // It is formed from the tau being loaded rather than par_tau, because par_tau takes
+  // a new bank's value one cycle after the start, and freq is bounded in that cycle.
   logic signed [SWR_ITR_UPD_W+1:0] freq_low_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_low_q <= '0;
     end else if ((SWR_ITR_UPD_W + 2)'($signed(
-            {1'b0, par_tau}
+            {1'b0, seq_nco_tau}
         )) < (SWR_ITR_UPD_W + 2)'(TauOne + (1 << (SWR_ITR_FREQ_W - 1)))) begin
-      freq_low_q <= (SWR_ITR_UPD_W + 2)'(TauOne) - (SWR_ITR_UPD_W + 2)'($signed({1'b0, par_tau}));
+      freq_low_q <= (SWR_ITR_UPD_W + 2)'(TauOne) -
+          (SWR_ITR_UPD_W + 2)'($signed({1'b0, seq_nco_tau}));
     end else begin
       freq_low_q <= -(SWR_ITR_UPD_W + 2)'(1 << (SWR_ITR_FREQ_W - 1));
     end

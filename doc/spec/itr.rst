@@ -144,7 +144,9 @@ W-1. The NCO state is
 * ``freq``, the loop integrator, s24 in 2^-30 sample per bit, held by
   ``fsat`` in [max(-2^23, 2^30 - tau30), 2^23 - 1]. The lower bound keeps
   tau + freq at one sample per bit or more, which every zone's true tau is,
-  so a frequency error can never make the carry grow on its own,
+  so a frequency error can never make the carry grow on its own. From the
+  cycle after a ``bank_load`` word the bound is that of the newly loaded
+  ``tau30``, whatever tau the sector before ran on,
 * ``tau_n = (tau30 + freq) >>> 6``, the step in NCO units, and ``J_j = j * tau_n``
   for j = 0 to 8.
 
