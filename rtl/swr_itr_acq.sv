@@ -59,7 +59,9 @@ module swr_itr_acq
   assign word_c = seq_acq_zps ? '0 : word_q;
   assign in_a_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= WordW'(ALast));
   assign in_b_c = seq_acq_push && (word_c >= b_first) && (word_c <= b_last);
-  assign in_r_c = seq_acq_push && (word_c >= ratio_first) && (word_c <= ratio_last);
+  // The ratio words are kept inside block B. Their bounds follow a new tau three cycles
+  // late, and a tau outside the legal range can put them below word 13.
+  assign in_r_c = in_b_c && (word_c >= ratio_first) && (word_c <= ratio_last);
   assign in_w_c = seq_acq_push && (word_c >= WordW'(AFirst)) && (word_c <= fine_last);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -292,7 +292,8 @@ index would read half an entry behind, a bias of about 0.008 T at bit 160.
 **Block B's words.** Block B ends at word ``BL = ((152 * tau16) >> 19) - 1`` and
 starts at word ``BF = max(13, BL - 9)``. BL runs from 18 to 36 over the range of
 tau, and below tau16 = 68,986 (tau 1.0526) block B holds words 13 to 18 as it
-does at tau 1.0. The amplitude ratio is taken over words BL - 5 to BL - 2. BL,
+does at tau 1.0. The amplitude ratio is taken over the words from BL - 5 to
+BL - 2 that lie in block B, which for a tau in range are all four. BL,
 BF and the gain K below are formed from the tau of the word's own bank and taken
 with F at a ``bank_load``, so the rule on tau's settling covers them too.
 
