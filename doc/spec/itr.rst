@@ -144,7 +144,9 @@ W-1. The NCO state is
 * ``freq``, the loop integrator, s24 in 2^-30 sample per bit, held by
   ``fsat`` in [max(-2^23, 2^30 - tau30), 2^23 - 1]. The lower bound keeps
   tau + freq at one sample per bit or more, which every zone's true tau is,
-  so a frequency error can never make the carry grow on its own,
+  so a frequency error can never make the carry grow on its own. From the
+  cycle after a ``bank_load`` word the bound is that of the newly loaded
+  ``tau30``, whatever tau the sector before ran on,
 * ``tau_n = (tau30 + freq) >>> 6``, the step in NCO units, and ``J_j = j * tau_n``
   for j = 0 to 8.
 
@@ -290,7 +292,8 @@ index would read half an entry behind, a bias of about 0.008 T at bit 160.
 **Block B's words.** Block B ends at word ``BL = ((152 * tau16) >> 19) - 1`` and
 starts at word ``BF = max(13, BL - 9)``. BL runs from 18 to 36 over the range of
 tau, and below tau16 = 68,986 (tau 1.0526) block B holds words 13 to 18 as it
-does at tau 1.0. The amplitude ratio is taken over words BL - 5 to BL - 2. BL,
+does at tau 1.0. The amplitude ratio is taken over the words from BL - 5 to
+BL - 2 that lie in block B, which for a tau in range are all four. BL,
 BF and the gain K below are formed from the tau of the word's own bank and taken
 with F at a ``bank_load``, so the rule on tau's settling covers them too.
 
