@@ -759,13 +759,17 @@ test.
        ``test_no_bank_read_gate_high_as_reset_ends``,
        ``test_no_bank_after_reset_mid_traffic``, ``test_bank_miss``.
        ``itr_unit``: the ``no_bank_*`` tests and
-       ``bank_miss_on_an_active_bank``. Passes, apart from the two tests of V20.
+       ``bank_miss_on_an_active_bank``. Passes.
    * - V20
      - After a no-active-bank sector on bank 0 at tau 0.995, the next sector
        on a legal bank starts with the old sector's positive lower bound of
        ``freq``. After one at tau 2.45, which the acquisition reads as 0.45,
        words 0 to 2 of the next sector enter its amplitude ratio.
      - medium
-     - Open. The data of the sector that follows is wrong.
+     - The lower bound of ``freq`` is registered from the tau being loaded,
+       and the ratio words must also lie in block B, which starts at word 13
+       or later. Neither changes a value for a tau in [1.0, 2.0).
      - ``itr_unit``: ``no_bank_tau_just_below_one``,
-       ``no_bank_ratio_words_low``. Known failures.
+       ``no_bank_ratio_words_low``. ``top_hazard``:
+       ``test_commit_after_no_bank_sector_at_tau_0_999``,
+       ``test_commit_after_no_bank_sector_at_tau_0_9``. Passes.

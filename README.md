@@ -232,18 +232,6 @@ the seed runs of `make lts-seeds`, which CI does not run).
   time, which the abort's flush always makes unseen; no test reaches it. The
   unit test of a last tail bit formed in the flush never hit the case of a
   bit decided before the flush.
-- After a sector with no active bank, whose bank 0 held a tau outside
-  [1.0, 2.0), the next sector on a legal bank can start wrong. A tau below 1.0
-  that is not a multiple of 1/64 leaves its positive lower bound of `freq` in
-  the NCO for one cycle after the next start, which raises that sector's
-  `freq` (`itr_unit`: `no_bank_tau_just_below_one`). A tau of 2.32 to 2.47,
-  which the acquisition reads as 0.32 to 0.47, places the amplitude ratio on
-  words 2 to 5, and the ratio words follow a new tau three cycles late, so
-  words 0 to 2 of the next sector enter its ratio (`itr_unit`:
-  `no_bank_ratio_words_low`). Both are known failures. At the top level a
-  sector at tau 0.999 leaves the committed sector after it with 76 bit errors,
-  and one at tau 0.9 makes it close with `no_sync` (`top_hazard`:
-  `test_commit_after_no_bank_sector_at_tau_0_999`, `_0_9`).
 - A sector with no active bank whose bank 0 holds a data length below 16 words
   fires the timing recovery checker's `markers_before_their_words` on that
   legal input, and a data length of 0 leaves the monitor's sum store stuck, so
