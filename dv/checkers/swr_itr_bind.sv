@@ -30,6 +30,7 @@ bind swr_itr swr_itr_chk u_itr_chk (
     .pack_marks_new    (u_pack.marks && !u_pack.marks_q),
     .pack_words        (u_pack.words_q),
     .pack_dend_word    (u_pack.dend_word),
+    .par_data_words    (par_data_words),
     .par_in_use        (u_seq.par_q),
     .pack_held_fill    (u_pack.held_fill),
     .pack_sector_seq   (seq_seq),

@@ -34,6 +34,7 @@ module swr_itr_chk
     input logic                                                 pack_marks_new,
     input logic          [             16:0]                    pack_words,
     input logic          [             16:0]                    pack_dend_word,
+    input logic          [             12:0]                    par_data_words,
     input swr_itr_par_t                                         par_in_use,
     input logic                                                 pack_held_fill,
     input logic          [              7:0]                    pack_sector_seq,
@@ -65,6 +66,13 @@ module swr_itr_chk
 
   assign acq_tau_in_range = acq_tau[16];
   assign tau_in_range     = par_in_use.tau[31:30] == 2'b01;
+
+  // DATA LENGTH IN RANGE
+  // Bank 0 can also hold a data length below 16 words in a sector with no active bank, and the
+  // last data bit can then pass before the sync decision places it.
+  logic data_words_in_range;  // loaded data length in [16, 5120] words
+
+  assign data_words_in_range = (par_data_words >= 13'd16) && (par_data_words <= 13'd5120);
 
   // OUTPUT FRAMING
   logic       out_closed_q;
@@ -131,7 +139,7 @@ module swr_itr_chk
 
   markers_before_their_words :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_marks_new |-> pack_words <= pack_dend_word);
+    data_words_in_range && pack_marks_new |-> pack_words <= pack_dend_word);
 
   // DECISIONS, PACKER AND QUEUE
   decision_at_most_eight :
