@@ -268,9 +268,23 @@ module swr_mon_err
   logic   [SWR_SEQ_W-1:0] lost_seq_q;
   entry_t                 head;
 
+  // SUMS OF CAPTURED SECTORS
+  logic                   taken_q;
+  logic   [SWR_SEQ_W-1:0] taken_seq_q;
+  logic   [SWR_SEQ_W-1:0] taken_seq;
+  logic   [SWR_SEQ_W-1:0] taken_lead;
+  logic                   stale;
+
+  // With a data length of 0 the detector opens no window, so the sector's capture can
+  // come before its sums reach the store. Sums whose sector is already captured are
+  // discarded, because an entry behind every later capture would block the head.
+  assign taken_seq = hist_err_take ? hist_err_seq : taken_seq_q;
+  assign taken_lead = taken_seq - seq_e8;
+  assign stale = (hist_err_take || taken_q) && !taken_lead[SWR_SEQ_W-1];
+
   assign full = count_q == (DEPTH_W + 1)'(DEPTH);
-  assign push = close_e8 && !full;
-  assign drop = close_e8 && full;
+  assign push = close_e8 && !stale && !full;
+  assign drop = close_e8 && !stale && full;
   assign head = store_q[read_ptr_q];
   assign err_hist_found = (count_q != '0) && (head.seq == hist_err_seq);
   assign pop = hist_err_take && err_hist_found;
@@ -295,6 +309,8 @@ module swr_mon_err
       count_q     <= '0;
       lost_q      <= 1'b0;
       lost_seq_q  <= '0;
+      taken_q     <= 1'b0;
+      taken_seq_q <= '0;
     end else begin
       if (push) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -308,6 +324,10 @@ module swr_mon_err
         lost_seq_q <= seq_e8;
       end else if (hist_err_take && (hist_err_seq == lost_seq_q)) begin
         lost_q <= 1'b0;
+      end
+      if (hist_err_take) begin
+        taken_q     <= 1'b1;
+        taken_seq_q <= hist_err_seq;
       end
     end
   end

@@ -116,13 +116,18 @@ closes. A sector without data lanes stores nothing. At the detector's close of a
 taken when their sequence number is the sector's own, and the sector's ``SSE``,
 ``ERRORS`` and SNR are zero otherwise.
 
-A sector with data lanes has a window in the detector, so its close leaves the
-detector about 200 to 300 cycles after it passed the equalizer, long after its
-sums were stored. Every such sector spans at least the 24 cycles of its
-preamble, so the store never holds more than about 12 sectors. Should a close
-still find it full, its sums are dropped. From then on, until the detector's
-close of that sector, every sector whose sums are not found reports
-``mse_lost``, including sectors that had no data lanes.
+A sector with data lanes and a data length of at least one word has a window in
+the detector, so its close leaves the detector about 200 to 300 cycles after it
+passed the equalizer, long after its sums were stored. Every such sector spans
+at least the 24 cycles of its preamble, so the store never holds more than about
+12 sectors. Should a close still find it full, its sums are dropped. From then
+on, until the detector's close of that sector, every sector whose sums are not
+found reports ``mse_lost``, including sectors that had no data lanes.
+
+A sector with a data length of 0 can have data lanes but has no window, so its
+close is captured before its sums reach the store. Sums that arrive after their
+sector's capture are discarded without counting as dropped, and that sector's
+``SSE``, ``ERRORS`` and SNR are zero.
 
 SNR estimate
 ------------
