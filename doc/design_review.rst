@@ -773,3 +773,37 @@ test.
        ``no_bank_ratio_words_low``. ``top_hazard``:
        ``test_commit_after_no_bank_sector_at_tau_0_999``,
        ``test_commit_after_no_bank_sector_at_tau_0_9``. Passes.
+   * - V21
+     - A no-active-bank sector on bank 0 with a data length of 0 or 1 word.
+       Its last data bit passes before the sync decision, so the packer's
+       marks come after the data end's word, and the timing recovery
+       checker's ``markers_before_their_words`` fails on a legal input. The
+       sector closes when read gate falls.
+     - low
+     - The property holds only while the loaded data length lies in 16 to
+       5,120 words.
+     - ``top_hazard``: ``test_no_bank_data_length_at_limits``,
+       ``test_commit_after_no_bank_sector_with_no_data_words``. Passes.
+   * - V22
+     - A no-active-bank sector with a data length of 0 has data lanes but no
+       detector window. Its close reaches the monitor's capture before its
+       sums are stored, the late entry stays at the head of the store, and
+       every later sector reads no error samples until reset.
+     - medium
+     - Sums that arrive at or behind the latest capture are discarded and
+       not counted as dropped. The monitor chapter states it.
+     - ``top_hazard``: ``test_commit_after_no_bank_sector_with_no_data_words``,
+       ``test_no_bank_data_length_at_limits``. Passes.
+   * - V23
+     - A no-active-bank sector on bank 0 runs the LTS loop, and bank 0 is
+       committed with its sector three cycles behind. Estimates that the
+       old sector reports after the new sector's load reach the reloaded
+       DDNP copy, so the committed sector's LLRs differ from the chain
+       model's. The DDNP chapter states the same for that sector's
+       adaptation steps.
+     - medium
+     - Open. Updates of a sector with no active bank would have to be dropped
+       after a load of bank 0, which needs the decision stream to tell such
+       a sector apart.
+     - ``top_hazard``: ``test_commit_bank0_behind_no_bank_sector_with_lts_loop``,
+       ``test_no_bank_sectors_back_to_back_then_commit``. Known failures.

@@ -224,20 +224,15 @@ the seed runs of `make lts-seeds`, which CI does not run).
   with `no_sync`, because the settled bit grid can sit one bit behind the
   written bits.
 - The timing recovery checker checks the acquisition's placement, the load and
-  the refinement only while the loaded tau lies in [1.0, 2.0), which a sector
-  with no active bank need not have. It does not check the tau-settled rule for
+  the refinement only while the loaded tau lies in [1.0, 2.0), and the order of
+  the packer's marks only while the loaded data length lies in 16 to 5,120
+  words, which a sector with no active bank need not have. It does not check the tau-settled rule for
   a bank-miss load of bank 0, and its one-sync-per-sector property does not
   follow a sector once the next one has started. A sync decision that lands
   after its sector closed takes its data length from the bank loaded at that
   time, which the abort's flush always makes unseen; no test reaches it. The
   unit test of a last tail bit formed in the flush never hit the case of a
   bit decided before the flush.
-- A sector with no active bank whose bank 0 holds a data length below 16 words
-  fires the timing recovery checker's `markers_before_their_words` on that
-  legal input, and a data length of 0 leaves the monitor's sum store stuck, so
-  every later sector reads no error samples until reset (`top_hazard`:
-  `test_no_bank_data_length_at_limits`,
-  `test_commit_after_no_bank_sector_with_no_data_words`).
 - LTS estimates that a sector with no active bank reports after bank 0 has been
   committed and loaded for the next sector reach that sector's DDNP copy, so
   its LLRs differ from the chain model's (98 of 512 in
