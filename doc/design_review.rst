@@ -802,8 +802,8 @@ test.
        model's. The DDNP chapter states the same for that sector's
        adaptation steps.
      - medium
-     - Open. Updates of a sector with no active bank would have to be dropped
-       after a load of bank 0, which needs the decision stream to tell such
-       a sector apart.
+     - Open. A copy would have to drop the updates of sectors that started
+       before its load, which for a committed bank never arrive because a
+       bank is loaded only after its earlier sectors have closed.
      - ``top_hazard``: ``test_commit_bank0_behind_no_bank_sector_with_lts_loop``,
        ``test_no_bank_sectors_back_to_back_then_commit``. Known failures.
