@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 
 LANES = 8
 STORE_DEPTH = 16
+SEQ_COUNT = 256                         # sector sequence numbers wrap here
 CAPTURE_DELAY = 2
 REL_MAX = 31
 BIN_LOW = (0, 1, 2, 4, 8, 12, 16, 31)   # smallest reliability of each bin
@@ -90,6 +91,11 @@ class ErrorSums:
     past_end: bool = False
 
 
+def at_or_behind(seq, latest):
+    """Whether sector seq is latest or older, taking the nearer way round the wrap."""
+    return (latest - seq) % SEQ_COUNT < SEQ_COUNT // 2
+
+
 def data_lanes(ctl, past_end):
     """Lanes of an eq_loop_fb word that count as data lanes."""
     if not ctl.get("valid", 0) or ctl.get("empty", 0) or ctl.get("servo", 0) or ctl.get("preamble", 0):
@@ -116,6 +122,7 @@ class Monitor:
         self.sums = ErrorSums()
         self.store = []           # (seq, sse, errors, log ratio)
         self.lost_until = None    # sequence number whose close ends the lost state
+        self.captured = None      # sequence number of the latest capture
         self.bits = 0
         self.low = 0
         self.bins = [0] * len(BIN_LOW)
@@ -147,12 +154,19 @@ class Monitor:
             sums.errors += 1
         if ctl.get("dend", 0):
             sums.past_end = True
-        if ctl.get("close", 0) and sums.errors:
-            if len(self.store) == STORE_DEPTH:
-                self.lost_until = int(ctl["seq"])
-            else:
-                ratio = log160(sums.errors) - log160(sums.sse)
-                self.store.append((int(ctl["seq"]), sums.sse, sums.errors, ratio))
+        if not (ctl.get("close", 0) and sums.errors):
+            return
+        seq = int(ctl["seq"])
+
+        # A sector with a data length of 0 is captured before its sums get here, so sums at or
+        # behind the latest capture are discarded and do not count as dropped.
+        if self.captured is not None and at_or_behind(seq, self.captured):
+            return
+        if len(self.store) == STORE_DEPTH:
+            self.lost_until = seq
+        else:
+            ratio = log160(sums.errors) - log160(sums.sse)
+            self.store.append((seq, sums.sse, sums.errors, ratio))
 
     # DECISIONS
 
@@ -191,6 +205,7 @@ class Monitor:
             result.mse_lost = 1
         if self.lost_until == seq:
             self.lost_until = None
+        self.captured = seq
         self.results.append(result)
 
 

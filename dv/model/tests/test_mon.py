@@ -1,6 +1,7 @@
 import math
 
 import numpy as np
+import pytest
 
 from swr_model import fixed, mon
 
@@ -119,6 +120,48 @@ def test_store_full_drops_sums_and_reports_mse_lost_until_that_close():
     results = mon.Monitor(banks()).run(feedback, decisions)
     assert [r.errors for r in results] == [8] * 16 + [0, 0]
     assert [r.mse_lost for r in results] == [0] * 16 + [1, 1]
+
+
+def sector_streams(seq, err, start, end, capture, no_window=False, **flags):
+    """One sector with data lanes from the equalizer's start to its close, and the detector's close."""
+    feedback = [fb(seq, [0] * 8, start, sos=1, empty=1), fb(seq, err, start + 1), fb(seq, err, start + 2),
+                fb(seq, [0] * 8, end, close=1, empty=1)]
+    if no_window:
+        return feedback, [dec(seq, [0] * 8, capture, bits=0, sos=1, close=1, empty=1, **flags)]
+    return feedback, [dec(seq, [9] * 8, capture - 3, sos=1, **flags), close(seq, capture)]
+
+
+@pytest.mark.parametrize("first", [0, 254, 255])
+def test_sums_after_a_data_length_0_capture_are_discarded_and_not_dropped(first):
+    seqs = [(first + k) % mon.SEQ_COUNT for k in range(4)]
+    feedback, decisions = [], []
+    # the second sector has no window, so its close passes the detector right behind the first's
+    timing = [(0, 3, 203, False), (10, 265, 205, True), (270, 273, 473, False), (280, 283, 483, False)]
+    for index, (seq, (start, end, capture, no_window)) in enumerate(zip(seqs, timing)):
+        words, closes = sector_streams(seq, [index + 1] * 8, start, end, capture, no_window, bank_load=index == 0)
+        feedback += words
+        decisions += closes
+    model = mon.Monitor(banks(signal_db=385))
+    results = model.run(feedback, decisions)
+    assert [r.seq for r in results] == seqs
+    assert [(r.sse, r.errors) for r in results] == [(16, 16), (0, 0), (144, 16), (256, 16)]
+    assert results[1].snr == 0
+    assert [r.snr for r in results[2:]] == [mon.snr_estimate(385, 16, 144), mon.snr_estimate(385, 16, 256)]
+    assert [r.mse_lost for r in results] == [0, 0, 0, 0]
+    assert model.store == [] and model.lost_until is None
+
+
+def test_first_sector_after_reset_with_data_length_0():
+    first, first_closes = sector_streams(0, [5] * 8, 0, 100, 40, no_window=True)
+    second, second_closes = sector_streams(1, [2] * 8, 110, 113, 313)
+    results = mon.Monitor(banks()).run(first + second, first_closes + second_closes)
+    assert [(r.seq, r.sse, r.errors, r.mse_lost) for r in results] == [(0, 0, 0, 0), (1, 64, 16, 0)]
+
+
+def test_sequence_compare_takes_the_nearer_way_round_the_wrap():
+    assert mon.at_or_behind(7, 7) and mon.at_or_behind(6, 7) and mon.at_or_behind(255, 0)
+    assert mon.at_or_behind(0, 127) and not mon.at_or_behind(0, 128)
+    assert not mon.at_or_behind(8, 7) and not mon.at_or_behind(0, 255)
 
 
 # HISTOGRAM
