@@ -790,10 +790,13 @@ test.
        sums are stored, the late entry stays at the head of the store, and
        every later sector reads no error samples until reset.
      - medium
-     - Sums that arrive at or behind the latest capture are discarded and
-       not counted as dropped. The monitor chapter states it.
+     - Sums whose sequence number is at or up to 127 behind the latest
+       capture, modulo 256, are discarded and not counted as dropped. The
+       monitor chapter states it, and the model follows it.
      - ``top_hazard``: ``test_commit_after_no_bank_sector_with_no_data_words``,
-       ``test_no_bank_data_length_at_limits``. Passes.
+       ``test_no_bank_data_length_at_limits``. Model tests
+       ``test_sums_after_a_data_length_0_capture_are_discarded_and_not_dropped``
+       and ``test_first_sector_after_reset_with_data_length_0``. Passes.
    * - V23
      - A no-active-bank sector on bank 0 runs the LTS loop, and bank 0 is
        committed with its sector three cycles behind. Estimates that the

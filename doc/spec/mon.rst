@@ -125,9 +125,11 @@ on, until the detector's close of that sector, every sector whose sums are not
 found reports ``mse_lost``, including sectors that had no data lanes.
 
 A sector with a data length of 0 can have data lanes but has no window, so its
-close is captured before its sums reach the store. Sums that arrive after their
-sector's capture are discarded without counting as dropped, and that sector's
-``SSE``, ``ERRORS`` and SNR are zero.
+close is captured before its sums reach the store. The monitor therefore keeps
+the sequence number of its latest capture, and sums whose sequence number
+equals it or lies up to 127 behind it, modulo 256, are discarded without
+counting as dropped. That sector's ``SSE``, ``ERRORS`` and SNR are zero. After
+reset nothing has been captured and no sums are discarded.
 
 SNR estimate
 ------------
