@@ -5,7 +5,7 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
-from swr_model import channel, flt
+from swr_model import channel, ddnp_float, flt
 from swr_model.lts_measure import TRACKING_CASES, relative_to_run2, tracking_error
 
 SNR_DB = channel.OPERATING_SNR_DB
@@ -43,6 +43,10 @@ def settings(channel_config=None, **overrides):
     return dataclasses.replace(config, lts_en=True, **overrides)
 
 
+def floored_step(config):
+    return dataclasses.replace(config, lms_drift=FLOORED_LMS_DRIFT / (1024.0 * config.gain))
+
+
 def sync_errors(result, sector, known=False):
     """Decisions that differ from the written sync mark, at the mark's true place.
 
@@ -66,9 +70,20 @@ def sync_errors(result, sector, known=False):
     return errors
 
 
+def detected(sector, hard):
+    """The sector with its data bits replaced by a detector's decisions, for a loop that reads the written bits."""
+    bits = sector.bits.copy()
+    bits[sector.data] = hard
+    return dataclasses.replace(sector, bits=bits, classes=channel.transition_classes(bits))
+
+
 def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB, adc_peak=20.0, max_ppm=0.0,
-          **channel_options):
-    """Estimates after each sector, every adapted value carried from sector to sector as a bank does."""
+          reader=None, **channel_options):
+    """Estimates after each sector, every adapted value carried from sector to sector as a bank does.
+
+    With a DDNP ``reader`` each sector runs twice, and the second run's loop reads
+    the reader's decisions on the first run's samples in place of the written bits.
+    """
     rng = np.random.default_rng(seed)
     history, syncs, fronts = [], [], []
     for number in range(sectors):
@@ -81,6 +96,9 @@ def track(shifts, seed, config, sectors=SECTORS, bits=SECTOR_BITS, snr_db=SNR_DB
                                                adc_peak=adc_peak * amplitude, offset=offset, **channel_options)
         sector = channel.readback(None, channel_config, rng, data_len=bits)
         result = flt.FloatChain(config).run(sector)
+        if reader is not None:
+            reader.est = np.array(config.lts_est)
+            result = flt.FloatChain(config).run(detected(sector, reader.read(sector, result).hard))
         carried = dict(lts_est=tuple(result.lts_est))
         if config.lms_en:
             carried["fir"] = tuple(result.fir)
@@ -162,7 +180,7 @@ def _low_jitter_case(args):
     options = dict(LOW_JITTER, tau=tau)
     config = settings(channel.ChannelConfig(**options), **DESIGN)
     if floored:
-        config = dataclasses.replace(config, lms_drift=FLOORED_LMS_DRIFT / (1024.0 * config.gain))
+        config = floored_step(config)
     shifts = TRACKING_CASES[name]
     history, _, syncs, _ = track(shifts, seed, config, max_ppm=LOW_JITTER_PPM, **options)
     return tracking_error(history[-1], shifts), any(slip for _, slip in syncs)
@@ -182,6 +200,79 @@ def print_low_jitter(jobs):
         if tau == LOW_JITTER_TAUS[-1]:
             print()
     print("  * a sector of the run slipped a bit, so its estimates are not a loop figure")
+    print()
+
+
+# SEED RUNS
+
+SEEDS = tuple(range(401, 413))
+
+# The detector of the top-level LTS bank: means, predictors and variances adapting, the estimates of the
+# sector's start in its means
+DETECTOR = ddnp_float.Control(mean_en=True, pred_en=True, var_en=True, mean_shift=0, var_shift=0, lts_en=False)
+
+
+def seed_variants(frozen=None):
+    """Rows of the seed part as (overrides, floored LMS step, loop on the detector's decisions).
+
+    The diagnostic rows need the FIR converged on an unshifted channel.
+    """
+    rows = {"LMS step unbiased": (DESIGN, False, False), "LMS step floored": (DESIGN, True, False)}
+    if frozen is not None:
+        rows.update({
+            "unbiased, detector decisions": (DESIGN, False, True),
+            "floored, detector decisions": (DESIGN, True, True),
+            "floored, timing held": (dict(DESIGN, trk_true_frequency=True,
+                                          trk_hold_bit=channel.DEFAULT_SYNC_LEN + 4000), True, False),
+            "LMS held": (dict(DESIGN, fir=frozen.fir, lms_en=False), False, False),
+            "floored, step shift 13": (dict(DESIGN, lts_shift=13), True, False),
+            "floored, loops on written bits": (dict(DESIGN, loop_decisions="written"), True, False),
+        })
+    return rows
+
+
+def _seed_case(args):
+    name, seed, overrides, floored, detector, track_options = args
+    config = settings(**overrides)
+    if floored:
+        config = floored_step(config)
+    reader = ddnp_float.DdnpReader(config, DETECTOR) if detector else None
+    shifts = TRACKING_CASES[name]
+    history, _, syncs, _ = track(shifts, seed, config, reader=reader, **track_options)
+    return tracking_error(history[-1], shifts), any(slip for _, slip in syncs)
+
+
+def run_seeds(rows, seeds=SEEDS, cases=tuple(TRACKING_CASES), jobs=2, **track_options):
+    """Per row and case, the error of every class after the last sector [seed, class] and the seeds that slipped."""
+    work = [(name, seed, *row, track_options) for row in rows.values() for name in cases for seed in seeds]
+    with ProcessPoolExecutor(jobs) as pool:
+        done = iter(pool.map(_seed_case, work))
+    table = {}
+    for label in rows:
+        for name in cases:
+            runs = [next(done) for _ in seeds]
+            table[label, name] = (np.array([error for error, _ in runs]),
+                                  [seed for seed, (_, slipped) in zip(seeds, runs) if slipped])
+    return table
+
+
+def print_seeds(table, seeds=SEEDS):
+    print("class error (T) after three sectors, default channel, design, LTS loop on the written bits where the "
+          f"row names no detector, seeds {', '.join(map(str, seeds))}")
+    print(f"  {'':32s}{'case':18s} over {LIMIT_T} T  worst (class, seed)  "
+          "mean per class 0 to 7, standard deviation over seeds below")
+    for (label, name), (errors, slipped) in table.items():
+        kept = np.array([seed not in slipped for seed in seeds])
+        good = errors[kept]
+        worst_run = np.max(np.abs(good), axis=1)
+        at = int(np.argmax(worst_run))
+        klass = int(np.argmax(np.abs(good[at])))
+        over = int(np.sum(worst_run > LIMIT_T))
+        print(f"  {label:32s}{name:18s} {over:2d} of {len(good):2d}  {worst_run[at]:.4f} ({klass}, "
+              f"{np.array(seeds)[kept][at]})    " + " ".join(f"{v:+.4f}" for v in good.mean(axis=0)))
+        print(f"  {'':32s}{'':18s} {'':8s}  {'':20s}" + " ".join(f"{v:7.4f}" for v in good.std(axis=0, ddof=1)))
+        if slipped:
+            print(f"  {'':32s}slipped a bit, left out: seeds {slipped}")
     print()
 
 
@@ -284,11 +375,11 @@ def print_sync(sectors=200, seed=7):
 
 def main(argv=None):
     parser = argparse.ArgumentParser()
-    parser.add_argument("--part", choices=["estimator", "prior", "design", "drift", "sync", "low_jitter", "all"],
-                        default="all")
+    every = ["estimator", "prior", "design", "drift", "sync", "low_jitter", "seeds"]
+    parser.add_argument("--part", choices=every + ["all"], default="all")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args(argv)
-    parts = ["estimator", "prior", "design", "drift", "sync", "low_jitter"] if args.part == "all" else [args.part]
+    parts = every if args.part == "all" else [args.part]
     if "estimator" in parts:
         print_estimator()
     if "prior" in parts:
@@ -315,6 +406,8 @@ def main(argv=None):
         print_sync()
     if "low_jitter" in parts:
         print_low_jitter(args.jobs)
+    if "seeds" in parts:
+        print_seeds(run_seeds(seed_variants(converged(settings(**DESIGN))), jobs=args.jobs))
     return 0
 
 

@@ -75,3 +75,26 @@ def test_floored_lms_step_makes_the_run4_classes_read_late():
         late.append(history[-1][[3, 7]])
     assert np.all(np.abs(late[0]) < 0.01)
     assert np.all(late[1] - late[0] > 0.015)
+
+
+def test_detected_sector_changes_only_its_data_bits():
+    rng = np.random.default_rng(9)
+    sector = channel.readback(None, channel.ChannelConfig(snr_db=lts_study.SNR_DB), rng, data_len=2000)
+    hard = 1 - sector.data_bits
+    changed = lts_study.detected(sector, hard)
+    assert np.array_equal(changed.bits[sector.data], hard)
+    assert np.array_equal(changed.bits[:sector.data.start], sector.bits[:sector.data.start])
+    assert np.array_equal(changed.classes, channel.transition_classes(changed.bits))
+    assert np.array_equal(sector.bits[sector.data], 1 - hard)
+
+
+def test_seed_part_floored_step_reads_the_run4_classes_late():
+    """One seed, one case, two 40,000-bit sectors, the loop on the written bits and on the detector's decisions."""
+    rows = lts_study.seed_variants()
+    rows["floored, detector decisions"] = (lts_study.DESIGN, True, True)
+    table = lts_study.run_seeds(rows, seeds=(401,), cases=("single_rise_run1",), sectors=2)
+    unbiased = table["LMS step unbiased", "single_rise_run1"][0]
+    floored = table["LMS step floored", "single_rise_run1"][0]
+    detector = table["floored, detector decisions", "single_rise_run1"][0]
+    assert np.all(floored[:, [3, 7]] - unbiased[:, [3, 7]] > 0.015)
+    assert np.max(np.abs(floored - detector)) < 0.008
