@@ -9,7 +9,7 @@ FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
-	@echo "make lts-study [PART=name]               LTS accuracy study in the floating-point chain (about an hour, or one part)"
+	@echo "make lts-study [PART=name]               LTS accuracy study in the floating-point chain (more than an hour, or one part)"
 	@echo "make lts-seeds                           LTS tracking over four seeds and taus per case, low-jitter channel (not part of CI)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
 	@echo "make acq-study [SECTORS=n]               acquisition accuracy of the fixed-point model (about a minute)"
