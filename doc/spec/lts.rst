@@ -445,6 +445,10 @@ class, every class shifted, and the same with a common offset), each over three
 sector as a bank does. The loop reads the written bits in place of the
 detector's decisions, whose BER is 1e-3 there. The measurement is
 ``make lts-study``, and its model test runs a short version of each part.
+The figures of the estimator-gain and shared-directions subsections were taken
+on a channel with 0.02 T of jitter, before the timing loop screened its
+tracking terms, and have not been rerun. Those of the design subsection are on
+the default channel, which has 0.08 T of jitter, at 20.83 dB.
 
 Estimator gain
 ~~~~~~~~~~~~~~
@@ -540,36 +544,226 @@ Design
 
 The design takes the calibrated kernel, runs the gain and baseline loops on
 the quiet bits of the data with their own steps, and sets ``SHIFT`` to 12.
-In the floating-point chain on the default channel, with every loop on, three
-of the four cases come within 0.02 T and the several-class case misses it by
-0.003 T. Its error sits on the two run-1 classes (class 4 at
--0.023 T and class 0 at -0.015 T), whose common shift the channel shows only
-weakly, because the kernel sums to almost nothing at the Nyquist frequency of
-dense data. Only the timing loop held still (at the channel's own frequency,
-which a real loop must find) brings it inside the target. A larger ``SHIFT``
-(13) left it at 0.023 T and a smaller one (11) made it 0.025 T, so it is a bias
-from the tentative decisions and the phase wander described above, not
-estimator noise. Where a run slipped a bit, its sector's estimates are not a
-loop figure, and the table marks it.
 
-Every figure of this study feeds the loop the written bits. The loop as built
-reads the detector's decisions, whose BER is 1e-3 at this SNR, and drops a
-transition next to a zero LLR. The detector also gives LLR 0 to decided bits
-whose metric difference is below ``2^llr_shift``, so that rule drops the
-transitions that noise pushed towards the competing path, a one-sided
-selection that can pull every class towards zero. These figures are therefore
-a best case for the loop as built. The rerun with the floating-point detector
-has not been made.
+We measure it in the floating-point chain with every loop on, over twelve
+seeds per case (401 to 412, the same seeds in every case and variant), with
+``make lts-study PART=seeds``. Each case runs with the LMS step unbiased, as
+the chain has it, and with the drift of the equalizer's floored step added
+(``lms_drift``, half an accumulator LSB on every word, as on the low-jitter
+channel below). The loop reads the written bits. The table gives the mean
+error of each class over the seeds, with its standard deviation over the seeds
+in parentheses. No run slipped a bit.
 
-In the top-level tests the loop as built comes within 0.02 T in three cases
-on the default channel and misses it with a common offset, where class 2 reads
-0.028 T off and the rising classes read early and the falling ones late from
-the second sector on, for a cause not yet found. It misses the target on the
-low-jitter channel below.
-The floating-point figures of this section were taken before the timing loop
-screened its tracking terms and have not been rerun since.
+.. list-table:: Class error after three sectors (T), default channel, twelve seeds
+   :header-rows: 1
 
-.. list-table:: Worst class error after three sectors (T), design
+   * - case
+     - LMS step
+     - runs over 0.02 T
+     - worst (class)
+     - class 0
+     - class 1
+     - class 2
+     - class 3
+     - class 4
+     - class 5
+     - class 6
+     - class 7
+   * - single rise run 1
+     - unbiased
+     - 1 of 12
+     - 0.0234 (7)
+     - +0.0024 (0.0043)
+     - +0.0005 (0.0038)
+     - -0.0104 (0.0045)
+     - -0.0123 (0.0041)
+     - -0.0076 (0.0061)
+     - -0.0005 (0.0038)
+     - -0.0048 (0.0044)
+     - -0.0071 (0.0070)
+   * - single rise run 1
+     - floored
+     - 11 of 12
+     - 0.0300 (7)
+     - +0.0051 (0.0042)
+     - +0.0020 (0.0037)
+     - +0.0001 (0.0045)
+     - +0.0184 (0.0043)
+     - -0.0027 (0.0058)
+     - -0.0020 (0.0037)
+     - +0.0034 (0.0044)
+     - +0.0223 (0.0069)
+   * - single fall run 4+
+     - unbiased
+     - 4 of 12
+     - 0.0347 (7)
+     - -0.0080 (0.0044)
+     - +0.0030 (0.0040)
+     - -0.0063 (0.0047)
+     - -0.0093 (0.0039)
+     - -0.0104 (0.0058)
+     - -0.0030 (0.0040)
+     - -0.0085 (0.0044)
+     - -0.0195 (0.0067)
+   * - single fall run 4+
+     - floored
+     - 8 of 12
+     - 0.0261 (3)
+     - -0.0030 (0.0041)
+     - +0.0029 (0.0038)
+     - +0.0025 (0.0045)
+     - +0.0193 (0.0041)
+     - -0.0055 (0.0054)
+     - -0.0029 (0.0038)
+     - +0.0012 (0.0046)
+     - +0.0133 (0.0065)
+   * - several classes
+     - unbiased
+     - 2 of 12
+     - 0.0221 (7)
+     - +0.0007 (0.0046)
+     - +0.0027 (0.0036)
+     - -0.0106 (0.0049)
+     - +0.0075 (0.0039)
+     - -0.0113 (0.0064)
+     - -0.0027 (0.0036)
+     - -0.0001 (0.0046)
+     - -0.0037 (0.0084)
+   * - several classes
+     - floored
+     - 12 of 12
+     - 0.0443 (3)
+     - +0.0040 (0.0044)
+     - +0.0046 (0.0044)
+     - +0.0036 (0.0043)
+     - +0.0367 (0.0040)
+     - -0.0055 (0.0062)
+     - -0.0046 (0.0044)
+     - +0.0059 (0.0049)
+     - +0.0306 (0.0079)
+   * - common offset
+     - unbiased
+     - 1 of 12
+     - 0.0263 (7)
+     - -0.0019 (0.0047)
+     - +0.0004 (0.0038)
+     - -0.0112 (0.0046)
+     - -0.0040 (0.0041)
+     - -0.0107 (0.0059)
+     - -0.0004 (0.0038)
+     - -0.0018 (0.0047)
+     - -0.0096 (0.0068)
+   * - common offset
+     - floored
+     - 12 of 12
+     - 0.0315 (7)
+     - +0.0018 (0.0043)
+     - +0.0018 (0.0040)
+     - -0.0000 (0.0042)
+     - +0.0233 (0.0040)
+     - -0.0048 (0.0061)
+     - -0.0018 (0.0040)
+     - +0.0056 (0.0048)
+     - +0.0225 (0.0068)
+
+With the unbiased step, 1 to 4 of the 12 runs of each case miss the target,
+and the worst run of every case is seed 408 on class 7. No class mean reaches
+0.02 T. Classes 2, 4 and 7 read early in every case, by 0.004 T to
+0.020 T on average, and class 3 in three of the four.
+
+With the floored step's drift, 8 to 12 of the 12 runs of each case miss, 43
+of the 48 in all. The run-4+ classes read late in every case, class 3 by
+0.018 T to 0.037 T and class 7 by 0.013 T to 0.031 T on average. On the same
+seeds the drift moves classes 3 and 7 by +0.027 T to +0.034 T against the
+unbiased step, the run-3 classes by +0.006 T to +0.014 T and the others by
+less than 0.006 T.
+
+The standard deviation over the seeds is 0.004 T to 0.008 T for every class
+with either step. The misses therefore come from a bias, not from estimator
+noise. The default channel misses the target for the same reason as the
+low-jitter channel. The floored step's drift reads as a late shift of the
+run-4+ classes, about 0.03 T on this channel, and it carries their mean error
+past 0.02 T in three of the four cases. Without the drift the same classes
+read early by up to 0.020 T on average, and runs still miss.
+
+The variants below test the other explanations on the same seeds. Each cell
+gives the runs over 0.02 T and the worst class error after three sectors.
+
+.. list-table:: Runs over 0.02 T of twelve, and the worst class error (T), variants
+   :header-rows: 1
+
+   * - variant
+     - single rise run 1
+     - single fall run 4+
+     - several classes
+     - common offset
+   * - detector's decisions, unbiased
+     - 1, 0.0252 (7)
+     - 4, 0.0357 (7)
+     - 2, 0.0246 (7)
+     - 2, 0.0275 (7)
+   * - detector's decisions, floored
+     - 10, 0.0289 (7)
+     - 6, 0.0247 (3)
+     - 12, 0.0444 (3)
+     - 12, 0.0305 (3)
+   * - timing held, floored
+     - 10, 0.0341 (3)
+     - 6, 0.0335 (3)
+     - 12, 0.0526 (3)
+     - 12, 0.0390 (3)
+   * - LMS held
+     - 1, 0.0253 (7)
+     - 4, 0.0358 (7)
+     - 7, 0.0368 (7)
+     - 4, 0.0307 (7)
+   * - ``SHIFT`` 13, floored
+     - 10, 0.0272 (7)
+     - 5, 0.0248 (3)
+     - 12, 0.0367 (7)
+     - 11, 0.0277 (7)
+   * - other loops on the written bits, floored
+     - 12, 0.0314 (7)
+     - 8, 0.0266 (3)
+     - 9, 0.0267 (7)
+     - 8, 0.0262 (7)
+
+* Detector's decisions. Each sector is run twice, and the second run's loop
+  reads the decisions of the floating-point DDNP detector on the first run's
+  samples. The detector adapts its means, predictors and variances as the
+  top-level bank does, and its means carry the estimates of the sector's
+  start. Against the written bits no class mean moves by more than 0.0012 T
+  with either step, and the decision errors are not the cause. The loop as built
+  also drops a transition next to a zero LLR, which the detector gives to
+  bits whose metric difference is below ``2^llr_shift``. That one-sided
+  selection can pull every class towards zero, and it is not modelled here.
+* Timing held at the channel's own frequency, and its phase from data bit
+  4,000 on. No class mean moves by more than 0.0021 T, so the phase wander of
+  the timing loop is not the cause.
+* LMS held at the FIR that it converged to over three unshifted sectors,
+  which also removes the drift. The class means stay within 0.002 T of the
+  unbiased step in the single-class cases and within 0.005 T with a common
+  offset. With several classes shifted they read up to 0.016 T earlier
+  (classes 3 and 7). The early reading without the drift does not come from
+  the LMS taking up the shifts.
+* ``SHIFT`` 13 with the floored step. The standard deviation falls to
+  0.003 T to 0.006 T, and 5 to 12 of the 12 runs still miss. Every class
+  mean that carries less than 0.08 T of shift stays within 0.0021 T. The
+  run-4+ classes that carry 0.10 T or more move by up to 0.010 T (class 3
+  reads 0.010 T less late with several classes shifted).
+* Gain, baseline, timing, LMS and target on the written bits with the floored
+  step. With several classes shifted, classes 3 and 7 read 0.018 T and
+  0.012 T less late, and with a common offset 0.005 T and 0.004 T. In the
+  single-class cases no class moves by more than 0.0031 T. The tentative
+  decisions add to the bias where several classes are shifted, and the runs
+  still miss.
+
+The design part of ``make lts-study`` holds one loop at a time at the value it
+converged to over three unshifted sectors, with the unbiased step and one seed
+per case (301 to 304). With one seed per case, its rows carry the spread over
+seeds of the first table (0.004 T to 0.008 T per class).
+
+.. list-table:: Worst class error after three sectors (T), design, one seed
    :header-rows: 1
 
    * - variant
@@ -578,59 +772,61 @@ screened its tracking terms and have not been rerun since.
      - several classes
      - common offset
    * - every loop on
-     - 0.0074
-     - 0.0122
-     - 0.0232
-     - 0.0103
-   * - LMS held
-     - 0.0089
-     - 0.0134
-     - 0.4873 (a bit slipped)
-     - 0.0120
-   * - target held
-     - 0.0109
-     - 0.0132
-     - 0.0235
-     - 0.0127
-   * - gain held
-     - 0.0085
-     - 0.0147
-     - 0.4986 (a bit slipped)
-     - 0.0130
-   * - baseline held
-     - 0.0118
-     - 0.0187
-     - 0.0292
-     - 0.0137
-   * - timing frequency held
-     - 0.0073
-     - 0.0127
-     - 0.0214
-     - 0.0101
-   * - timing held
-     - 0.0071
-     - 0.0115
-     - 0.0182
+     - 0.0108
+     - 0.0172
      - 0.0126
-   * - quiet bits from i-1 to i+2
+     - 0.0146
+   * - LMS held
+     - 0.0117
+     - 0.0190
+     - 0.0267
+     - 0.0170
+   * - target held
+     - 0.0068
+     - 0.0158
+     - 0.0170
+     - 0.0121
+   * - gain held
+     - 0.0104
+     - 0.0168
      - 0.0174
-     - 0.0135
-     - 0.0194
-     - 0.0140
+     - 0.0153
+   * - baseline held
+     - 0.0119
+     - 0.0231
+     - 0.0210
+     - 0.0211
+   * - timing frequency held
+     - 0.0110
+     - 0.0172
+     - 0.0126
+     - 0.0156
+   * - timing held
+     - 0.0145
+     - 0.0103
+     - 0.0141
+     - 0.0196
+   * - quiet bits from i-1 to i+2
+     - 0.0173
+     - 0.0178
+     - 0.0238
+     - 0.0206
    * - ``SHIFT`` 11
-     - 0.0084
-     - 0.0116
-     - 0.0252
-     - 0.0085
+     - 0.0163
+     - 0.0171
+     - 0.0140
+     - 0.0165
 
 With the amplitude drifting 5 % and the baseline 0.05 A per sector, running on
-across the three sectors, the worst class rose as below. The gain and
-baseline loops lag by about their time constant times the drift rate, and the
-run-1 and run-4+ classes take up the DC and gain error that is left, as a
-running mean of the quiet-lane error would not. The drift therefore costs
-about 0.01 T, and the figure under drift is missed.
+across the three sectors, the worst class rose as below
+(``make lts-study PART=drift``, unbiased step, the seeds of the table above).
+The gain and baseline loops lag by about their time constant times the drift
+rate, and the run-1 and run-4+ classes take up the DC and gain error that is
+left, as a running mean of the quiet-lane error would not. The drift costs
+0.007 T to 0.019 T against the every-loop-on row above, and the figure under
+drift is missed in every case.
 
-.. list-table:: Worst class error after three sectors (T), drifting
+.. list-table:: Worst class error after three sectors (T), drifting, one seed
    :header-rows: 1
 
    * - variant
@@ -639,15 +835,21 @@ about 0.01 T, and the figure under drift is missed.
      - several classes
      - common offset
    * - design
-     - 0.0217
-     - 0.0199
-     - 0.4984 (a bit slipped)
-     - 0.0252
+     - 0.0262
+     - 0.0245
+     - 0.0265
+     - 0.0335
    * - gain and baseline on the preamble only
-     - 0.4971 (a bit slipped)
-     - 0.5709 (a bit slipped)
-     - 0.6858 (a bit slipped)
-     - 0.6543 (a bit slipped)
+     - 0.1576
+     - 0.1630
+     - 0.1386
+     - 0.1581
+
+In the top-level tests the loop as built comes within 0.02 T in three cases
+on the default channel and misses it with a common offset, where class 2 reads
+0.028 T off and the rising classes read early and the falling ones late from
+the second sector on, for a cause not yet found. It misses the target on the
+low-jitter channel below.
 
 Low-jitter channel
 ~~~~~~~~~~~~~~~~~~
