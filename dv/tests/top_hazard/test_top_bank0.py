@@ -14,7 +14,7 @@ import test_top  # noqa: E402
 import topenv  # noqa: E402
 from topenv import STATUS, SectorPlan, port_sectors, read_int, sector_rows  # noqa: E402
 from test_top_hazard import compare_save, expected_save, read_buffer, start_at, write_at  # noqa: E402
-from swr_model import chain, channel, ddnp  # noqa: E402
+from swr_model import chain, channel, ddnp, mon  # noqa: E402
 from swr_model.fixed import bank_words  # noqa: E402
 
 BANK_MISS = STATUS["bank_miss"]
@@ -28,6 +28,7 @@ LTS_EST_HI = 0x0054
 LTS_BANK = 0x0058
 MON_SEQ = 0x0060
 MON_COUNT = 0x0068
+MON_SSE = 0x0064
 LTS_LOAD_CYCLES = 400        # from a sector start to past its load word on the decision stream
 COMMITTED_SNR_DB = 26.0      # noise keeps most LLRs below their limit, so a changed metric shows
 
@@ -774,3 +775,114 @@ async def test_commit_bank1_behind_no_bank_sector_with_lts_loop(dut):
     """Bank 1 committed while a sector with no active bank runs bank 0's LTS loop, and its own sector three
     cycles behind: that sector is exact."""
     await commit_behind(dut, 214, lts_moving_bank(), 1, "bank 1 behind an LTS sector")
+
+
+# MONITOR SUMS OF SECTORS WITH A DATA LENGTH OF 0 OR 1
+
+
+class MonitorTimes:
+    """Cycles of the monitor's store pushes, discards and captures."""
+
+    def __init__(self, env):
+        self.env = env
+        self.events = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        err = self.env.dut.u_top.g_mon.u_mon.u_err
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            if read_int(err.close_e8):
+                kind = "stale" if read_int(err.stale) else "push"
+                self.events.append((self.env.cycle, kind, read_int(err.seq_e8)))
+            if read_int(err.hist_err_take):
+                self.events.append((self.env.cycle, "take", read_int(err.hist_err_seq)))
+
+
+async def monitor_set(env):
+    header = await env.read(MON_SEQ)
+    sse = await env.read(MON_SSE)
+    counts = await env.read(MON_COUNT)
+    return header & 0xFF, sse, counts & 0xFFFF
+
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_no_bank_short_data_length_monitor_sums(dut):
+    """A sector with no active bank and a data length of 0, alone after reset: its SSE and ERRORS are zero, as
+    the monitor chapter states, and the monitor model gives the same. Then the same sector one cycle behind a
+    sector with 64 data words: its SSE and ERRORS are zero again. Last a sector with a data length of 1 whose read
+    gate stays high long after its window: its sums are stored and taken, as the chapter states for a sector
+    with a window, and the monitor model gives the same."""
+    env = await test_top.started(dut, 230)
+    times = MonitorTimes(env)
+    problems = []
+    lone = plausible_bank(data_words=0)
+    image = await write_changed(env, None, lone)
+
+    # alone
+    plan = no_bank_plan(Case("data length 0", bits=256), 2300)
+    start_row = len(env.driven)
+    env.drained.clear()
+    env.rows.extend(sector_rows(plan, 0))
+    await env.drained.wait()
+    await wait_quietly(env, lambda: len(env.dones) >= 1, 4000)
+    seq, sse, errors = await monitor_set(env)
+    banks = [lone] + committed_banks()[1:]
+    expected = chain.run(banks, topenv.model_rows(env.driven[start_row:], [chain.sector_start(0, 0, 1, bank_miss=1)]))
+    model = {r.seq: r for r in mon.results_of(banks, expected)}[0]
+    fb = [c for c, w in expected.feedback if w["ctl"].get("close")]
+    dec = [w["cycle"] for w in expected.decisions if w["ctl"].get("close")]
+    dut._log.info(f"alone: model feedback close {fb}, decision close {dec}; design events {times.events}")
+    dut._log.info(f"alone: design SSE {sse} ERRORS {errors}, model SSE {model.sse} ERRORS {model.errors}")
+    if seq != 0 or sse or errors:
+        problems.append(f"alone: MON_SEQ {seq}, SSE {sse}, ERRORS {errors}, the chapter gives zero sums")
+    if (model.sse, model.errors) != (sse, errors):
+        problems.append(f"alone: monitor model SSE {model.sse} ERRORS {model.errors}, design SSE {sse} ERRORS {errors}")
+
+    # one cycle behind a sector with data, bank 0's data length set to 0 between their loads
+    ahead = plausible_bank(data_words=64)
+    image = await write_changed(env, image, ahead)
+    first = no_bank_plan(Case("64 data words", bits=512), 2301)
+    first.gap = 1
+    second = no_bank_plan(Case("data length 0", bits=256), 2302)
+    second.lead = 0
+    events = len(times.events)
+    env.drained.clear()
+    begin = env.rows_driven
+    env.rows.extend(sector_rows(first, 1) + sector_rows(second, 2))
+    await env.wait_for(lambda: env.rows_driven > begin + 60, 500, "the first sector's loads")
+    image = await write_changed(env, image, lone)
+    await env.drained.wait()
+    await wait_quietly(env, lambda: len(env.dones) >= 3, 4000)
+    seq, sse, errors = await monitor_set(env)
+    dut._log.info(f"behind: design events {times.events[events:]}, MON_SEQ {seq} SSE {sse} ERRORS {errors}")
+    if seq != 2 or sse or errors:
+        problems.append(f"behind: MON_SEQ {seq}, SSE {sse}, ERRORS {errors}, the chapter gives zero sums")
+
+    # a data length of 1 with read gate high long after its window
+    short = plausible_bank(data_words=1)
+    image = await write_changed(env, image, short)
+    plan = no_bank_plan(Case("data length 1", bits=4096), 2303)
+    events = len(times.events)
+    start_row = len(env.driven)
+    env.drained.clear()
+    env.rows.extend(sector_rows(plan, 3))
+    await env.drained.wait()
+    await wait_quietly(env, lambda: len(env.dones) >= 4, 4000)
+    seq, sse, errors = await monitor_set(env)
+    banks = [short] + committed_banks()[1:]
+    expected = chain.run(banks, topenv.model_rows(env.driven[start_row:], [chain.sector_start(3, 0, 1, bank_miss=1)]))
+    model = {r.seq: r for r in mon.results_of(banks, expected)}[3]
+    dut._log.info(f"data length 1: design events {times.events[events:]}, MON_SEQ {seq} SSE {sse} ERRORS {errors}, "
+                  f"model SSE {model.sse} ERRORS {model.errors}")
+    if seq != 3 or not errors:
+        problems.append(f"data length 1: MON_SEQ {seq}, SSE {sse}, ERRORS {errors}, the chapter stores the sums of a "
+                        f"sector with data lanes and a window and takes them at its close")
+    if (model.sse, model.errors) != (sse, errors):
+        problems.append(f"data length 1: monitor model SSE {model.sse} ERRORS {model.errors}, design SSE {sse} "
+                        f"ERRORS {errors}")
+    times.task.cancel()
+    for line in problems:
+        dut._log.warning(line)
+    assert not problems, "\n".join(problems)
