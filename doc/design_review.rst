@@ -792,7 +792,7 @@ test.
      - medium
      - Sums whose sequence number is at or up to 127 behind the latest
        capture, modulo 256, are discarded and not counted as dropped. The
-       monitor chapter states it, and the model follows it.
+       monitor chapter states it.
      - ``top_hazard``: ``test_commit_after_no_bank_sector_with_no_data_words``,
        ``test_no_bank_data_length_at_limits``. Model tests
        ``test_sums_after_a_data_length_0_capture_are_discarded_and_not_dropped``
@@ -810,3 +810,16 @@ test.
        bank is loaded only after its earlier sectors have closed.
      - ``top_hazard``: ``test_commit_bank0_behind_no_bank_sector_with_lts_loop``,
        ``test_no_bank_sectors_back_to_back_then_commit``. Known failures.
+   * - V24
+     - A lone no-active-bank sector with a data length of 0: the design
+       captures one cycle after its detector close and would store its sums
+       seven cycles after its equalizer close, so it reports zero sums, while
+       the model compares the two closes and keeps them. The same sector one
+       cycle behind a 64-word sector keeps its sums against the chapter's
+       zero, and a data length of 1 with read gate high past its window reads
+       zero against the chapter's stored sums.
+     - low
+     - Open. The chapter must give the store and capture timing, and the
+       model must follow it.
+     - ``top_hazard``: ``test_no_bank_short_data_length_monitor_sums``. Known
+       failure.
