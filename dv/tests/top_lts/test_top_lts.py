@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 import results  # noqa: E402
 import test_top  # noqa: E402
 from topenv import SectorPlan, make_bank, port_sectors, sector_rows  # noqa: E402
-from swr_model import channel  # noqa: E402
+from swr_model import channel, ddnp_float  # noqa: E402
 from swr_model.fixed import PKG, wrap  # noqa: E402
 from swr_model.lts_measure import TRACKING_CASES, relative_to_run2, tracking_error  # noqa: E402
 
@@ -60,13 +60,27 @@ def calibration(lts_channel):
     return fir, target, kernel
 
 
-def lts_bank(lts_channel=DEFAULT_CHANNEL):
-    """Every loop on: gain and baseline in the preamble and the data, timing, LMS, target, DDNP and LTS."""
+# shipped DDNP configuration, as the accuracy suite programs it
+SHIPPED_DDNP = ddnp_float.SHIPPED
+
+
+def lts_bank(lts_channel=DEFAULT_CHANNEL, ddnp_control=None):
+    """Every loop on: gain and baseline in the preamble and the data, timing, LMS, target, DDNP and LTS.
+
+    Every DDNP adaptation is on unless ``ddnp_control`` (a ``ddnp_float.Control``,
+    such as ``SHIPPED_DDNP``) gives the enables and shifts. The LTS step and
+    kernel correction stay this suite's in either case.
+    """
     fir, target, kernel = calibration(lts_channel)
     bank = make_bank(fir, target, head=HEAD, zone=ZONE, data_words=SECTOR_BITS // 8, tau=lts_channel.config().tau)
     bank["fe"].update(gain_en=1, base_en=1, gain_shift_data=DATA_SHIFT, base_shift_data=DATA_SHIFT)
     bank["eq"].update(lms_en=1, tgt_en=1, tgt_shift=2)
-    bank["ddnp"]["ctl"].update(pred_en=1, mean_en=1, var_en=1, mean_shift=0, var_shift=0)
+    if ddnp_control is None:
+        bank["ddnp"]["ctl"].update(pred_en=1, mean_en=1, var_en=1, mean_shift=0, var_shift=0)
+    else:
+        bank["ddnp"]["ctl"].update(pred_en=int(ddnp_control.pred_en), mean_en=int(ddnp_control.mean_en),
+                                   var_en=int(ddnp_control.var_en), mean_shift=ddnp_control.mean_shift,
+                                   var_shift=ddnp_control.var_shift)
     bank["itr"]["sync_max_err"] = 2
     bank["lts"].update(en=1, shift=LTS_SHIFT, kernel=[k & 0x3F for k in kernel])
     return bank
@@ -90,7 +104,7 @@ async def read_front_end(env, sector):
     raise AssertionError(f"save buffer {sector % 2} never held sector {sector}")
 
 
-async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CHANNEL):
+async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CHANNEL, ddnp_control=None):
     """Three 40,000-bit sectors on one bank with per-class shifts; estimates read after each sector done.
 
     From sector ``drift_from`` on, the amplitude and baseline drift inside every
@@ -99,7 +113,10 @@ async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CH
     """
     assert max(abs(s) for s in shifts) <= MAX_SHIFT_T + 1e-12
     env = await test_top.started(dut, seed)
-    await env.commit(0, lts_bank(lts_channel))
+    settings = lts_bank(lts_channel, ddnp_control)
+    ddnp_ctl = {field: int(settings["ddnp"]["ctl"][field])
+                for field in ("mean_en", "pred_en", "var_en", "mean_shift", "var_shift")}
+    await env.commit(0, settings)
 
     peak = lts_channel.config().adc_peak
     rng = np.random.default_rng(seed)
@@ -151,7 +168,7 @@ async def track(dut, name, shifts, seed, drift_from=None, lts_channel=DEFAULT_CH
                    estimates_t=[h.round(4).tolist() for h in history], error_t=error.round(4).tolist(),
                    max_error_t=float(abs(error[worst])), worst_class=worst, limit_t=LIMIT_T,
                    sector_bits=SECTOR_BITS, sectors=SECTORS, snr_db=lts_channel.snr_db,
-                   channel=dict(lts_channel.fields), ppm=offsets, sector_status=statuses)
+                   channel=dict(lts_channel.fields), ppm=offsets, sector_status=statuses, ddnp_ctl=ddnp_ctl)
     dut._log.info(f"{name}: error per class (T) {error.round(4).tolist()}, worst {error[worst]:+.4f} "
                   f"on class {worst}, limit {LIMIT_T}")
     # a sector that lost its data also leaves the loop a sector short, so both are reported together

@@ -5,7 +5,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from test_top_lts import DEFAULT_CHANNEL, LOW_JITTER_CHANNEL, LtsChannel, track  # noqa: E402
+from test_top_lts import DEFAULT_CHANNEL, LOW_JITTER_CHANNEL, SHIPPED_DDNP, LtsChannel, track  # noqa: E402
 from swr_model.lts_measure import TRACKING_CASES  # noqa: E402
 
 CASES = dict(TRACKING_CASES, no_shift=(0.0,) * 8)
@@ -27,6 +27,18 @@ async def run_default(dut, case, seed, tau=None):
     lts_channel = DEFAULT_CHANNEL if tau is None else LtsChannel(DEFAULT_CHANNEL.snr_db, (("tau", tau),))
     name = f"seeds_default_{case}_tau_{lts_channel.config().tau}_seed_{seed}"
     await track(dut, name, CASES[case], seed, lts_channel=lts_channel)
+
+
+async def run_shipped(dut, case, seed, tau):
+    """The low-jitter channel at a zone tau, in the shipped DDNP configuration."""
+    await track(dut, f"seeds_low_jitter_shipped_{case}_tau_{tau}_seed_{seed}", CASES[case], seed,
+                lts_channel=low_jitter(tau), ddnp_control=SHIPPED_DDNP)
+
+
+async def run_default_shipped(dut, case, seed):
+    """The default channel at its own tau, in the shipped DDNP configuration."""
+    name = f"seeds_default_shipped_{case}_tau_{DEFAULT_CHANNEL.config().tau}_seed_{seed}"
+    await track(dut, name, CASES[case], seed, ddnp_control=SHIPPED_DDNP)
 
 
 # LOW-JITTER CHANNEL, ONE RUN-1 CLASS
@@ -585,3 +597,310 @@ async def test_default_tau_130_common_offset_seed_907(dut):
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_default_tau_130_common_offset_seed_908(dut):
     await run_default(dut, "common_offset", 908, 1.3)
+
+
+# DEFAULT CHANNEL, SHIPPED DDNP, ONE RUN-1 CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3101(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3101)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3102(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3102)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3103(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3103)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3104(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3104)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3105(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3105)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3106(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3106)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3107(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3107)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_rise_run1_seed_3108(dut):
+    await run_default_shipped(dut, "single_rise_run1", 3108)
+
+
+# DEFAULT CHANNEL, SHIPPED DDNP, ONE RUN-4+ CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3111(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3111)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3112(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3112)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3113(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3113)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3114(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3114)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3115(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3115)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3116(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3116)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3117(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3117)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_single_fall_run4_seed_3118(dut):
+    await run_default_shipped(dut, "single_fall_run4", 3118)
+
+
+# DEFAULT CHANNEL, SHIPPED DDNP, EVERY CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3121(dut):
+    await run_default_shipped(dut, "several_classes", 3121)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3122(dut):
+    await run_default_shipped(dut, "several_classes", 3122)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3123(dut):
+    await run_default_shipped(dut, "several_classes", 3123)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3124(dut):
+    await run_default_shipped(dut, "several_classes", 3124)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3125(dut):
+    await run_default_shipped(dut, "several_classes", 3125)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3126(dut):
+    await run_default_shipped(dut, "several_classes", 3126)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3127(dut):
+    await run_default_shipped(dut, "several_classes", 3127)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_several_classes_seed_3128(dut):
+    await run_default_shipped(dut, "several_classes", 3128)
+
+
+# DEFAULT CHANNEL, SHIPPED DDNP, COMMON OFFSET
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3131(dut):
+    await run_default_shipped(dut, "common_offset", 3131)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3132(dut):
+    await run_default_shipped(dut, "common_offset", 3132)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3133(dut):
+    await run_default_shipped(dut, "common_offset", 3133)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3134(dut):
+    await run_default_shipped(dut, "common_offset", 3134)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3135(dut):
+    await run_default_shipped(dut, "common_offset", 3135)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3136(dut):
+    await run_default_shipped(dut, "common_offset", 3136)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3137(dut):
+    await run_default_shipped(dut, "common_offset", 3137)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_common_offset_seed_3138(dut):
+    await run_default_shipped(dut, "common_offset", 3138)
+
+
+# DEFAULT CHANNEL, SHIPPED DDNP, NO SHIFT
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3141(dut):
+    await run_default_shipped(dut, "no_shift", 3141)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3142(dut):
+    await run_default_shipped(dut, "no_shift", 3142)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3143(dut):
+    await run_default_shipped(dut, "no_shift", 3143)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3144(dut):
+    await run_default_shipped(dut, "no_shift", 3144)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3145(dut):
+    await run_default_shipped(dut, "no_shift", 3145)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3146(dut):
+    await run_default_shipped(dut, "no_shift", 3146)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3147(dut):
+    await run_default_shipped(dut, "no_shift", 3147)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_default_shipped_no_shift_seed_3148(dut):
+    await run_default_shipped(dut, "no_shift", 3148)
+
+
+# LOW-JITTER CHANNEL, SHIPPED DDNP, ONE RUN-1 CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_rise_run1_tau_1334_seed_3151(dut):
+    await run_shipped(dut, "single_rise_run1", 3151, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_rise_run1_tau_1334_seed_3152(dut):
+    await run_shipped(dut, "single_rise_run1", 3152, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_rise_run1_tau_1334_seed_3153(dut):
+    await run_shipped(dut, "single_rise_run1", 3153, 1.334)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_rise_run1_tau_1334_seed_3154(dut):
+    await run_shipped(dut, "single_rise_run1", 3154, 1.334)
+
+
+# LOW-JITTER CHANNEL, SHIPPED DDNP, ONE RUN-4+ CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_fall_run4_tau_1372_seed_3155(dut):
+    await run_shipped(dut, "single_fall_run4", 3155, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_fall_run4_tau_1372_seed_3156(dut):
+    await run_shipped(dut, "single_fall_run4", 3156, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_fall_run4_tau_1372_seed_3157(dut):
+    await run_shipped(dut, "single_fall_run4", 3157, 1.372)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_single_fall_run4_tau_1372_seed_3158(dut):
+    await run_shipped(dut, "single_fall_run4", 3158, 1.372)
+
+
+# LOW-JITTER CHANNEL, SHIPPED DDNP, EVERY CLASS
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_several_classes_tau_120_seed_3161(dut):
+    await run_shipped(dut, "several_classes", 3161, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_several_classes_tau_120_seed_3162(dut):
+    await run_shipped(dut, "several_classes", 3162, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_several_classes_tau_120_seed_3163(dut):
+    await run_shipped(dut, "several_classes", 3163, 1.2)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_several_classes_tau_120_seed_3164(dut):
+    await run_shipped(dut, "several_classes", 3164, 1.2)
+
+
+# LOW-JITTER CHANNEL, SHIPPED DDNP, COMMON OFFSET
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_common_offset_tau_145_seed_3165(dut):
+    await run_shipped(dut, "common_offset", 3165, 1.45)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_common_offset_tau_145_seed_3166(dut):
+    await run_shipped(dut, "common_offset", 3166, 1.45)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_common_offset_tau_145_seed_3167(dut):
+    await run_shipped(dut, "common_offset", 3167, 1.45)
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_low_jitter_shipped_common_offset_tau_145_seed_3168(dut):
+    await run_shipped(dut, "common_offset", 3168, 1.45)
