@@ -10,7 +10,7 @@ help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
 	@echo "make model-test                          pytest on dv/model/tests and the register map"
 	@echo "make lts-study                           LTS accuracy study in the floating-point chain (about an hour)"
-	@echo "make lts-seeds                           LTS tracking, 105 seed runs on the default and low-jitter channels, about a minute each (not part of CI)"
+	@echo "make lts-seeds                           LTS tracking, 161 seed runs on the default and low-jitter channels, about a minute each (not part of CI)"
 	@echo "make loop-study                          timing-loop lock study in the floating-point chain (a few minutes)"
 	@echo "make acq-study [SECTORS=n]               acquisition accuracy of the fixed-point model (about a minute)"
 	@echo "make pullin-long                         timing pull-in suite with 40,000-bit sectors, not part of CI (about half an hour a test)"

@@ -298,7 +298,10 @@ from the scatter between runs:
 * low-jitter channel: each case once at each of tau 1.05, 1.1, 1.2, 1.25, 1.35,
   1.4, 1.45 and 1.5, the run-4+ case also at tau 1.372, and four more seeds
   each for the run-1 case at tau 1.334, the run-4+ case at tau 1.372, the
-  several-class case at tau 1.2 and the common-offset case at tau 1.45.
+  several-class case at tau 1.2 and the common-offset case at tau 1.45;
+* the shipped DDNP configuration (only the inverse variances adapt): eight
+  seeds per case and eight no-shift runs on the default channel at tau 1.001,
+  and on the low-jitter channel four seeds per case at those four taus.
 
 Each run records its figure in ``build/results/top.json``. The summary
 (``dv/tests/top_lts/seeds/summary.py``) groups the runs by channel and case,
