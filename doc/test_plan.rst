@@ -304,12 +304,12 @@ from the scatter between runs:
   and on the low-jitter channel four seeds per case at those four taus.
 
 Each run records its figure in ``build/results/top.json``. The summary
-(``dv/tests/top_lts/seeds/summary.py``) groups the runs by channel and case,
-with the default channel's two taus apart and the low-jitter taus pooled. For
-each group it prints the runs, those over 0.02 T and the worst error with its
-class, and for each class the mean and standard deviation of the signed error
-over the runs. It fails when a declared run left no record. A run takes about
-a minute, and the seed runs are not part of CI.
+(``dv/tests/top_lts/seeds/summary.py``) groups the runs by channel, DDNP
+configuration and case, with the default channel's two taus apart and the
+low-jitter taus pooled. For each group it prints the runs, those over 0.02 T
+and the worst error with its class, and for each class the mean and standard
+deviation of the signed error over the runs. It fails when a declared run left
+no record. A run takes about a minute, and the seed runs are not part of CI.
 
 .. list-table::
    :header-rows: 1
