@@ -298,15 +298,18 @@ from the scatter between runs:
 * low-jitter channel: each case once at each of tau 1.05, 1.1, 1.2, 1.25, 1.35,
   1.4, 1.45 and 1.5, the run-4+ case also at tau 1.372, and four more seeds
   each for the run-1 case at tau 1.334, the run-4+ case at tau 1.372, the
-  several-class case at tau 1.2 and the common-offset case at tau 1.45.
+  several-class case at tau 1.2 and the common-offset case at tau 1.45;
+* the shipped DDNP configuration (only the inverse variances adapt): eight
+  seeds per case and eight no-shift runs on the default channel at tau 1.001,
+  and on the low-jitter channel four seeds per case at those four taus.
 
 Each run records its figure in ``build/results/top.json``. The summary
-(``dv/tests/top_lts/seeds/summary.py``) groups the runs by channel and case,
-with the default channel's two taus apart and the low-jitter taus pooled. For
-each group it prints the runs, those over 0.02 T and the worst error with its
-class, and for each class the mean and standard deviation of the signed error
-over the runs. It fails when a declared run left no record. A run takes about
-a minute, and the seed runs are not part of CI.
+(``dv/tests/top_lts/seeds/summary.py``) groups the runs by channel, DDNP
+configuration and case, with the default channel's two taus apart and the
+low-jitter taus pooled. For each group it prints the runs, those over 0.02 T
+and the worst error with its class, and for each class the mean and standard
+deviation of the signed error over the runs. It fails when a declared run left
+no record. A run takes about a minute, and the seed runs are not part of CI.
 
 .. list-table::
    :header-rows: 1
