@@ -92,7 +92,7 @@ First review
      - high
      - Timing and LMS errors use the LTS-corrected expected sample. Estimates are
        relative to the preamble's run-2 transitions, whose mean is held at zero.
-     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on the low-jitter channel, listed as a known failure, and the seed runs there (``make lts-seeds``) miss in all four cases.
+     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on both channels, and the seed runs (``make lts-seeds``) miss in all four cases on both channels, listed as known failures. The estimates carry a bias of about 0.011 T on the run-1 and run-4+ classes with no shift injected.
    * - R11
      - A head switch deferred after a short sector leaves the next sector on the
        wrong bank.
@@ -207,17 +207,22 @@ with them:
        shift after three sectors in the floating-point chain, over the 0.02 T
        figure.
      - high
-     - None. The cause is the bias that the loops' tentative decisions and the
-       timing loop's phase wander put on the common shift of the two run-1
-       classes. It is listed as a missed target.
-     - ``make lts-study``. ``top_lts``: ``test_lts_several_classes`` passes at the top with the timing loop's screen (0.0141 T).
+     - None. Over twelve seeds per case in the floating-point chain the
+       several-class case misses in 2 of 12 runs with an unbiased LMS step and
+       in 12 of 12 with the floored step's drift (class 3 late by 0.037 T on
+       average). The other loops' tentative decisions add 0.018 T to class 3
+       there, and the timing loop's phase wander less than 0.002 T. It is
+       listed as a missed target.
+     - ``make lts-study PART=seeds``. The RTL seed runs (``make lts-seeds``) miss as well.
    * - L2
      - The study feeds the LTS loop the written bits, not the detector's
        decisions, and runs one three-sector case per row.
      - high
-     - Stated in the LTS chapter as a best case. The rerun with detector
-       decisions and several seeds was not done.
-     - Open. The RTL figures of ``top_lts`` use the detector's decisions.
+     - The seed part runs twelve seeds per case, and with the loop on the
+       floating-point DDNP detector's decisions every class mean moves by at
+       most 0.0012 T. The exclusion of transitions next to a zero LLR is not
+       modelled there.
+     - ``make lts-study PART=seeds``. The RTL figures use the detector's decisions.
    * - L3
      - A zero LLR marks a weak bit as well as a missing sample, so excluding
        transitions next to one biases the estimates.
@@ -238,7 +243,7 @@ with them:
      - high
      - Measured and stated as a miss. The DC part is not taken out of the
        regressor.
-     - ``make lts-study``. ``top_lts``: ``test_lts_with_front_end_drift`` passes at the top with the timing loop's screen (worst class 0.0172 T, gain and baseline within their bounds).
+     - ``make lts-study``. ``top_lts``: ``test_lts_with_front_end_drift`` (worst class 0.0172 T on its seed, gain and baseline within their bounds). Passes.
    * - L6
      - Words flagged as preamble up to the sync decision adapt gain and
        baseline at the preamble steps on every lane.
@@ -284,8 +289,9 @@ with them:
      - The procedure that gives the kernel correction is not specified, and
        it resets to zero.
      - medium
-     - Not specified. With the correction at zero the RTL read 0.035 T and
-       0.061 T on two cases, against 0.027 T and 0.034 T with it.
+     - Not specified. The tests take the correction from the floating-point
+       calibration of their channel. The effect of a zero correction on the
+       design is not measured.
      - Open.
    * - L14
      - Bit slips in the several-class case were seen in two study variants,

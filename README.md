@@ -93,8 +93,8 @@ one at which the floating-point DDNP SOVA in the shipped configuration
 (variances adapting on every bit, means and predictors held, LTS loop on)
 reads 1e-3 (20.75 dB, where plain Viterbi reads 1.03e-3 on the same samples).
 The test plan gives both searches. The LTS figures are measured on the default
-channel and on a low-jitter channel at tau 1.3 with its own calibration, which
-the test plan also describes.
+channel and on a low-jitter channel, each zone with its own calibration, as the
+test plan describes.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -114,8 +114,8 @@ the test plan also describes.
 | timing pull-in at the operating point, 0.08 T jitter, 1.65 codes of noise, 48 sectors of 2,048 data bits per case: tau 1.2 and 1.45, targets fitted at low noise and at the operating noise, 0 / +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.04 x to 1.46 x, three cases over 1.3 x (missed), 1.21 x over all twelve | `make test SUITE=top_pullin` |
 | the same with 48 sectors of 40,000 data bits per case, as filed | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.09 x to 1.21 x, 1.15 x over all twelve (19,380 reference errors) | `make pullin-long` (not part of CI) |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class: one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | default channel: 0.0156 T, 0.0156 T, 0.0141 T, 0.0281 T (missed); low-jitter channel at tau 1.3: 0.0156 T, 0.0133 T, 0.0172 T, 0.0219 T (missed) | `make test SUITE=top_lts` |
-| the same on the low-jitter channel, eight seeds per case at tau 1.05 to 1.5 (nine for the run-4+ case), worst of the runs | within 0.02 T | 0.0234 T, 0.0289 T, 0.0289 T, 0.0297 T (missed in all four, 28 of 33 runs) | `make lts-seeds` (not part of CI) |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class over the seed runs, default channel (tau 1.001 and 1.3, shipped DDNP configuration and every DDNP adaptation on): one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.0312 T, 0.0273 T, 0.0328 T, 0.0328 T (missed in all four, 34 of 80 runs) | `make lts-seeds` (not part of CI) |
+| the same on the low-jitter channel, tau 1.05 to 1.5 | within 0.02 T | 0.0273 T, 0.0289 T, 0.0367 T, 0.0297 T (missed in all four, 51 of 65 runs) | `make lts-seeds` (not part of CI) |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +148 ps / -34.0 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,247,127 cells, 218,190 um2 | `make synth` |
 
@@ -160,28 +160,31 @@ the seed runs of `make lts-seeds`, which CI does not run).
 - A gain change inside block B outside its four ratio words is not removed,
   amplitude ratios outside 0.5 to 2 are clipped, and a bank's tau must be
   settled five cycles before its first word reaches timing recovery.
-- The LTS tracking target (0.02 T after three 40,000-bit sectors) is missed
-  on the low-jitter channel in all four cases. Over eight seeds per case at
-  taus from 1.05 to 1.5, and a ninth for the run-4+ case at 1.372
-  (`make lts-seeds`, not part of CI), 28 of 33 runs miss, worst 0.0234 T with
-  one run-1 class, 0.0289 T with one run-4+ class, 0.0289 T with several
-  classes and 0.0297 T with a common offset, class 7 late in every run. These
-  seeds are not a bound on the worst case. In CI only the common-offset case
-  at tau 1.3 misses (0.0219 T, `test_lts_common_offset_low_jitter`). The cause
-  is the equalizer's floored LMS step, whose drift leaves a tail that the
-  run-4+ classes read as a late shift. A rounded step meets the target on that
-  channel but reads those classes more than 0.02 T early on the default
-  channel, so the step stays floored (see the LTS chapter). On the default
-  channel three cases meet 0.02 T, and the common-offset case misses with
-  class 2 0.0281 T off (`test_lts_common_offset`, a known failure). That test
-  read 0.0125 T before the acquisition changes. With the refinement alone, and
-  with the rounded reference index alone (the refinement's landing forced off
-  in a copy of the RTL), the loops settle on the same other estimates, rising
-  classes early and falling classes late by up to 0.016 T, so the figure
-  depends on how each sector starts rather than on either change. The cause is
-  not found. The LTS chapter's floating-point study
-  was taken before the tracking screen and, apart from its low-jitter part,
-  has not been rerun.
+- The LTS tracking target (within 0.02 T after three 40,000-bit sectors) is
+  missed in all four cases on both channels. Over the seed runs
+  (`make lts-seeds`, not part of CI) the worst class reads 0.0312 T with one
+  run-1 class, 0.0273 T with one run-4+ class, 0.0328 T with several classes
+  and 0.0328 T with a common offset on the default channel (34 of 80 runs
+  miss), and 0.0273 T, 0.0289 T, 0.0367 T and 0.0297 T on the low-jitter
+  channel (51 of 65). These seeds are no bound. Other runs of the same setups
+  have read 0.0289 T with one run-4+ class and 0.0379 T with several classes
+  on the default channel, and 0.0328 T with one run-4+ class at tau 1.372 on
+  the low-jitter channel. In CI the two common-offset tests miss (`top_lts`,
+  known failures), and the other cases pass on their own seeds only.
+- The LTS miss is a bias, not estimator noise. With no shift injected, the
+  default channel's run-1 classes read about 0.012 T early and its run-4+
+  classes about 0.011 T late, with a spread of 0.004 T to 0.009 T over seeds,
+  and 4 of 16 such runs read more than 0.02 T off. On the low-jitter channel
+  class 7 reads 0.02 T to 0.03 T late on average in every case. In the floating-point chain with the loop on
+  the written bits (`make lts-study PART=seeds`, twelve seeds per case), the
+  drift of the equalizer's floored LMS step reads as a late shift of the
+  run-4+ classes of about 0.03 T on the default channel, and 43 of 48 runs
+  miss. With an unbiased step 8 of 48 still miss, with classes 2, 4 and 7
+  early. Holding the timing loop, or feeding the loop the floating-point
+  detector's decisions, moves no class mean by more than 0.0021 T. On the
+  low-jitter channel the chain meets the target with an unbiased step
+  (`make lts-study PART=low_jitter`). Removing the drift alone therefore does
+  not meet the target on the default channel, and no mend is designed.
 - The kernel correction calibrated for the low-jitter channel has 35/64 on
   tap 1, which the signed 6-bit field cannot hold, so its bank carries 31/64.
 - The timing loop keeps lock at tau 1.001 and +1,000 ppm, but the true rate
@@ -250,7 +253,8 @@ the seed runs of `make lts-seeds`, which CI does not run).
   sector's adaptation steps, which also contradicts the rule that its data is
   not used.
 - Open findings of the review of the LTS redesign (L2, L6 to L14 in the review
-  table): the study uses the written bits, preamble-flagged words adapt at the
+  table): the study does not model the exclusion of transitions next to a zero
+  LLR, preamble-flagged words adapt at the
   preamble steps until the sync decision, dense data holds gain and baseline,
   the data steps are not clamped, the sync slicer uses the bank's target and
   assumes the preamble ends in two 0 bits, false early sync matches are not
