@@ -436,11 +436,9 @@ of a bit is available one bit after its decision.
 Accuracy study
 --------------
 
-The first loop missed the tracking target by 0.031 T to 0.045 T in the four
-top-level LTS tests, and moving the gain and baseline loops to the preamble only
-had been needed to get that far. We measured the floating-point chain on the
-same four cases (one class at +0.15 T on a run-1 class, -0.15 T on a run-4+
-class, every class shifted, and the same with a common offset), each over three
+We measure the floating-point chain on the four tracking cases (one class at
++0.15 T on a run-1 class, -0.15 T on a run-4+ class, every class shifted, and
+the same with a common offset), each over three
 40,000-bit sectors at 18.5 dB with every adapted value carried from sector to
 sector as a bank does. The loop reads the written bits in place of the
 detector's decisions, whose BER is 1e-3 there. The measurement is
@@ -519,9 +517,8 @@ three sectors of the same channel with no shift, so that it could not take
 any part of a shift, while every other loop ran. The timing loop was held at
 the channel's own frequency, and its phase from data bit 4,000 on.
 
-With the gain and baseline loops on the preamble only (the first loop), no
-single loop held still moved the worst class by more than about 0.01 T, so
-the loops that share directions were not the cause of the miss. Those two loops
+With the gain and baseline loops on the preamble only, holding any one loop
+still moved the worst class by no more than about 0.01 T. Those two loops
 do share directions in the data. Run on every data bit they run away together
 with the estimates (the baseline reached 66 ADC LSB and the gain a third of its
 value within three sectors). Run only on the quiet bits, where no transition
@@ -845,11 +842,14 @@ drift is missed in every case.
      - 0.1386
      - 0.1581
 
-In the top-level tests the loop as built comes within 0.02 T in three cases
-on the default channel and misses it with a common offset, where class 2 reads
-0.028 T off and the rising classes read early and the falling ones late from
-the second sector on, for a cause not yet found. It misses the target on the
-low-jitter channel below.
+At the top level the loop as built misses the tracking target in all four
+cases on both channels. The seed runs (``make lts-seeds``) repeat each case
+over several seeds, on the default channel at tau 1.001 and in a zone at
+tau 1.3, with every DDNP adaptation on and in the shipped DDNP configuration,
+and the README's measured results give their worst figures. With no shift
+injected the run-4+ classes read about 0.011 T late, as in the chain with the
+floored step, and the run-1 classes about 0.012 T early, more than in the
+chain.
 
 Low-jitter channel
 ~~~~~~~~~~~~~~~~~~
@@ -859,16 +859,15 @@ equalized response follows the target. We measure the loop on a low-jitter
 channel, whose settings are in the test plan, with each zone at its own tau
 and calibration.
 
-A tail of the equalized response beyond the target, at bit ``i-3`` and older,
-is read as a shift of the run-4+ classes, because every bit of their run has
-the same level and adds the tail coherently. The equalizer floors its LMS
-step, which adds half an accumulator LSB to every adapted tap on every word.
-The loop can balance that only with a standing gradient, and the taps move
-into a low-frequency tail that grows over the three sectors, so the run-4+
-classes read late. The floating-point chain shows the same with that drift
-added (``lms_drift``). The table gives the worst of four runs, one seed at
-each of tau 1.05, 1.2, 1.35 and 1.5 (``make lts-study``, part
-``low_jitter``).
+The equalizer floors its LMS step, which adds half an accumulator LSB to
+every adapted tap on every word. In the floating-point chain the same bias
+(``lms_drift``) leaves the worst class at 0.028 T to 0.034 T in the four
+cases, always on class 7, where an unbiased step leaves it under 0.009 T. The
+table gives the worst of four runs, one seed at each of tau 1.05, 1.2, 1.35
+and 1.5 (``make lts-study PART=low_jitter``). A run-4+ class reads a tail of
+the equalized response at bit ``i-3`` and older as a shift, because every bit
+of its run has the same level. The taps themselves were not measured, so it is
+not shown that the drift acts through such a tail.
 
 .. list-table:: Worst class error after three sectors (T), low-jitter channel, floating-point chain
    :header-rows: 1
@@ -890,48 +889,25 @@ each of tau 1.05, 1.2, 1.35 and 1.5 (``make lts-study``, part
      - 0.0302 (class 7)
 
 The design misses the tracking target on this channel in all four cases, and
-class 7 carries the largest error in every run. The seed runs take one seed at
-each of tau 1.05, 1.1, 1.2, 1.25, 1.35, 1.4, 1.45 and 1.5, and a ninth at 1.372
-for the run-4+ case (``make lts-seeds``), and 28 of their 33 runs miss.
-``top_lts`` runs each case once at tau 1.3.
+class 7 reads late in every case. The README's measured results give the worst
+figures of the seed runs (``make lts-seeds``), whose taus the test plan lists.
 
-.. list-table:: Worst class error after three sectors (T), low-jitter channel, design
-   :header-rows: 1
-
-   * - runs
-     - single rise run 1
-     - single fall run 4+
-     - several classes
-     - common offset
-   * - ``make lts-seeds``, worst of eight or nine
-     - 0.0234
-     - 0.0289
-     - 0.0289
-     - 0.0297
-   * - ``top_lts``, tau 1.3
-     - 0.0156
-     - 0.0133
-     - 0.0172
-     - 0.0219
-
-A rounded step removes the drift but is not a mend on its own. With the step
-rounded, the top-level tests met the target on this channel in every run, but
-on the default channel they read the run-4+ classes early by more than
-0.02 T, and the front-end drift test missed its gain bound. There the
-equalizer leaves a tail of the opposite sign, which the drift of the floored
-step had been offsetting. The step stays floored until the default channel
-has a mend of its own.
+A rounded step removes the drift but is not a mend on its own. In a variant of
+the RTL with the step rounded, the top-level tests met the target on this
+channel, but on the default channel they read the run-4+ classes early by more
+than 0.02 T, and the front-end drift test missed its gain bound. The chain
+points the same way, because with an unbiased step the default channel's
+classes 2, 4 and 7 read early (see Design above). The step stays floored.
 
 Sync mark
 ~~~~~~~~~
 
-Some sectors of the first top-level runs closed with ``no_sync`` at 0.15 T.
-The sync search compared the equalizer's tentative decisions with the mark, and
-one slicer error there spreads through the decision feedback (g1 is about 1).
+A sync search on the equalizer's tentative decisions closes some sectors with
+``no_sync`` at 0.15 T, because one slicer error there spreads through the
+decision feedback (g1 is about 1).
 Of 200 sectors at 18.5 dB, the tentative decisions missed the mark by more
 than two bits in 6 with no shift, 23 with +0.15 T and 22 with -0.15 T on
 class 0, and 28 with the several-class shifts. Sliced with the mark's own bits
-as the feedback, no sector had more than two errors. The timing recovery
-chapter now specifies that search. In the top-level LTS runs it found the mark
-in every sector, where the search on tentative decisions had closed sectors
-with ``no_sync``.
+as the feedback, no sector had more than two errors, so the timing recovery
+chapter specifies that search. In the top-level LTS runs it finds the mark in
+every sector.
