@@ -242,13 +242,13 @@ counts. A sector of dense data has no quiet lane, and its loops hold.
 
 At the accuracy SNR of the default channel, ``gain_shift_data`` and
 ``base_shift_data`` of 3 give time constants of about 9,000 and 11,000 bits.
-In the floating-point chain (the accuracy study in the LTS chapter,
-``make lts-study``) the gain stayed within 0.7 % to 2.1 % and the baseline
-within 0.008 A to 0.013 A on the four LTS cases, so the gain bound is missed
-by 0.1 % in one case. The lagging loops leave a DC and gain error that the
-run-1 and run-4+ classes take up, and the worst class error rose to 0.020 T
-to 0.025 T, against 0.007 T to 0.012 T without drift. The estimates are
-therefore not inside their target under this drift. Loops held on the
+In the floating-point chain (the accuracy study in the LTS chapter) the
+lagging loops leave a DC and gain error that the run-1 and run-4+ classes take
+up. On one seed per case the worst class error is 0.025 T to 0.034 T under the
+drift (``make lts-study PART=drift``) against 0.011 T to 0.017 T without it
+(``PART=design``), so the estimates are not inside their target under this
+drift. The gain and baseline errors of those runs were not rerun with the
+study's present settings. Loops held on the
 preamble alone do not follow it at all, and those runs slipped bits.
 
 Both data shifts must be 3 or more. On long-run data a word can have six

@@ -212,7 +212,7 @@ async def banks_and_target_updates(dut):
 
 @cocotb.test()
 async def tracks_shifts_over_three_sectors(dut):
-    """Shifts up to 0.15 T are tracked within 0.02 T after three 40,960-bit sectors.
+    """The integrator brings shifts of up to 0.15 T within 0.02 T over three 40,960-bit sectors of its own shift model.
 
     The samples come from the loop's own shift model (levels next to a transition
     moved by the shift, then the target) with white noise of 0.3 target units, so
