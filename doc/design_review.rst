@@ -104,7 +104,7 @@ First review
        and the split wanders until something saturates.
      - medium
      - The FIR main tap and one neighbouring tap are fixed.
-     - ``fe``: ``test_loops_stay_in_range_over_sectors``. ``top_accuracy``: ``test_accuracy_plain_viterbi`` over five sectors on one bank. Passes. The gain and baseline loops adapt on the preamble only, because in the data they shared directions with the LTS estimates.
+     - ``fe``: ``test_loops_stay_in_range_over_sectors``. ``top_accuracy``: ``test_accuracy_plain_viterbi`` over five sectors on one bank. Passes. In the data the gain and baseline loops adapt on quiet lanes only, because elsewhere they share directions with the LTS estimates.
    * - R13
      - A 5-bit pattern cannot tell the class of its older transition, so one mean
        entry cannot hold both corrections.
@@ -323,13 +323,14 @@ the requirements, the plan, the DDNP chapter and the proposed change.
        removes, so the acquisition target may be missed. The LTS estimates see
        the same jitter.
      - high
-     - The acquisition and LTS tests keep the channel they passed on and run
-       on the new default channel as well. A miss there is listed, not hidden
-       by a choice of channel.
+     - The acquisition tests keep the 0.02 T channel and run on the default
+       channel as well. The LTS tests run on the default channel and on a
+       low-jitter channel. A miss on either channel is listed, not hidden by a
+       choice of channel.
      - ``fe``: the four acquisition tests and their ``_default_channel`` twins
-       (0.036 and 0.043 T; the gain step at +1,000 ppm reads 0.0504 T and is a
-       known failure). Floating point at 20.83 dB, 300 sectors: 0.039 and
-       0.042 T. ``top_lts`` on the new channel.
+       (0.030 and 0.040 T, and 0.044 and 0.030 T with the gain step). Floating
+       point at 20.83 dB, 300 sectors: 0.039 and 0.042 T. ``top_lts`` and
+       ``make lts-seeds`` on both channels.
    * - D2
      - The shipped banks hold the predictors and means at zero, so the
        accuracy target is never checked with those adaptations on.
