@@ -73,7 +73,12 @@ Testbenches
      - ``swr_top``
      - a bank write and a commit in the first cycle after a drained bank turns
        idle, a write one cycle early, save-buffer entries after read-gate gaps
-       of 0 to 24 cycles, all against the model
+       of 0 to 24 cycles, all against the model, and sectors with no active
+       bank on bank 0 holding any contents (tau outside [1.0, 2.0), data
+       lengths of 0 to 8,191 words, fields at their limits, bank 0 written
+       while such sectors run), each closing once with ``bank_miss`` and
+       followed by a committed sector that must match the model, monitor
+       figures included
    * - ``top_tad``
      - ``swr_top`` with the defect detector
      - 200 saturated samples in the data, a baseline jump, asperities in the
@@ -99,6 +104,10 @@ model: votes of several bits of one pattern in a word, saturation at ``ivar`` 1
 and 255, a loaded ``ivar`` of 0, closed gates, erased bits, the next sector's
 first word in the cycle after a close, a load with steps in flight, a
 fraction-only change, requests around a table swap and a load around a swap.
+``itr_unit`` holds sectors with no active bank on bank 0 at tau 0, 0.5, 0.995,
+2.0 to 3.5 and with tau written while they run, each followed by a sector on a
+legal bank that must be bit-exact, and a bank-miss sector on an active bank,
+which the timing recovery checker must check in full.
 
 Top-level cases
 ---------------
