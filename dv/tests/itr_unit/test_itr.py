@@ -1614,7 +1614,7 @@ async def no_bank_after_a_reset_in_traffic(dut):
 
 @cocotb.test()
 async def no_bank_tau_half(dut):
-    """Bank 0 at tau 0.5: short bank-miss sectors overrun at their first decision and close."""
+    """Bank 0 at tau 0.5: short bank-miss sectors close once with bank_miss, and bank 1 reads exactly after them."""
     await reset_banks_zero(dut)
     rng = random.Random(44)
     run = Run(dut)
@@ -1627,8 +1627,8 @@ async def no_bank_tau_half(dut):
 
 @cocotb.test()
 async def no_bank_tau_just_below_one(dut):
-    """Bank 0 at tau 0.995 with the acquisition on a 40-word preamble, which runs block A, block B (words 13
-    to 17) and the load before the carry would overrun. The bank-1 sector after it must still be exact."""
+    """Bank 0 at tau 0.995 with the acquisition on a 40-word preamble, long enough for block A, block B
+    (words 13 to 17) and the load. The bank-1 sector after it must still be exact."""
     await reset_banks_zero(dut)
     run = Run(dut)
     dut.itr_par0.value = no_bank_par(round(0.995 * TAU_ONE))
