@@ -111,25 +111,65 @@ target units squared.
 
 The word with ``ctl.close`` adds its own lanes. If the sector then has data
 lanes, its sums, their log ratio ``L(ERRORS) - L(SSE)`` (see below) and
-``ctl.seq`` go into a store that keeps up to 16 sectors in order of their
-closes. A sector without data lanes stores nothing. At the detector's close of a sector, the oldest stored sums are
-taken when their sequence number is the sector's own, and the sector's ``SSE``,
-``ERRORS`` and SNR are zero otherwise.
+``ctl.seq`` are written into a store of 16 entries, which keeps them in the
+order of writing. A sector without data lanes writes nothing.
 
-A sector with data lanes and a data length of at least one word has a window in
-the detector, so its close leaves the detector about 200 to 300 cycles after it
-passed the equalizer, long after its sums were stored. Every such sector spans
-at least the 24 cycles of its preamble, so the store never holds more than about
-12 sectors. Should a close still find it full, its sums are dropped. From then
-on, until the detector's close of that sector, every sector whose sums are not
-found reports ``mse_lost``, including sectors that had no data lanes.
+Store and capture
+-----------------
 
-A sector with a data length of 0 can have data lanes but has no window, so its
-close is captured before its sums reach the store. The monitor therefore keeps
-the sequence number of its latest capture, and sums whose sequence number
-equals it or lies up to 127 behind it, modulo 256, are discarded without
-counting as dropped. That sector's ``SSE``, ``ERRORS`` and SNR are zero. After
-reset nothing has been captured and no sums are discarded.
+A sector's store write and its capture fall in cycles fixed by the unit's ports,
+whatever bubbles either stream carries. With the sector's close word on
+``eq_loop_fb`` in cycle ``t`` and on ``det_dec_word`` in cycle ``d``:
+
+* its sums are written into the store in cycle ``t + 7``,
+* its result set is captured in cycle ``d + 1``.
+
+The capture reads the oldest entry. If that entry's sequence number is the
+sector's own, the capture takes its sums and removes it from the store.
+Otherwise the sector's ``SSE``, ``ERRORS`` and SNR are zero and the store keeps
+its entries.
+
+A sector therefore reports its own sums when its store write comes before its
+capture, which is when ``d`` is at least ``t + 7``. Sums whose store write comes
+in or after their sector's capture cycle are discarded, and that sector reports
+zero sums.
+
+Every sector of a legal data length (stream chapter, Data length) that has data
+lanes is captured with its sums. Its data lanes start after the sync decision,
+when window 0 is already open. From then until the close some window of the
+sector still waits for a sample, because window ``w + 1`` opens before window
+``w`` has all its samples, and the last window's tail reaches at least the data
+bit of the normal close. That window ends its forward pass only after the close
+word has entered the detector, and the close leaves the merge behind it, so
+``d`` is more than 90 cycles after ``t``.
+
+A shorter data length can reach only a sector with no active bank, which runs on
+bank 0 while firmware may still write it (interface document, Bank states and
+commit). Such a sector can close with no window of its own left in the detector,
+or with no window at all. When no window of an earlier sector is ahead of it
+either, its close passes the detector as stated for that case (detector chapter,
+Scheduling and latency), which puts ``d`` at ``t + 1``, so its sums are
+discarded. Windows still ahead of its close in the merge delay the close, and
+the rule above then decides.
+
+Discarding is decided at the store write. The monitor keeps the sequence number
+of its latest capture, and sums whose sequence number equals it or lies up to
+127 behind it, modulo 256, are discarded without counting as dropped. A capture
+in the cycle of the write counts as the latest. Until the first capture after
+reset no sums are discarded.
+
+When a capture and a store write fall in the same cycle, the capture comes
+first. It sees the store as it was at the start of the cycle, so it cannot take
+the sums being written, and the write is then checked against that capture's
+sequence number. A write finds the store full when it held 16 entries at the
+start of the cycle, even if the capture in that cycle removes one.
+
+A sector with data lanes spans at least the 24 cycles of its preamble, and a
+legal sector's entry waits at most about 300 cycles for its capture, so the
+store never holds more than about 12 entries. Should a write still find it full,
+its sums are dropped. From the next cycle on, every capture that finds no sums
+reports ``mse_lost``, including captures of sectors without data lanes, up to
+and including the capture of the latest dropped sector.
 
 SNR estimate
 ------------
@@ -209,8 +249,8 @@ whatever its reliability.
 Result capture
 --------------
 
-When a word with ``ctl.close`` is on ``det_dec_word``, the monitor captures the
-sector's result set:
+In the cycle after a word with ``ctl.close`` is on ``det_dec_word``, the monitor
+captures the sector's result set:
 
 .. list-table::
    :header-rows: 1
@@ -222,9 +262,9 @@ sector's result set:
    * - ``valid``
      - 1
    * - ``mse_lost``
-     - sums were dropped, as stated under equalizer error energy
+     - sums were dropped, as stated under store and capture
    * - ``sse``, ``errors``
-     - the sector's stored sums, or zero
+     - the sector's stored sums, or zero, as stated under store and capture
    * - ``snr``
      - the estimate from them with the ``signal_db`` in use
    * - ``bits``, ``low``, ``hist``
