@@ -1565,6 +1565,16 @@ async def no_bank_then_bank_one(dut, run, sectors, seq=0x40, gaps=(2, 5, 3, 4)):
     return no_bank_problems(run, range(seq, seq + len(sectors))) + problems
 
 
+async def one_no_bank_sector_at(dut, tau, seed, seq):
+    """One 40-word bank-miss sector with bank 0 at ``tau``, then the bank-1 sector."""
+    await reset_banks_zero(dut)
+    run = Run(dut)
+    dut.itr_par0.value = no_bank_par(round(tau * TAU_ONE))
+    await run.idle(6)
+    problems = await no_bank_then_bank_one(dut, run, [channel_words(TAU_ONE, 0.0, seed, 40)], seq)
+    assert not problems, "\n".join(problems)
+
+
 @cocotb.test()
 async def no_bank_at_reset_tau_zero(dut):
     """Bank 0 at its reset value (tau 0): four short bank-miss sectors close, and bank 1 reads exactly."""
@@ -1629,12 +1639,7 @@ async def no_bank_tau_half(dut):
 async def no_bank_tau_just_below_one(dut):
     """Bank 0 at tau 0.995 with the acquisition on a 40-word preamble, long enough for block A, block B
     (words 13 to 17) and the load. The bank-1 sector after it must still be exact."""
-    await reset_banks_zero(dut)
-    run = Run(dut)
-    dut.itr_par0.value = no_bank_par(round(0.995 * TAU_ONE))
-    await run.idle(6)
-    problems = await no_bank_then_bank_one(dut, run, [channel_words(TAU_ONE, 0.0, 144, 40)], 0x78)
-    assert not problems, "\n".join(problems)
+    await one_no_bank_sector_at(dut, 0.995, 144, 0x78)
 
 
 @cocotb.test()
@@ -1685,12 +1690,7 @@ async def no_bank_tau_two_and_above(dut):
 async def no_bank_ratio_words_low(dut):
     """Bank 0 at tau 2.45 puts the acquisition's ratio words at 2 to 5. The bank-1 sector after it must
     still be exact."""
-    await reset_banks_zero(dut)
-    run = Run(dut)
-    dut.itr_par0.value = no_bank_par(round(2.45 * TAU_ONE))
-    await run.idle(6)
-    problems = await no_bank_then_bank_one(dut, run, [channel_words(TAU_ONE, 0.0, 150, 40)], 0xA0)
-    assert not problems, "\n".join(problems)
+    await one_no_bank_sector_at(dut, 2.45, 150, 0xA0)
 
 
 @cocotb.test()
