@@ -374,11 +374,9 @@ class DetModel:
 
             # the close word has an output cycle of its own, behind the sector's last window
             close = self._close_word(sector, not sector_words)
-            if not windows:
-                close["cycle"] = max(sector.close_cycle + CLOSE_ALONE_DELAY, merge_free + MERGE_OUTPUT_DELAY,
-                                     last_output + 1)
-            else:
-                close["cycle"] = merge_free + MERGE_OUTPUT_DELAY
+            # a close that reaches the detector after its sector's last window has left the merge passes alone
+            close["cycle"] = max(sector.close_cycle + CLOSE_ALONE_DELAY, merge_free + MERGE_OUTPUT_DELAY,
+                                 last_output + 1)
             merge_free = close["cycle"] - MERGE_OUTPUT_DELAY + 1
             out.append(close)
             last_output = close["cycle"]

@@ -234,3 +234,24 @@ def test_fixed_point_loss_against_float_sova():
         total += 8 * words
     assert 3e-4 < errors["float"] / total < 3e-3
     assert errors["fixed"] <= 1.3 * errors["float"], errors
+
+
+def test_close_after_its_last_window_has_left_the_merge_passes_alone():
+    """The sector's words go on for 300 words past its tail, so its window has left the merge when the close
+    reaches the detector."""
+    rng = np.random.default_rng(14)
+    banks = [ds.make_bank(2, 0, TARGET)] * 3
+    plan = ds.build_sector(ds.SectorPlan(2, seq=1, bank_load=1, target=TARGET), rng)
+    last, samples = plan.words[-1]
+    plain = {name: last[name] for name in ("valid", "bank", "seq", "snap_en", "status")}
+    plan.words[-1] = (dict(last, close=0), samples)
+    plan.words += [(dict(plain), [0] * 8) for _ in range(299)] + [(dict(plain, close=1), [0] * 8)]
+    cycles = ds.schedule([plan], rng, gap=(20, 20))
+    arrival = next(cycle for cycle, (word, _) in enumerate(cycles) if word is not None and word["ctl"].get("close"))
+    model = det.DetModel(banks)
+    for cycle, (word, sync) in enumerate(cycles):
+        model.step(cycle, word, sync)
+    out, closes, _, _ = model.finish()
+    words, _, _ = data_of(out, 1)
+    assert len(words) == 2 and words[-1]["cycle"] < arrival
+    assert [close["cycle"] for close in closes] == [arrival + det.CLOSE_ALONE_DELAY]
