@@ -4,7 +4,9 @@ from dataclasses import dataclass, field
 LANES = 8
 STORE_DEPTH = 16
 SEQ_COUNT = 256                         # sector sequence numbers wrap here
-CAPTURE_DELAY = 2
+WRITE_DELAY = 7                         # store write after the close on eq_loop_fb
+CAPTURE_DELAY = 1                       # capture after the close on det_dec_word
+LIVE_DELAY = 2                          # live set after the close on det_dec_word
 REL_MAX = 31
 BIN_LOW = (0, 1, 2, 4, 8, 12, 16, 31)   # smallest reliability of each bin
 SNR_W = 16
@@ -111,8 +113,10 @@ class Monitor:
     """Transaction model of the monitor over the loop feedback words and the decision stream.
 
     ``run`` takes the words of eq_loop_fb as (cycle, swr_fb_word_t dict) and of
-    det_dec_word as dicts with cycle, ctl, rel and rel_bits, and returns one
-    result set per close word on the decision stream.
+    det_dec_word as dicts with cycle, ctl, rel and rel_bits, and returns the
+    result sets captured so far, one per close word on the decision stream. A
+    later call with later words goes on from the store and the latest capture
+    that the earlier calls left.
     """
 
     def __init__(self, banks):
@@ -120,89 +124,115 @@ class Monitor:
         self.margin_thresh = 0
         self.signal_db = 0
         self.sums = ErrorSums()
-        self.store = []           # (seq, sse, errors, log ratio)
-        self.lost_until = None    # sequence number whose close ends the lost state
+        self.store = []           # (seq, sse, errors, log ratio), oldest first
+        self.lost_until = None    # sequence number whose capture ends the lost state
         self.captured = None      # sequence number of the latest capture
         self.bits = 0
         self.low = 0
         self.bins = [0] * len(BIN_LOW)
+        self.events = []          # (cycle, kind, seq) of each store write, discard, drop and capture
         self.results = []
 
     def run(self, feedback, decisions):
-        events = [(cycle, 0, index, word) for index, (cycle, word) in enumerate(feedback)]
-        for index, word in enumerate(decisions):
-            cycle = word.get("cycle")
-            events.append((math.inf if cycle is None else cycle, 1, index, word))
-        for cycle, kind, _, word in sorted(events, key=lambda event: event[:3]):
+        writes = self._closed_sums(feedback)
+        captures = self._closed_counts(decisions)
+
+        # store operations by port cycle, the capture ahead of the write in a shared cycle
+        operations = [(cycle + CAPTURE_DELAY, 0, order, item) for order, (cycle, item) in enumerate(captures)]
+        operations += [(cycle + WRITE_DELAY, 1, order, item) for order, (cycle, item) in enumerate(writes)]
+        operations.sort(key=lambda operation: operation[:3])
+        held, current = len(self.store), None
+        for cycle, kind, _, item in operations:
+            if cycle != current:
+                held, current = len(self.store), cycle
             if kind == 0:
-                self._error_word(word)
+                self._capture(cycle, *item)
             else:
-                self._decision_word(cycle, word)
+                self._write(cycle, item, held >= STORE_DEPTH)
         return self.results
 
     # EQUALIZER ERRORS
 
-    def _error_word(self, word):
-        ctl = word["ctl"]
-        if not ctl.get("valid", 0):
-            return
-        if ctl.get("sos", 0):
-            self.sums = ErrorSums()
-        sums = self.sums
-        for lane in data_lanes(ctl, sums.past_end):
-            sums.sse += int(word["err"][lane]) ** 2
-            sums.errors += 1
-        if ctl.get("dend", 0):
-            sums.past_end = True
-        if not (ctl.get("close", 0) and sums.errors):
-            return
-        seq = int(ctl["seq"])
+    def _closed_sums(self, feedback):
+        """Store entries of the sectors with data lanes, each with the cycle of its close word."""
+        entries = []
+        for cycle, word in sorted(feedback, key=lambda item: item[0]):
+            ctl = word["ctl"]
+            if not ctl.get("valid", 0):
+                continue
+            if ctl.get("sos", 0):
+                self.sums = ErrorSums()
+            sums = self.sums
+            for lane in data_lanes(ctl, sums.past_end):
+                sums.sse += int(word["err"][lane]) ** 2
+                sums.errors += 1
+            if ctl.get("dend", 0):
+                sums.past_end = True
+            if ctl.get("close", 0) and sums.errors:
+                ratio = log160(sums.errors) - log160(sums.sse)
+                entries.append((cycle, (int(ctl["seq"]), sums.sse, sums.errors, ratio)))
+        return entries
 
-        # A sector with a data length of 0 is captured before its sums get here, so sums at or
-        # behind the latest capture are discarded and do not count as dropped.
+    def _write(self, cycle, entry, full):
+        # Sums that the discard rule takes are not counted as dropped, even when the store is full.
+        seq = entry[0]
         if self.captured is not None and at_or_behind(seq, self.captured):
-            return
-        if len(self.store) == STORE_DEPTH:
+            self.events.append((cycle, "discard", seq))
+        elif full:
+            self.events.append((cycle, "drop", seq))
             self.lost_until = seq
         else:
-            ratio = log160(sums.errors) - log160(sums.sse)
-            self.store.append((seq, sums.sse, sums.errors, ratio))
+            self.events.append((cycle, "write", seq))
+            self.store.append(entry)
 
     # DECISIONS
 
-    def _decision_word(self, cycle, word):
-        ctl = word["ctl"]
-        if not ctl.get("valid", 0):
-            return
-        if ctl.get("bank_load", 0):
-            mon = self.banks[int(ctl["bank"])]["mon"]
-            self.margin_thresh = int(mon["margin_thresh"])
-            self.signal_db = int(mon["signal_db"])
-        if ctl.get("sos", 0):
-            self.bits, self.low = 0, 0
-            self.bins = [0] * len(BIN_LOW)
-        erase = int(ctl.get("erase", 0))
-        for lane in range(LANES):
-            if not (int(word.get("rel_bits", 0)) >> lane) & 1 or (erase >> lane) & 1:
+    def _closed_counts(self, decisions):
+        """Result sets with the counts after each close word, its cycle and the signal_db in use."""
+        closes = []
+        for _, word in sorted(enumerate(decisions), key=lambda item: (self._cycle_of(item[1]), item[0])):
+            ctl = word["ctl"]
+            if not ctl.get("valid", 0):
                 continue
-            reliability = int(word["rel"][lane])
-            self.bits += 1
-            self.bins[bin_of(reliability)] += 1
-            self.low += int(reliability < self.margin_thresh)
-        if ctl.get("close", 0):
-            self._capture(cycle, ctl)
+            if ctl.get("bank_load", 0):
+                mon = self.banks[int(ctl["bank"])]["mon"]
+                self.margin_thresh = int(mon["margin_thresh"])
+                self.signal_db = int(mon["signal_db"])
+            if ctl.get("sos", 0):
+                self.bits, self.low = 0, 0
+                self.bins = [0] * len(BIN_LOW)
+            erase = int(ctl.get("erase", 0))
+            for lane in range(LANES):
+                if not (int(word.get("rel_bits", 0)) >> lane) & 1 or (erase >> lane) & 1:
+                    continue
+                reliability = int(word["rel"][lane])
+                self.bits += 1
+                self.bins[bin_of(reliability)] += 1
+                self.low += int(reliability < self.margin_thresh)
+            if ctl.get("close", 0):
+                cycle = word["cycle"]
+                result = ResultSet(seq=int(ctl["seq"]), bank=int(ctl["bank"]), valid=1, bits=self.bits,
+                                   low=self.low, thresh=self.margin_thresh, bins=list(self.bins),
+                                   cycle=cycle + LIVE_DELAY)
+                closes.append((cycle, (result, self.signal_db)))
+        return closes
 
-    def _capture(self, cycle, ctl):
-        seq = int(ctl["seq"])
-        result = ResultSet(seq=seq, bank=int(ctl["bank"]), valid=1, bits=self.bits, low=self.low,
-                           thresh=self.margin_thresh, bins=list(self.bins),
-                           cycle=None if cycle == math.inf else cycle + CAPTURE_DELAY)
+    @staticmethod
+    def _cycle_of(word):
+        if word.get("cycle") is None:
+            raise ValueError("a decision word without its det_dec_word cycle")
+        return word["cycle"]
+
+    def _capture(self, cycle, result, signal_db):
+        seq = result.seq
         if self.store and self.store[0][0] == seq:
             _, sse, errors, ratio = self.store.pop(0)
             result.sse, result.errors = sse, errors
-            result.snr = wrap_snr(self.signal_db + ratio)
-        elif self.lost_until is not None:
-            result.mse_lost = 1
+            result.snr = wrap_snr(signal_db + ratio)
+            self.events.append((cycle, "take", seq))
+        else:
+            self.events.append((cycle, "miss", seq))
+            result.mse_lost = int(self.lost_until is not None)
         if self.lost_until == seq:
             self.lost_until = None
         self.captured = seq
