@@ -29,6 +29,7 @@ LTS_BANK = 0x0058
 MON_SEQ = 0x0060
 MON_COUNT = 0x0068
 MON_SSE = 0x0064
+MON_SNR = 0x006C
 LTS_LOAD_CYCLES = 400        # from a sector start to past its load word on the decision stream
 COMMITTED_SNR_DB = 26.0      # noise keeps most LLRs below their limit, so a changed metric shows
 
@@ -800,45 +801,61 @@ class MonitorTimes:
 
 
 async def monitor_set(env):
+    """MON_SEQ first, which freezes the live set, then the sums and the SNR."""
     header = await env.read(MON_SEQ)
     sse = await env.read(MON_SSE)
     counts = await env.read(MON_COUNT)
-    return header & 0xFF, sse, counts & 0xFFFF
+    snr = await env.read(MON_SNR)
+    return {"seq": header & 0xFF, "valid": header >> 16 & 1, "mse_lost": header >> 17 & 1, "sse": sse,
+            "errors": counts & 0xFFFF, "snr": snr & 0xFFFF}
 
+
+def reference_set(result):
+    return {"seq": result.seq, "valid": result.valid, "mse_lost": result.mse_lost, "sse": result.sse,
+            "errors": result.errors, "snr": result.snr & 0xFFFF}
+
+
+def close_cycles(expected):
+    """Cycle of each sector's close word on eq_loop_fb and on det_dec_word, in the model's cycles."""
+    fed = {word["ctl"]["seq"]: cycle for cycle, word in expected.feedback if word["ctl"].get("close")}
+    decided = {word["ctl"]["seq"]: word["cycle"] for word in expected.decisions if word["ctl"].get("close")}
+    return fed, decided
+
+
+def compare_sets(seen, results, what):
+    """The design's live set after a sector against the monitor model's set of that sector."""
+    want = {result.seq: result for result in results}.get(seen["seq"])
+    if want is None:
+        return [f"{what}: MON_SEQ names sector {seen['seq']}, which the monitor model did not capture"]
+    reference = reference_set(want)
+    return [f"{what}: {name} reads {seen[name]}, monitor model {reference[name]}"
+            for name in reference if seen[name] != reference[name]]
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_no_bank_short_data_length_monitor_sums(dut):
-    """A sector with no active bank and a data length of 0, alone after reset: its SSE and ERRORS are zero, as
-    the monitor chapter states, and the monitor model gives the same. Then the same sector one cycle behind a
-    sector with 64 data words: its SSE and ERRORS are zero again. Last a sector with a data length of 1 whose read
-    gate stays high long after its window: its sums are stored and taken, as the chapter states for a sector
-    with a window, and the monitor model gives the same."""
+    """Sectors with no active bank and short data lengths: a data length of 0 alone after reset, a data length
+    of 0 one cycle behind a sector with 64 data words, and a data length of 1 whose read gate stays high long
+    after its window. Then bank 0 is committed and its own sector follows. After each, the design's monitor
+    set (sequence number, valid, mse_lost, SSE, ERRORS and SNR) matches the monitor model run on the chain
+    model's stream, and each no-bank sector's done follows the chain model's close on the decision stream by
+    one cycle. The committed sector is also exact on the port and in the save buffer."""
     env = await test_top.started(dut, 230)
+    watch = OutputWatch(env)
     times = MonitorTimes(env)
     problems = []
+    seen = {}
     lone = plausible_bank(data_words=0)
     image = await write_changed(env, None, lone)
 
     # alone
     plan = no_bank_plan(Case("data length 0", bits=256), 2300)
-    start_row = len(env.driven)
     env.drained.clear()
     env.rows.extend(sector_rows(plan, 0))
     await env.drained.wait()
     await wait_quietly(env, lambda: len(env.dones) >= 1, 4000)
-    seq, sse, errors = await monitor_set(env)
-    banks = [lone] + committed_banks()[1:]
-    expected = chain.run(banks, topenv.model_rows(env.driven[start_row:], [chain.sector_start(0, 0, 1, bank_miss=1)]))
-    model = {r.seq: r for r in mon.results_of(banks, expected)}[0]
-    fb = [c for c, w in expected.feedback if w["ctl"].get("close")]
-    dec = [w["cycle"] for w in expected.decisions if w["ctl"].get("close")]
-    dut._log.info(f"alone: model feedback close {fb}, decision close {dec}; design events {times.events}")
-    dut._log.info(f"alone: design SSE {sse} ERRORS {errors}, model SSE {model.sse} ERRORS {model.errors}")
-    if seq != 0 or sse or errors:
-        problems.append(f"alone: MON_SEQ {seq}, SSE {sse}, ERRORS {errors}, the chapter gives zero sums")
-    if (model.sse, model.errors) != (sse, errors):
-        problems.append(f"alone: monitor model SSE {model.sse} ERRORS {model.errors}, design SSE {sse} ERRORS {errors}")
+    seen[0] = await monitor_set(env)
+    dut._log.info(f"alone: design events {times.events}, set {seen[0]}")
 
     # one cycle behind a sector with data, bank 0's data length set to 0 between their loads
     ahead = plausible_bank(data_words=64)
@@ -855,34 +872,58 @@ async def test_no_bank_short_data_length_monitor_sums(dut):
     image = await write_changed(env, image, lone)
     await env.drained.wait()
     await wait_quietly(env, lambda: len(env.dones) >= 3, 4000)
-    seq, sse, errors = await monitor_set(env)
-    dut._log.info(f"behind: design events {times.events[events:]}, MON_SEQ {seq} SSE {sse} ERRORS {errors}")
-    if seq != 2 or sse or errors:
-        problems.append(f"behind: MON_SEQ {seq}, SSE {sse}, ERRORS {errors}, the chapter gives zero sums")
+    seen[2] = await monitor_set(env)
+    dut._log.info(f"behind: design events {times.events[events:]}, set {seen[2]}")
 
     # a data length of 1 with read gate high long after its window
     short = plausible_bank(data_words=1)
     image = await write_changed(env, image, short)
     plan = no_bank_plan(Case("data length 1", bits=4096), 2303)
     events = len(times.events)
-    start_row = len(env.driven)
     env.drained.clear()
     env.rows.extend(sector_rows(plan, 3))
     await env.drained.wait()
     await wait_quietly(env, lambda: len(env.dones) >= 4, 4000)
-    seq, sse, errors = await monitor_set(env)
-    banks = [short] + committed_banks()[1:]
-    expected = chain.run(banks, topenv.model_rows(env.driven[start_row:], [chain.sector_start(3, 0, 1, bank_miss=1)]))
-    model = {r.seq: r for r in mon.results_of(banks, expected)}[3]
-    dut._log.info(f"data length 1: design events {times.events[events:]}, MON_SEQ {seq} SSE {sse} ERRORS {errors}, "
-                  f"model SSE {model.sse} ERRORS {model.errors}")
-    if seq != 3 or not errors:
-        problems.append(f"data length 1: MON_SEQ {seq}, SSE {sse}, ERRORS {errors}, the chapter stores the sums of a "
-                        f"sector with data lanes and a window and takes them at its close")
-    if (model.sse, model.errors) != (sse, errors):
-        problems.append(f"data length 1: monitor model SSE {model.sse} ERRORS {model.errors}, design SSE {sse} "
-                        f"ERRORS {errors}")
+    seen[3] = await monitor_set(env)
+    dut._log.info(f"data length 1: design events {times.events[events:]}, set {seen[3]}")
+
+    # reference of the no-bank sectors, one chain model run from reset
+    # The chain model reads each bank's contents once for the whole run, while the block reloads bank 0 at each
+    # of these sectors after it was rewritten. Sectors 1 and 3 therefore take their contents from model banks 1
+    # and 2.
+    no_bank = [lone, ahead, short]
+    starts = [chain.sector_start(seq, slot, 1, bank_miss=1) for seq, slot in enumerate((0, 1, 0, 2))]
+    expected = chain.run(no_bank, topenv.model_rows(env.driven, starts))
+    monitor = mon.Monitor(no_bank)
+    results = monitor.run(expected.feedback, expected.decisions)
+    fed, decided = close_cycles(expected)
+    dut._log.info(f"no-bank sectors: model feedback closes {fed}, decision closes {decided}, "
+                  f"monitor events {monitor.events}")
+    cycle, tag, word = env.adc_cycles[0]
+    offset = cycle - next(i for i, row in enumerate(env.driven) if row.get("tag") == tag and row.get("word") == word)
+    dones = {seq: cycle - offset - 1 for cycle, _, seq in env.dones}
+    for seq in range(4):
+        if seq not in decided or dones.get(seq) != decided[seq] + 1:
+            problems.append(f"sector {seq}: done in model cycle {dones.get(seq)}, chain model close on the decision "
+                            f"stream in {decided.get(seq)}")
+    for seq, what in ((0, "alone"), (2, "behind"), (3, "data length 1")):
+        if seen[seq]["seq"] != seq:
+            problems.append(f"{what}: MON_SEQ names sector {seen[seq]['seq']}, expected {seq}")
+        problems += compare_sets(seen[seq], results, what)
+
+    # committed sector after them
+    banks = committed_banks()
+    start_row = len(env.driven)
+    problems += await committed_sector(env, banks, 0, 4, 2304, "after short data lengths")
+    seen[4] = await monitor_set(env)
+    # start on an even row, so that the detector model's slot parity is that of a run from reset
+    start_row -= start_row % 2
+    expected = chain.run(banks, topenv.model_rows(env.driven[start_row:], [chain.sector_start(4, 0, 1, snap_en=1)]))
+    monitor.banks = banks
+    results = monitor.run(expected.feedback, expected.decisions)
+    dut._log.info(f"committed: set {seen[4]}, monitor events {monitor.events}")
+    if seen[4]["seq"] != 4:
+        problems.append(f"committed: MON_SEQ names sector {seen[4]['seq']}, expected 4")
+    problems += compare_sets(seen[4], results, "committed")
     times.task.cancel()
-    for line in problems:
-        dut._log.warning(line)
-    assert not problems, "\n".join(problems)
+    await finish_probe(env, watch, problems)
