@@ -802,8 +802,8 @@ test.
        monitor chapter states it.
      - ``top_hazard``: ``test_commit_after_no_bank_sector_with_no_data_words``,
        ``test_no_bank_data_length_at_limits``. Model tests
-       ``test_sums_after_a_data_length_0_capture_are_discarded_and_not_dropped``
-       and ``test_first_sector_after_reset_with_data_length_0``. Passes.
+       ``test_sums_at_or_behind_the_latest_capture_are_discarded_and_not_dropped``
+       and ``test_first_sector_after_reset``. Passes.
    * - V23
      - A no-active-bank sector on bank 0 runs the LTS loop, and bank 0 is
        committed with its sector three cycles behind. Estimates that the
@@ -821,12 +821,21 @@ test.
      - A lone no-active-bank sector with a data length of 0: the design
        captures one cycle after its detector close and would store its sums
        seven cycles after its equalizer close, so it reports zero sums, while
-       the model compares the two closes and keeps them. The same sector one
-       cycle behind a 64-word sector keeps its sums against the chapter's
-       zero, and a data length of 1 with read gate high past its window reads
-       zero against the chapter's stored sums.
+       the model compared the two closes and kept them. The same sector one
+       cycle behind a 64-word sector keeps its sums, and a data length of 1
+       with read gate high past its window reads zero, where the chapter gave
+       the opposite. The chain model also put the close of that last sector on
+       the decision stream before it had reached the detector.
      - low
-     - Open. The chapter must give the store and capture timing, and the
-       model must follow it.
-     - ``top_hazard``: ``test_no_bank_short_data_length_monitor_sums``. Known
-       failure.
+     - The monitor chapter gives the store write in cycle t + 7 and the
+       capture in cycle d + 1, capture first in a shared cycle, and the monitor
+       model follows it. The chain model's detector passes a close that
+       arrives after its sector's last window has left the merge as a lone
+       close.
+     - ``top_hazard``: ``test_no_bank_short_data_length_monitor_sums``. Model
+       tests ``test_lone_data_length_0_sector_with_no_active_bank_reports_zero_sums``,
+       ``test_data_length_0_sector_one_cycle_behind_a_64_word_sector_keeps_its_sums``,
+       ``test_data_length_1_with_read_gate_high_past_its_window_reports_zero_sums``,
+       ``test_legal_sector_keeps_its_sums``,
+       ``test_close_after_its_last_window_has_left_the_merge_passes_alone``.
+       Passes.

@@ -166,8 +166,8 @@ start of the cycle, even if the capture in that cycle removes one.
 
 A sector with data lanes spans at least the 24 cycles of its preamble, and a
 legal sector's entry waits at most about 300 cycles for its capture, so the
-store never holds more than about 12 entries. Should a write still find it full,
-its sums are dropped. From the next cycle on, every capture that finds no sums
+store never holds more than about 12 entries. Should a write that is not
+discarded still find it full, its sums are dropped. From the next cycle on, every capture that finds no sums
 reports ``mse_lost``, including captures of sectors without data lanes, up to
 and including the capture of the latest dropped sector.
 

@@ -236,14 +236,6 @@ the seed runs of `make lts-seeds`, which CI does not run).
   time, which the abort's flush always makes unseen; no test reaches it. The
   unit test of a last tail bit formed in the flush never hit the case of a
   bit decided before the flush.
-- The monitor figures of a sector with no active bank and a data length of 0
-  or 1 word do not follow the monitor chapter or the model, which leave out
-  the cycles between a close and its store write and capture. A lone
-  data-length-0 sector reads zero sums where the model keeps them, one that
-  follows a sector with data one cycle behind keeps its sums where the chapter
-  gives zero, and a data length of 1 with read gate high past its window reads
-  zero (`top_hazard`: `test_no_bank_short_data_length_monitor_sums`, a known
-  failure). Later sectors read their own sums.
 - LTS estimates that a sector with no active bank reports after bank 0 has been
   committed and loaded for the next sector reach that sector's DDNP copy, so
   its LLRs differ from the chain model's (98 of 512 in
