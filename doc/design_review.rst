@@ -92,7 +92,7 @@ First review
      - high
      - Timing and LMS errors use the LTS-corrected expected sample. Estimates are
        relative to the preamble's run-2 transitions, whose mean is held at zero.
-     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on both channels, and the seed runs (``make lts-seeds``) miss in all four cases on both channels, listed as known failures. The estimates carry a bias of about 0.011 T on the run-1 and run-4+ classes with no shift injected.
+     - ``top_lts``: single classes, several classes and a common offset, against the run-2 mean, on the default and the low-jitter channel. The common-offset case fails on both channels, and the seed runs (``make lts-seeds``) miss in all four cases on both channels, listed as known failures. With no shift injected the run-1 classes read 0.012 T to 0.015 T early and the run-4+ classes about 0.012 T late.
    * - R11
      - A head switch deferred after a short sector leaves the next sector on the
        wrong bank.
@@ -243,7 +243,7 @@ with them:
      - high
      - Measured and stated as a miss. The DC part is not taken out of the
        regressor.
-     - ``make lts-study``. ``top_lts``: ``test_lts_with_front_end_drift`` (worst class 0.0172 T on its seed, gain and baseline within their bounds). Passes.
+     - ``make lts-study PART=drift`` misses the target under the drift in every case. ``top_lts``: ``test_lts_with_front_end_drift`` passes on its own seed (worst class 0.0172 T, gain and baseline within their bounds), which is no figure for the case.
    * - L6
      - Words flagged as preamble up to the sync decision adapt gain and
        baseline at the preamble steps on every lane.

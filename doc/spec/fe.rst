@@ -247,8 +247,9 @@ lagging loops leave a DC and gain error that the run-1 and run-4+ classes take
 up. On one seed per case the worst class error is 0.025 T to 0.034 T under the
 drift (``make lts-study PART=drift``) against 0.011 T to 0.017 T without it
 (``PART=design``), so the estimates are not inside their target under this
-drift. The gain and baseline errors of those runs were not rerun with the
-study's present settings. Loops held on the
+drift. In the same drift runs the gain ends 1.4 % to 2.3 % off after the third
+sector and the baseline 0.004 A to 0.013 A, so the 2 % gain bound of the
+top-level drift test is missed in two of the four cases. Loops held on the
 preamble alone do not follow it at all, and those runs slipped bits.
 
 Both data shifts must be 3 or more. On long-run data a word can have six

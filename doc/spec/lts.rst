@@ -844,12 +844,12 @@ drift is missed in every case.
 
 At the top level the loop as built misses the tracking target in all four
 cases on both channels. The seed runs (``make lts-seeds``) repeat each case
-over several seeds, on the default channel at tau 1.001 and in a zone at
-tau 1.3, with every DDNP adaptation on and in the shipped DDNP configuration,
-and the README's measured results give their worst figures. With no shift
-injected the run-4+ classes read about 0.011 T late, as in the chain with the
-floored step, and the run-1 classes about 0.012 T early, more than in the
-chain.
+over several seeds, on the default channel at tau 1.001 with every DDNP
+adaptation on and in the shipped DDNP configuration, and in a zone at tau 1.3
+with every adaptation on, and the README's measured results give their worst
+figures. With no shift injected the run-4+ classes read about 0.012 T late,
+the sign that the chain's run-4+ classes take with the floored step when
+shifts are injected, and the run-1 classes 0.012 T to 0.015 T early.
 
 Low-jitter channel
 ~~~~~~~~~~~~~~~~~~
@@ -892,8 +892,9 @@ The design misses the tracking target on this channel in all four cases, and
 class 7 reads late in every case. The README's measured results give the worst
 figures of the seed runs (``make lts-seeds``), whose taus the test plan lists.
 
-A rounded step removes the drift but is not a mend on its own. In a variant of
-the RTL with the step rounded, the top-level tests met the target on this
+A rounded step removes the drift but is not a mend on its own. In a copy of
+the RTL with the step rounded, which the project does not keep, the top-level
+tests met the target on this
 channel, but on the default channel they read the run-4+ classes early by more
 than 0.02 T, and the front-end drift test missed its gain bound. The chain
 points the same way, because with an unbiased step the default channel's

@@ -166,16 +166,18 @@ the seed runs of `make lts-seeds`, which CI does not run).
   run-1 class, 0.0273 T with one run-4+ class, 0.0328 T with several classes
   and 0.0328 T with a common offset on the default channel (34 of 80 runs
   miss), and 0.0273 T, 0.0289 T, 0.0367 T and 0.0297 T on the low-jitter
-  channel (51 of 65). These seeds are no bound. Other runs of the same setups
-  have read 0.0289 T with one run-4+ class and 0.0379 T with several classes
-  on the default channel, and 0.0328 T with one run-4+ class at tau 1.372 on
-  the low-jitter channel. In CI the two common-offset tests miss (`top_lts`,
+  channel (51 of 65). These seeds are no bound. Runs of the same setups on
+  other seeds have been reported at up to 0.0289 T with one run-4+ class and
+  0.0379 T with several classes on the default channel, and 0.0328 T with one
+  run-4+ class at tau 1.372 on the low-jitter channel, which the seeds of
+  `make lts-seeds` do not reproduce. In CI the two common-offset tests miss (`top_lts`,
   known failures), and the other cases pass on their own seeds only.
-- The LTS miss is a bias, not estimator noise. With no shift injected, the
-  default channel's run-1 classes read about 0.012 T early and its run-4+
-  classes about 0.011 T late, with a spread of 0.004 T to 0.009 T over seeds,
-  and 4 of 16 such runs read more than 0.02 T off. On the low-jitter channel
-  class 7 reads 0.02 T to 0.03 T late on average in every case. In the floating-point chain with the loop on
+- The LTS miss is a bias, not estimator noise. With no shift injected
+  (`make lts-seeds`, sixteen runs), the default channel's run-1 classes read
+  0.012 T to 0.015 T early and its run-4+ classes about 0.012 T late on
+  average, with a spread of 0.005 T to 0.008 T over the runs, and 4 of the 16
+  runs read more than 0.02 T off. On the low-jitter channel class 7 reads
+  0.02 T to 0.03 T late on average in every case of the seed runs. In the floating-point chain with the loop on
   the written bits (`make lts-study PART=seeds`, twelve seeds per case), the
   drift of the equalizer's floored LMS step reads as a late shift of the
   run-4+ classes of about 0.03 T on the default channel, and 43 of 48 runs
