@@ -114,16 +114,16 @@ test plan describes.
 | timing pull-in at the operating point, 0.08 T jitter, 1.65 codes of noise, 48 sectors of 2,048 data bits per case: tau 1.2 and 1.45, targets fitted at low noise and at the operating noise, 0 / +1,000 / -1,000 ppm | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.04 x to 1.46 x, three cases over 1.3 x (missed), 1.21 x over all twelve | `make test SUITE=top_pullin` |
 | the same with 48 sectors of 40,000 data bits per case, as filed | every sector locked, at most 1.3 x | every sector locked and closed normally; 1.09 x to 1.21 x, 1.15 x over all twelve (19,380 reference errors) | `make pullin-long` (not part of CI) |
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
-| LTS tracking after three 40,000-bit sectors with every loop on, worst class over the seed runs, default channel (tau 1.001 and 1.3, shipped DDNP configuration and every DDNP adaptation on): one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.0312 T, 0.0273 T, 0.0328 T, 0.0328 T (missed in all four, 34 of 80 runs) | `make lts-seeds` (not part of CI) |
+| LTS tracking after three 40,000-bit sectors with every loop on, worst class over the seed runs, default channel (tau 1.001 in the shipped DDNP configuration and with every DDNP adaptation on, tau 1.3 with every adaptation on): one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.0312 T, 0.0273 T, 0.0328 T, 0.0328 T (missed in all four, 34 of 80 runs) | `make lts-seeds` (not part of CI) |
 | the same on the low-jitter channel, tau 1.05 to 1.5 | within 0.02 T | 0.0273 T, 0.0289 T, 0.0367 T, 0.0297 T (missed in all four, 51 of 65 runs) | `make lts-seeds` (not part of CI) |
 | full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +148 ps / -34.0 ps (missed with ideal clocks) | `make synth` |
 | cells and area of the default build | | 1,247,127 cells, 218,190 um2 | `make synth` |
 
 On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
-landed mutants with their equivalence proofs) took about 32 minutes and ended
-with 825 passed, 0 failed, with the eleven tests of CI's suites listed in
+landed mutants with their equivalence proofs) took about 25 minutes and ended
+with 884 passed, 0 failed, with the thirteen tests of CI's suites listed in
 `dv/tests/known_failures.txt` reported as known failures (the list also holds
-the seed runs of `make lts-seeds`, which CI does not run).
+the 89 seed runs of `make lts-seeds` that miss, which CI does not run).
 
 ## Known issues
 
