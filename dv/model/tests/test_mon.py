@@ -319,16 +319,23 @@ def expected_by_rule(result, seq, fed, decided):
     return 0, 0, 0
 
 
-def test_lone_data_length_0_sector_with_no_active_bank_reports_zero_sums():
-    banks = [chain_bank(0)] * 3
-    result = chain.run(banks, chain_rows(2300, 256, chain.sector_start(0, 0, 1, bank_miss=1)))
+def lone_short_sector(data_words, seed, bits, seq):
+    """One sector with no active bank whose close passes the detector alone: its sums are discarded."""
+    banks = [chain_bank(data_words)] * 3
+    result = chain.run(banks, chain_rows(seed, bits, chain.sector_start(seq, 0, 1, bank_miss=1)))
     fed, decided = close_cycles(result)
-    assert sector_sums(result.feedback, 0)[1] > 0
-    assert decided[0] == fed[0] + 1
+    assert sector_sums(result.feedback, seq)[1] > 0
+    assert decided[seq] == fed[seq] + 1
     model = mon.Monitor(banks)
     found, = model.run(result.feedback, result.decisions)
-    assert (found.sse, found.errors, found.snr) == expected_by_rule(result, 0, fed, decided) == (0, 0, 0)
-    assert found.mse_lost == 0 and model.store == [] and model.lost_until is None
+    assert (found.sse, found.errors, found.snr) == expected_by_rule(result, seq, fed, decided) == (0, 0, 0)
+    assert found.mse_lost == 0 and model.store == []
+    return model, found
+
+
+def test_lone_data_length_0_sector_with_no_active_bank_reports_zero_sums():
+    model, _ = lone_short_sector(0, 2300, 256, 0)
+    assert model.lost_until is None
     assert [kind for _, kind, _ in model.events] == ["miss", "discard"]
 
 
@@ -350,15 +357,8 @@ def test_data_length_0_sector_one_cycle_behind_a_64_word_sector_keeps_its_sums()
 
 
 def test_data_length_1_with_read_gate_high_past_its_window_reports_zero_sums():
-    banks = [chain_bank(1)] * 3
-    result = chain.run(banks, chain_rows(2303, 4096, chain.sector_start(3, 0, 1, bank_miss=1)))
-    fed, decided = close_cycles(result)
-    assert sector_sums(result.feedback, 3)[1] > 0
-    assert decided[3] == fed[3] + 1
-    model = mon.Monitor(banks)
-    found, = model.run(result.feedback, result.decisions)
-    assert (found.sse, found.errors, found.snr) == expected_by_rule(result, 3, fed, decided) == (0, 0, 0)
-    assert found.bits > 0 and found.mse_lost == 0 and model.store == []
+    _, found = lone_short_sector(1, 2303, 4096, 3)
+    assert found.bits > 0
 
 
 def test_legal_sector_keeps_its_sums():
