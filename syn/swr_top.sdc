@@ -5,7 +5,8 @@ set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT ENVIRONMENT
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set reset_ports [get_ports -quiet {rst_n rst_async_n}]
+set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk] $reset_ports]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
@@ -22,13 +23,21 @@ set_input_delay -clock clk -max [expr {0.3 * $clock_period}] $data_inputs
 set_input_delay -clock clk -min 40 $data_inputs
 set_output_delay -clock clk -max [expr {0.3 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min 40 [all_outputs]
-set_input_delay -clock clk -max [expr {0.3 * $clock_period}] [get_ports rst_n]
-set_input_delay -clock clk -min 40 [get_ports rst_n]
+set_input_delay -clock clk -max [expr {0.3 * $clock_period}] $reset_ports
+set_input_delay -clock clk -min 40 $reset_ports
 
 # RESET EXCEPTIONS
-# rst_n asserts asynchronously and is released through the two-flop
-# synchronizer, so no path from the port is timed.
-set_false_path -from [get_ports rst_n]
+# The block's reset asserts asynchronously and is released through the
+# two-flop synchronizer, so no path from that port is timed: rst_n of the top
+# and rst_async_n of the synchronizer laid out alone. Every other unit takes
+# the synchronized reset on rst_n, whose paths are timed like any input's.
+if {[llength [get_cells -quiet u_reset_sync]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
+set async_reset [get_ports -quiet rst_async_n]
+if {[llength $async_reset] > 0} {
+  set_false_path -from $async_reset
+}
 
 # Synthesis sees the synchronized reset as one unbuffered net to every
 # register, so recovery and removal are timed only in layout, where the net

@@ -1,0 +1,43 @@
+# UNITS
+# One configuration lays out every unit. UNIT names the module, NETLIST its
+# synthesized netlist, and MACROS the memory macros that it holds.
+PNR_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT)
+export SYNTH_NETLIST_FILES = $(NETLIST)
+export SDC_FILE            = $(PNR_ROOT)/syn/swr_top.sdc
+
+# CORNERS
+# Timing closes at the slow corner and hold is repaired at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN
+# Small units with thousands of pins take a die sized by their pins, which
+# four layers fit at about 35 a micron of edge.
+UTILIZATION_swr_tad = 10
+UTILIZATION_swr_mon = 35
+UTILIZATION_swr_fe  = 35
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
+export PLACE_DENSITY    = 0.60
+
+# PINS
+# The bank contents reach most units whole, so a unit has thousands of
+# ports, many of them unread. Pins take every track on four layers to fit
+# them on the edge of a die sized by its cells.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# CHECKS
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/checks.tcl
