@@ -23,6 +23,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/swr_reset_sync.sv
+rtl/swr_adc_reg.sv
 rtl/swr_ram_1r1w.sv
 rtl/swr_ram_sp.sv
 rtl/swr_fe.sv

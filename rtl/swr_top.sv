@@ -59,23 +59,18 @@ module swr_top
   logic                           top_fe_read_gate;
   logic                           top_fe_servo_gate;
 
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      top_fe_adc_valid  <= 1'b0;
-      top_fe_read_gate  <= 1'b0;
-      top_fe_servo_gate <= 1'b0;
-    end else begin
-      top_fe_adc_valid  <= adc_valid;
-      top_fe_read_gate  <= fmt_read_gate;
-      top_fe_servo_gate <= fmt_servo_gate;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (adc_valid) begin
-      top_fe_adc_data <= adc_data;
-    end
-  end
+  swr_adc_reg u_adc_reg (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .adc_valid        (adc_valid),
+      .adc_data         (adc_data),
+      .fmt_read_gate    (fmt_read_gate),
+      .fmt_servo_gate   (fmt_servo_gate),
+      .top_fe_adc_valid (top_fe_adc_valid),
+      .top_fe_adc_data  (top_fe_adc_data),
+      .top_fe_read_gate (top_fe_read_gate),
+      .top_fe_servo_gate(top_fe_servo_gate)
+  );
 
   // UNIT NETS
   swr_banks_t                       cfg_banks;
