@@ -77,9 +77,11 @@ SYNTH_FILES ?=
 synth:
 	$(SYNTH) $(if $(SYNTH_TOP),--top $(SYNTH_TOP)) $(if $(SYNTH_FILES),--extra $(SYNTH_FILES))
 
-# STEPS STILL TO BE SET UP
+# LAYOUT
+# Every unit of the top is laid out alone, then the netlist of make synth
+# runs the gate-level tests.
 pnr:
-	@echo "error: make $@ is not set up yet" >&2; exit 1
+	$(PNR)
 
 ci: lint test elab formal mutants
 
