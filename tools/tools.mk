@@ -20,3 +20,6 @@ FORMAL      := $(PYTHON) tools/formal.py -j $(NPROC)
 
 # SYNTHESIS
 SYNTH       := $(PYTHON) tools/synth.py -j $(NPROC)
+
+# LAYOUT AND EQUIVALENCE
+PNR         := $(PYTHON) tools/pnr.py --threads $(NPROC)
