@@ -231,6 +231,70 @@ adapting against the floating-point reference with the same enables, on the
 same sectors at the same SNR. That configuration loses to plain Viterbi, so the
 suite checks the ratio and not a gain.
 
+Gate-level tests
+----------------
+
+The synthesized netlist of the default build runs two tests in ``dv/tests/gate``
+(``make gatesim``). The testbench ``tb_gate`` connects ``swr_top`` by its ports
+alone and replays a program that ``gate_tests.py`` prepares from the top-level
+environment: APB transfers, the ADC and formatter rows of ``topenv`` and a
+``tready`` pattern. It logs what the ports show, and the same script checks the
+log. Each test starts a simulator of its own, with every register and memory
+word unknown. Before the reset, with the clock stopped, the testbench logs the
+control outputs, and a test fails if none of them is unknown, because the start
+would then not be unknown. ``rst_n`` then falls with the clock running.
+
+* ``reset_from_unknown``: a reset of one clock cycle, then a read of ``ID`` set
+  up as ``rst_n`` rises, 1,000 idle cycles, and a read of every register, every
+  bank word and every save-buffer word. Every read must return the reset value
+  of the register map (banks and save buffers zero) without ``pslverr``. The
+  first read has three wait states, because its first access cycle ends on the
+  release edge while the block is still in reset, and every other read has
+  one.
+* ``sector_end_to_end``: a reset of four cycles, bank 0 written and committed
+  over APB, and one noiseless 4,096-bit sector with loops frozen, as in the
+  ``top`` suite's ``test_noiseless_sector_bit_exact``, with ``tready`` high in
+  80 % of the cycles. The sector must decode error-free and every beat must
+  match the chain model bit for bit. It must close with status 0, one sync pulse
+  and one sector done with sequence number 0, and every write must complete
+  without a wait state or ``pslverr``.
+
+In both tests every control output must be known at every falling clock edge
+from the first one in reset on, and ``pready``, ``m_axis_tvalid``,
+``fmt_sync_found``, ``fmt_sector_done`` and ``irq`` must be low in reset. Data
+outputs must be known while they are qualified. Unknown data outputs outside
+that are listed in the report and do not fail a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - class
+     - reason
+   * - ``m_axis_tvalid``, ``pready``, ``fmt_sync_found``, ``fmt_sector_done``,
+       ``irq``
+     - control
+     - handshakes, pulses and the interrupt, acted on in every cycle
+   * - ``pslverr``
+     - control
+     - the APB interconnect may route it without looking at ``pready``
+   * - ``m_axis_tlast``, ``m_axis_tuser[0]``
+     - control
+     - sector markers, which the decoder's framer may register without
+       ``tvalid``
+   * - ``m_axis_tdata``, ``m_axis_tuser[16:1]``
+     - data
+     - qualified by ``m_axis_tvalid``
+   * - ``fmt_sector_status``, ``fmt_sector_seq``
+     - data
+     - qualified by ``fmt_sector_done``
+   * - ``prdata``
+     - data
+     - qualified by the completion of a read
+
+On the netlist at 32b2123 both tests pass, and no data output was unknown
+outside its qualifier either.
+
 Cover points
 ------------
 
