@@ -20,3 +20,6 @@ FORMAL      := $(PYTHON) tools/formal.py -j $(NPROC)
 
 # SYNTHESIS
 SYNTH       := $(PYTHON) tools/synth.py -j $(NPROC)
+
+# GATE-LEVEL SIMULATION
+GATESIM     := $(PYTHON) tools/gatesim.py -j $(NPROC)
