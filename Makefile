@@ -4,7 +4,7 @@ SUITE ?=
 BUILD := build
 FILELISTS := rtl/swr_default.f rtl/swr_reduced.f
 
-.PHONY: help test sim-test model-test lts-study lts-seeds loop-study acq-study pullin-long lint elab formal coverage mutants synth pnr ci clean
+.PHONY: help test sim-test model-test lts-study lts-seeds loop-study acq-study pullin-long lint elab formal coverage mutants synth gatesim pnr ci clean
 
 help:
 	@echo "make test [SUITE=name] [SIM=verilator]  model tests and cocotb suites"
@@ -20,6 +20,7 @@ help:
 	@echo "make coverage                            line and branch coverage against 90 %"
 	@echo "make mutants                             mutants of the landed units"
 	@echo "make synth [SYNTH_TOP=unit SYNTH_FILES=..] full-size synthesis report"
+	@echo "make gatesim [GATESIM_NETLIST=file]      gate-level tests on the synthesized netlist (build/synth/swr_top.v)"
 	@echo "make pnr                                 place and route"
 	@echo "make ci                                  lint, test, elab and mutants"
 	@echo "make clean                               remove build/"
@@ -76,6 +77,13 @@ SYNTH_FILES ?=
 
 synth:
 	$(SYNTH) $(if $(SYNTH_TOP),--top $(SYNTH_TOP)) $(if $(SYNTH_FILES),--extra $(SYNTH_FILES))
+
+# GATE-LEVEL TESTS
+# The netlist comes from make synth, or from GATESIM_NETLIST.
+GATESIM_NETLIST ?= $(BUILD)/synth/swr_top.v
+
+gatesim:
+	$(GATESIM) --netlist $(GATESIM_NETLIST)
 
 # STEPS STILL TO BE SET UP
 pnr:
