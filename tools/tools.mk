@@ -23,3 +23,6 @@ SYNTH       := $(PYTHON) tools/synth.py -j $(NPROC)
 
 # LAYOUT AND EQUIVALENCE
 PNR         := $(PYTHON) tools/pnr.py --threads $(NPROC)
+
+# GATE-LEVEL SIMULATION
+GATESIM     := $(PYTHON) tools/gatesim.py -j $(NPROC)
