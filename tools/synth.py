@@ -99,6 +99,8 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "synth")
     parser.add_argument("--extra", nargs="*", default=[], help="sources beyond the list")
     parser.add_argument("-j", "--threads", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--layout", action="store_true",
+                        help="a provable netlist for layout, with the stages for the check")
     args = parser.parse_args()
 
     if "FLOW_HOME" not in os.environ:
@@ -121,10 +123,11 @@ def main():
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
     command = ["gatesyn", str(ROOT / "tools" / "synth.tcl"), top, str(build),
-               str(args.sdc.resolve()), str(args.threads), " ".join(options) or "-"]
+               str(args.sdc.resolve()), str(args.threads), " ".join(options) or "-",
+               "layout" if args.layout else "report"]
     command += [str(f) for f in files]
     log_path = build / "synth.log"
-    print("synthesis: " + " ".join(command[:7]) + f" ... ({len(files)} files)", flush=True)
+    print("synthesis: " + " ".join(command[:8]) + f" ... ({len(files)} files)", flush=True)
     start = time.monotonic()
     try:
         done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,

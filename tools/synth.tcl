@@ -1,8 +1,13 @@
 # ARGUMENTS
-# OPTIONS is one word holding the -G and -D settings, or "-" for none.
+# OPTIONS is one word holding the -G and -D settings, or "-" for none. TARGET is
+# "report" for the synthesis report or "layout" for a netlist that goes on to
+# layout and an equivalence check.
 
-lassign $argv top out_dir sdc threads options
-set files [lrange $argv 5 end]
+lassign $argv top out_dir sdc threads options target
+set files [lrange $argv 6 end]
+if {$target ni {report layout}} {
+  error "target $target is not understood"
+}
 
 # LIBRARIES
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -39,13 +44,23 @@ if {$options ne "-"} {
 read_rtl -top $top -unit_per_file {*}$rtl_options {*}$files
 set_keep_hierarchy -all -across
 
+# A layout netlist must be provable against the RTL. Registers store the true
+# value, because the checker names stored values, and the inner stages are
+# kept to guide it.
+set build_options {}
+if {$target eq "layout"} {
+  set_design_rules -same_polarity
+  file delete -force $out_dir/stages
+  set build_options [list -provable -stages $out_dir/stages]
+}
+
 # CONSTRAINTS AND BUILD
 # gatesyn spends on area every picosecond that its layout estimate leaves, and the
 # ideal-clock timing, which leaves large nets unbuffered, then misses by up to a tenth
 # of the period. The build therefore aims at 90 % of the period.
 read_sdc $sdc
 set_layout_estimate -figures {aim 0.9}
-synthesize -effort medium
+synthesize -effort medium {*}$build_options
 
 # OUTPUTS
 write_netlist $out_dir/$top.v
