@@ -163,7 +163,7 @@ def main():
     parser.add_argument("--stages", type=Path, required=True,
                         help="the stages folder of the synthesis run behind the netlist")
     parser.add_argument("--filelist", type=Path, default=ROOT / "rtl" / "swr_default.f")
-    parser.add_argument("--work", type=Path, default=None,
+    parser.add_argument("--build", type=Path, default=None,
                         help="working folder, build/equiv/<top> when not given")
     parser.add_argument("--budget", type=int, default=3600, help="wall seconds for the check")
     parser.add_argument("--memory", type=float, default=12, help="GB the check may hold")
@@ -192,7 +192,7 @@ def main():
     # The checker refuses a path through a symbolic link and inputs in its own
     # folder, so it runs in the resolved working folder with the inputs copied
     # into in/ below it.
-    work = (args.work or ROOT / "build" / "equiv" / args.top).resolve()
+    work = (args.build or ROOT / "build" / "equiv" / args.top).resolve()
     if work.exists():
         shutil.rmtree(work)
     (work / "in").mkdir(parents=True)
@@ -282,6 +282,10 @@ def main():
         for difference in (report.get("comparison") or {}).get("differences", [])[:10]:
             print(f"  differs at {difference.get('golden')} / {difference.get('candidate')}, "
                   f"frame {difference.get('frames')}")
+        hints = str(report.get("hints") or "")
+        if hints and "it served" not in hints:
+            print("note: the stages did not guide the check (hints above), and they must "
+                  "come from the synthesis run behind the netlist")
         return fail(f"eqcheck exited with {done.returncode}, see {work}/eqcheck_{golden_x}.log")
     if counted.get("instances_dropped") != [0, dropped]:
         return fail(f"the check dropped {counted.get('instances_dropped')} instances, "
