@@ -19,24 +19,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # MACROS
 export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# The register files put about 200 pins on one M4 edge, so the detector's
-# macros keep 10 um apart for the wires that leave them.
-HALO_swr_det = 10 10
-export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
+export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN
 # Small units with thousands of pins take a die sized by their pins, which
 # four layers fit at about 35 a micron of edge. The synchronizer and the input
 # registers are a few cells, and their die is sized for the power grid. The
-# detectors leave room for the wires around their memory macros.
+# detector and the DDNP unit leave room for wires, around the memory macros
+# and at the DDNP unit's pins.
 UTILIZATION_swr_tad = 10
 UTILIZATION_swr_mon = 35
 UTILIZATION_swr_fe  = 35
 UTILIZATION_swr_reset_sync = 1
 UTILIZATION_swr_adc_reg    = 10
 UTILIZATION_swr_det = 35
-UTILIZATION_swr_ddnp = 40
+UTILIZATION_swr_ddnp = 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export PLACE_DENSITY    = 0.60
 
