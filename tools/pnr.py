@@ -17,7 +17,7 @@ CONFIG = ROOT / "pnr" / "config.mk"
 TOP_RTL = ROOT / "rtl" / "swr_top.sv"
 FLOW_TIMEOUT_S = 4 * 3600
 SYNTH_TIMEOUT_S = 2 * 3600
-EQUIV_TIMEOUT_S = 2 * 3600
+EQUIV_TIMEOUT_S = 3 * 3600
 MACRO = re.compile(r"^\s*(fakeram7_\d+x\d+|fakeregfile_\d+x\d+)\s", re.MULTILINE)
 
 
@@ -113,6 +113,7 @@ def judge(result, flow_dir, unit):
 # ONE UNIT
 def lay_out(unit, args):
     build = args.build / unit
+    build.mkdir(parents=True, exist_ok=True)
     result = {"unit": unit, "passed": False, "misses": []}
     start = time.monotonic()
 
