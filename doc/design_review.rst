@@ -839,3 +839,14 @@ test.
        ``test_legal_sector_keeps_its_sums``,
        ``test_close_after_its_last_window_has_left_the_merge_passes_alone``.
        Passes.
+   * - V25
+     - The constraints cut every path from ``rst_n``. A unit laid out alone
+       takes the synchronized reset on its ``rst_n``, so the recovery and
+       removal checks of its registers would have gone untimed in layout.
+     - medium
+     - The cut applies only to the block's asynchronous reset (``rst_n`` of
+       the top, ``rst_async_n`` of the synchronizer alone). A unit's reset
+       port has the port delays of every input and its paths are timed.
+     - ``make pnr``: every unit's ``layout_checks.txt`` gives
+       ``recovery_slack`` and ``removal_slack``, and the slacks of both
+       corners include them.

@@ -31,6 +31,7 @@ seen at the ports and registers is in the interface document.
    spec/mon
    design_review
    synthesis
+   layout
    test_plan
 
 Units
@@ -42,6 +43,9 @@ Units
    * - unit
      - job
      - latency line (cycles)
+   * - ``swr_adc_reg``
+     - input port registers of the ADC word and the formatter's gates
+     - 1
    * - ``swr_fe``
      - baseline restore, quadratic MR-asymmetry correction, digital gain loop
      - 5
@@ -74,6 +78,7 @@ Units
        margin count, optional
      - off the main path
 
-The input and output port registers add one cycle each. The budget from the ADC
+The input port registers (``swr_adc_reg``) and the output port registers add
+one cycle each. The budget from the ADC
 word that holds a bit's sample to the first beat that carries its LLR totals 307
 cycles against the requirement of at most 320.

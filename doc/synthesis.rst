@@ -25,7 +25,7 @@ Constraints
    * - Outputs
      - 2 fF load, maximum delay 625 ps, minimum delay 40 ps
    * - ``rst_n``
-     - maximum delay 625 ps, minimum delay 40 ps, then cut (below)
+     - maximum delay 625 ps, minimum delay 40 ps, then cut at the top (below)
    * - Slew limit
      - 320 ps on the whole design, the cell library's own limit
 
@@ -35,8 +35,12 @@ on the design, so the library's slew limit is repeated in the SDC.
 
 We use two timing exceptions, and no multicycle path:
 
-* A false path from ``rst_n``. The port asserts asynchronously and is released
-  through the two-flop reset synchronizer, so no path from it is timed.
+* A false path from the block's asynchronous reset, ``rst_n`` of the top and
+  ``rst_async_n`` of the synchronizer when it is laid out alone. The port
+  asserts asynchronously and is released through the two-flop reset
+  synchronizer, so no path from it is timed. A unit laid out alone takes the
+  synchronized reset on its ``rst_n``, whose paths, recovery and removal
+  included, are timed like those of any input.
 * A false path to the asynchronous set and reset pins of every register, before
   layout only. Synthesis sees the synchronized reset as one unbuffered net to
   every register, so recovery and removal are timed after placement, where the
