@@ -21,6 +21,8 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+# Register files leave their pin column open, so macros go onto the via grid.
+export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/pnr/macro_tracks.tcl
 
 # FLOORPLAN
 # Small units with thousands of pins take a die sized by their pins, which
@@ -37,6 +39,12 @@ UTILIZATION_swr_det = 35
 UTILIZATION_swr_ddnp = 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export PLACE_DENSITY    = 0.60
+
+# HOLD
+# Hold into the detector's register files lost 2 ps from global to detailed
+# routing, so its repair keeps 10 ps in hand.
+HOLD_MARGIN_swr_det = 10
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0)
 
 # PINS
 # The bank contents reach most units whole, so a unit has thousands of
