@@ -36,7 +36,7 @@ UTILIZATION_swr_fe  = 35
 UTILIZATION_swr_reset_sync = 1
 UTILIZATION_swr_adc_reg    = 10
 UTILIZATION_swr_det = 35
-UTILIZATION_swr_ddnp = 30
+UTILIZATION_swr_ddnp = 40
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export PLACE_DENSITY    = 0.60
 
@@ -56,3 +56,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # CHECKS
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/checks.tcl
+
+# HOLD CELLS
+# Every DDNP table copy takes the bank contents straight from the ports, so
+# hold repair pads about 5,000 endpoints by up to 390 ps, and the buffer chains
+# crowd the die's edge beside those pins. The platform's hold cells, which it
+# bars with every other xp cell, do that with fewer cells.
+ifeq ($(UNIT),swr_ddnp)
+override export DONT_USE_CELLS = *x1p*_ASAP7* HA*xp*_ASAP7* SDF* ICG* \
+  $(foreach letter,A B C D E F G I J K L M N O P Q R S T U V W X Y Z,$(letter)*xp*_ASAP7*)
+endif
