@@ -148,6 +148,13 @@ def lay_out(unit, args):
     if code != 0:
         result["misses"].append(f"flow {'timed out' if code is None else f'exited {code}'}")
         result["log_tail"] = tail(build / "flow.log")
+        # A flow that stops after detailed route still tells how far it got.
+        route = flow_dir / "logs" / "asap7" / unit / "base" / "5_2_route.json"
+        try:
+            result["drc"] = int(read_metrics(route)["detailedroute__route__drc_errors"])
+            result["misses"].append(f"{result['drc']} router DRC violations")
+        except (OSError, ValueError, KeyError):
+            pass
         return result
     try:
         result["misses"] += judge(result, flow_dir, unit)
