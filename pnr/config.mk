@@ -41,9 +41,10 @@ export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),50)
 export PLACE_DENSITY    = 0.60
 
 # HOLD
-# Hold into the detector's register files lost 2 ps from global to detailed
-# routing, so its repair keeps 10 ps in hand.
-HOLD_MARGIN_swr_det = 10
+# Hold into the detector's register files (50 ps of library hold at their
+# write data) lost up to 12 ps from the repair to the routed design, so the
+# detector's repair keeps 30 ps in hand.
+HOLD_MARGIN_swr_det = 30
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0)
 
 # PINS
