@@ -80,6 +80,16 @@ project's test command. The steps are:
 | `make coverage` | line and branch coverage on Verilator |
 | `make formal` | the SymbiYosys proofs |
 | `make synth` | full-size synthesis and timing at 480 MHz |
+| `make pnr` | after `make synth`: layout of every unit, equivalence of each routed netlist, and the gate-level tests (not part of CI) |
+| `make gatesim` | the gate-level tests alone, on the netlist of `make synth` |
+
+The block is past the 40,000 cells at which the requirements let a layout go
+by units, so `make pnr` lays out each of the twelve modules that `swr_top`
+instantiates alone and whole, from one configuration (`pnr/config.mk`) and the
+constraints of synthesis (`syn/swr_top.sdc`). The top holds only those
+instances, so every cell of the block lies in one of the layouts, and the
+reduced build's units are among them. `doc/layout.rst` gives the flow, the
+settings and the checks, which are run outside CI.
 
 Which tool runs each step, and the tool versions, are in `tools/README.rst`.
 
@@ -116,8 +126,10 @@ test plan describes.
 | timing lock with the written preamble running 2 to 79 bits past bit 192, 0.5 code of noise, 128 sectors at each of tau 1.001 and 1.421, +1,000 and -1,000 ppm; eight noiseless sectors with every loop on | every sector locked and error-free | every sector error-free | `make test SUITE=top_lock` |
 | LTS tracking after three 40,000-bit sectors with every loop on, worst class over the seed runs, default channel (tau 1.001 in the shipped DDNP configuration and with every DDNP adaptation on, tau 1.3 with every adaptation on): one run-1 class, one run-4+ class, several classes, common offset | within 0.02 T | 0.0312 T, 0.0273 T, 0.0328 T, 0.0328 T (missed in all four, 34 of 80 runs) | `make lts-seeds` (not part of CI) |
 | the same on the low-jitter channel, tau 1.05 to 1.5 | within 0.02 T | 0.0273 T, 0.0289 T, 0.0367 T, 0.0297 T (missed in all four, 51 of 65 runs) | `make lts-seeds` (not part of CI) |
-| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +148 ps / -34.0 ps (missed with ideal clocks) | `make synth` |
-| cells and area of the default build | | 1,247,127 cells, 218,190 um2 | `make synth` |
+| full-size synthesis at 2,083 ps, slow corner, layout estimate / ideal clocks | no negative slack | +89.0 ps / -85.4 ps (missed with ideal clocks) | `make synth` |
+| cells and area of the default build | | 1,241,595 cells, 217,763 um2 | `make synth` |
+| layout of every unit at 2,083 ps: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | all twelve units | 11 of 12 pass; `swr_ddnp` misses setup at WC by 36.9 ps (routed clean, hold met, proved equal); worst slacks of the others +75.9 ps setup (`swr_det`, WC) and +5.9 ps hold (`swr_itr`, BC) | `make pnr` (not part of CI) |
+| the synthesized netlist from unknown: every control output known after reset; one sector end to end against the chain model | both pass | both pass | `make pnr`, `make gatesim` |
 
 On a clean clone with 8 cores, `.ci/run` (lint, test, elab, formal and the
 landed mutants with their equivalence proofs) took about 25 minutes and ended
@@ -255,18 +267,15 @@ the 89 seed runs of `make lts-seeds` that miss, which CI does not run).
   measured, the kernel calibration is not specified, and the bit-slip rate is
   not measured. No directed test loads a different LTS step shift right before
   a window end.
-- 480 MHz is met by the layout estimate (+148 ps) but missed with ideal clocks
-  after the fourth round: five endpoint groups of timing recovery's
-  acquisition, the feed-forward load's sums (`acc_f_q` -34.0 ps, `acc_s_q`
-  -23.3 ps, `word_s_q` -6.1 ps), the refinement's cross product
-  (`cross_high_q` -14.3 ps) and a coefficient product (`half_s_re_high_q`
-  -5.0 ps). The estimate's module paths give three register-to-border items
-  less than their share (`ddnp_det_bm` -51.8 ps, `det_ddnp_bm_req` -24.5 ps,
-  framer `nbits_q` -10.2 ps). Ideal-clock figures of unchanged RTL move by up
-  to about 300 ps between runs (the load's sums read +28.8 to -34.0 ps over
-  five runs), the build aims at 90 % of the period, and the LTS loop's split
-  adders and the refinement's kept step nets rely on kept nets that another
-  synthesis tool might fold back. `doc/synthesis.rst` has the list.
+- Synthesis meets 480 MHz by its layout estimate (+89.0 ps at `make synth`)
+  but misses with ideal clocks (-85.4 ps). The ten worst endpoint groups all
+  lie in timing recovery, led by the refinement's `power_q` (-85.4 ps) and
+  `rate_q` (-83.2 ps) and the NCO's `delta_q` (-65.2 ps). Laid out alone,
+  `swr_itr` meets setup with +197.6 ps at WC. Ideal-clock figures of
+  unchanged RTL move by up to about 300 ps between runs, the build aims at
+  90 % of the period, and the LTS loop's split adders and the refinement's
+  kept step nets rely on kept nets that another synthesis tool might fold
+  back. `doc/synthesis.rst` has the list of the earlier round.
 - Mutants: m008 (the equalizer's hold flag reset value) holds the second of
   the two waivers, with the holding register proved and the equalizer part
   undecided after 900 s. m035 and m039 are proved equal by a miter of the
@@ -275,8 +284,28 @@ the 89 seed runs of `make lts-seeds` that miss, which CI does not run).
   white-box checker assertions. Rows m003, m012, m016, m021, m022, m024 and
   m038 left the table because their lines are gone, so it holds 31 rows.
   `make mutants` now needs SymbiYosys, Bitwuzla and ABC for the proof rows.
-- `make coverage` is not part of CI, and `make pnr` (layout, equivalence of the
-  routed netlist and the gate-level test) is not set up.
+- `make coverage` and `make pnr` are not part of CI.
+- Layout: `swr_ddnp` misses setup at WC by 36.9 ps, from the port
+  `eq_det_ctl[2]` through the table copies' load select into `copies[4393]`.
+  Its table copies take the bank contents from the ports, whose 40 ps minimum
+  delay stands against about 430 ps of clock tree at WC, so hold repair puts
+  about 1,000 ps of hold cells on that register's data input, which the late
+  control path shares. Three layouts were tried: 40 % utilization with
+  buffers alone (840 router violations), 30 % (global route did not finish,
+  99,452 tracks of overflow) and 40 % with the platform's hold cells (routed
+  clean, -36.9 ps). A mend would register the bank contents or the load
+  select inside the unit, which changes the RTL; it was not started, so
+  `make pnr` fails.
+- Layout covers the units, not the top's nets between them. Each unit's ports
+  carry 625 ps of maximum and 40 ps of minimum delay, but the wire delay
+  between units (the bank contents fan out from `swr_cfg` to nine units) is
+  not measured. `make pnr` was last run whole at 0a51b3e; `swr_lts`,
+  `swr_out`, `swr_ddnp` and `swr_det` were laid out again alone after later
+  settings changes (`doc/layout.rst`). A run needs about 40 GB of free disk.
+- The same port hold pattern (40 ps minimum input delay against the clock
+  tree) pads every port-fed register of every unit, which a chip-level clock
+  tree shared with the driving unit would not need; the layouts carry those
+  hold cells.
 - The monitor's histogram sees the reliabilities after the LLR shift and the
   saturation at 31, because the decision memory holds scaled differences, so
   it is the histogram before scaling only at an LLR shift of 0. Its error sums
