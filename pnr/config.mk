@@ -60,9 +60,9 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/checks.tcl
 
 # HOLD CELLS
 # Every DDNP table copy takes the bank contents straight from the ports, so
-# hold repair pads about 5,000 endpoints by up to 390 ps, and the buffer chains
-# crowd the die's edge beside those pins. The platform's hold cells, which it
-# bars with every other xp cell, do that with fewer cells.
+# hold repair pads about 6,600 endpoints by up to 390 ps, and chains of
+# buffers crowded the die's edge beside those pins. The platform's hold cells,
+# which it bars with every other xp cell, do that with fewer cells.
 ifeq ($(UNIT),swr_ddnp)
 override export DONT_USE_CELLS = *x1p*_ASAP7* HA*xp*_ASAP7* SDF* ICG* \
   $(foreach letter,A B C D E F G I J K L M N O P Q R S T U V W X Y Z,$(letter)*xp*_ASAP7*)
