@@ -302,6 +302,10 @@ the 89 seed runs of `make lts-seeds` that miss, which CI does not run).
   not measured. `make pnr` was last run whole at 0a51b3e; `swr_lts`,
   `swr_out`, `swr_ddnp` and `swr_det` were laid out again alone after later
   settings changes (`doc/layout.rst`). A run needs about 40 GB of free disk.
+- An APB read set up while the block is still in reset completes with three
+  wait states counted at the completing edge, where every later read has one.
+  The gate-level test expects three; the interface document's one-wait-state
+  rule does not say which holds for a transfer set up during reset.
 - The same port hold pattern (40 ps minimum input delay against the clock
   tree) pads every port-fed register of every unit, which a chip-level clock
   tree shared with the driving unit would not need; the layouts carry those
