@@ -19,6 +19,7 @@ FLOW_TIMEOUT_S = 4 * 3600
 SYNTH_TIMEOUT_S = 2 * 3600
 EQUIV_TIMEOUT_S = 3 * 3600
 MACRO = re.compile(r"^\s*(fakeram7_\d+x\d+|fakeregfile_\d+x\d+)\s", re.MULTILINE)
+SLACKS = ("setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC")
 
 
 def top_units():
@@ -53,6 +54,11 @@ def tail(path, lines=15):
 
 
 # REPORTS
+def flow_folder(flow_dir, kind, unit):
+    """A folder of the flow's run: logs, reports or results."""
+    return flow_dir / kind / "asap7" / unit / "base"
+
+
 def read_metrics(path):
     return json.loads(Path(path).read_text())
 
@@ -73,14 +79,11 @@ def read_checks(path):
 
 def judge(result, flow_dir, unit):
     """Fill in the layout figures and the verdict of each requirement."""
-    logs = flow_dir / "logs" / "asap7" / unit / "base"
-    reports = flow_dir / "reports" / "asap7" / unit / "base"
+    logs = flow_folder(flow_dir, "logs", unit)
     route = read_metrics(logs / "5_2_route.json")
     finish = read_metrics(logs / "6_report.json")
-    checks = read_checks(reports / "layout_checks.txt")
-    needed = ["setup_slack_WC", "hold_slack_WC", "setup_slack_BC", "hold_slack_BC",
-              "signal_nets", "unrouted_nets"]
-    missing = [name for name in needed if name not in checks]
+    checks = read_checks(flow_folder(flow_dir, "reports", unit) / "layout_checks.txt")
+    missing = [name for name in SLACKS + ("signal_nets", "unrouted_nets") if name not in checks]
     if missing:
         raise ValueError(f"layout_checks.txt lacks {missing}")
     if "detailedroute__route__drc_errors" not in route:
@@ -94,7 +97,7 @@ def judge(result, flow_dir, unit):
     result["nets"] = int(checks["signal_nets"])
     result["unrouted"] = int(checks["unrouted_nets"])
     result["unrouted_examples"] = checks["unrouted_net"]
-    for name in needed[:4]:
+    for name in SLACKS:
         result[name] = checks[name]
     result["max_slew_violations"] = finish.get("finish__timing__drv__max_slew")
     result["max_cap_violations"] = finish.get("finish__timing__drv__max_cap")
@@ -104,7 +107,7 @@ def judge(result, flow_dir, unit):
         misses.append(f"{result['unrouted']} unrouted nets")
     if result["drc"]:
         misses.append(f"{result['drc']} router DRC violations")
-    for name in needed[:4]:
+    for name in SLACKS:
         if checks[name] < 0:
             misses.append(f"{name} {checks[name]:.1f} ps")
     return misses
@@ -124,7 +127,7 @@ def lay_out(unit, args):
         if synth_dir.exists():
             shutil.rmtree(synth_dir)
         code = run([sys.executable, str(ROOT / "tools" / "synth.py"), "--top", unit,
-                    "--build", str(synth_dir), "-j", str(args.threads)] + args.synth_options,
+                    "--build", str(synth_dir), "-j", str(args.threads), "--layout"],
                    build / "synth.log", ROOT, SYNTH_TIMEOUT_S)
         # synth.py also fails on a missed layout estimate; the layout decides then.
         if code is None or not netlist.is_file():
@@ -149,7 +152,7 @@ def lay_out(unit, args):
         result["misses"].append(f"flow {'timed out' if code is None else f'exited {code}'}")
         result["log_tail"] = tail(build / "flow.log")
         # A flow that stops after detailed route still tells how far it got.
-        route = flow_dir / "logs" / "asap7" / unit / "base" / "5_2_route.json"
+        route = flow_folder(flow_dir, "logs", unit) / "5_2_route.json"
         try:
             result["drc"] = int(read_metrics(route)["detailedroute__route__drc_errors"])
             result["misses"].append(f"{result['drc']} router DRC violations")
@@ -163,7 +166,7 @@ def lay_out(unit, args):
         return result
 
     # Equivalence of the routed netlist
-    routed = flow_dir / "results" / "asap7" / unit / "base" / "6_final.v"
+    routed = flow_folder(flow_dir, "results", unit) / "6_final.v"
     if args.no_equiv:
         result["misses"].append("equivalence not run (--no-equiv)")
     else:
@@ -204,13 +207,13 @@ def main():
     parser.add_argument("--no-equiv", action="store_true",
                         help="skip equivalence, which then counts as a miss")
     args = parser.parse_args()
-    args.synth_options = ["--layout"]
 
     if "FLOW_HOME" not in os.environ:
         print("error: FLOW_HOME is not set\n0 passed, 1 failed")
         return 1
-    units = args.units or top_units()
-    unknown = [unit for unit in units if unit not in top_units()]
+    known = top_units()
+    units = args.units or known
+    unknown = [unit for unit in units if unit not in known]
     if unknown:
         print(f"error: {unknown} are not units of the top\n0 passed, 1 failed")
         return 1
