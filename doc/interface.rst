@@ -213,11 +213,12 @@ Every register takes the reset value given in the register map, the banks and
 save buffers read zero, every bank is idle and no bank is active. Sectors,
 beats and records that were in flight are lost without a sector done.
 
-An APB transfer that is in progress when the reset is applied is dropped. If the
-host keeps ``psel`` and ``penable`` high through the reset, the transfer is taken
-as a new one once the reset has ended and completes normally. The first access
-after the reset completes normally as well. If its access phase falls in the
-first cycle after the release, it gets one extra wait state.
+An APB transfer that is in progress when the reset is applied is dropped. If
+``psel`` and ``penable`` are high when the reset ends, whether the transfer was
+set up before or during the reset, it is taken as a new one once the reset has
+ended and completes normally. The first access after the reset completes
+normally as well. If its access phase falls in the first cycle after the
+release, it gets one extra wait state.
 
 APB access
 ----------

@@ -123,9 +123,10 @@ Paths across units
 ------------------
 
 A path from a register in one unit to a register in the next is timed in two
-halves. Each half must fit beside the 625 ps port delay on its own side, which
-leaves the nets between the units about 830 ps of the period, less the port
-buffers that repair adds. The top's own nets are not laid out, so the wire
+halves. Each half is timed against the 625 ps port delay on the other side.
+The layouts do not bound the sum of the two halves, so they do not show that a
+path across units meets 480 MHz, and ``make synth`` times such paths whole only
+by its layout estimate. The top's own nets are not laid out, so the wire
 delay between units is not measured. The largest such net is the bank
 contents, which fan out from ``swr_cfg`` to nine units.
 

@@ -298,15 +298,15 @@ commits after it change only the README and a comment of the layout settings.
   select inside the unit, which changes the RTL; it was not started, so
   `make pnr` fails.
 - Layout covers the units, not the top's nets between them. Each unit's ports
-  carry 625 ps of maximum and 40 ps of minimum delay, but the wire delay
-  between units (the bank contents fan out from `swr_cfg` to nine units) is
-  not measured. `make pnr` was last run whole at 0a51b3e; `swr_lts`,
-  `swr_out`, `swr_ddnp` and `swr_det` were laid out again alone after later
-  settings changes (`doc/layout.rst`). A run needs about 40 GB of free disk.
-- An APB read set up while the block is still in reset completes with three
-  wait states counted at the completing edge, where every later read has one.
-  The gate-level test expects three; the interface document's one-wait-state
-  rule does not say which holds for a transfer set up during reset.
+  carry 625 ps of maximum and 40 ps of minimum delay, and each half of a path
+  across units is timed against the 625 ps port delay on the other side. The
+  layouts do not bound the sum of the two halves, so they do not show that a
+  path across units meets 480 MHz, and `make synth` times such paths whole
+  only by its layout estimate. The largest net between units is the bank
+  contents, which fan out from `swr_cfg` to nine units. `make pnr` was last
+  run whole at 0a51b3e; `swr_lts`, `swr_out`, `swr_ddnp` and `swr_det` were
+  laid out again alone after later settings changes (`doc/layout.rst`). A run
+  needs about 40 GB of free disk.
 - The same port hold pattern (40 ps minimum input delay against the clock
   tree) pads every port-fed register of every unit, which a chip-level clock
   tree shared with the driving unit would not need; the layouts carry those
