@@ -77,6 +77,13 @@ def read_checks(path):
     return figures
 
 
+def route_drc(route):
+    """The violation count in detailed route's metrics; raises when it lacks one."""
+    if "detailedroute__route__drc_errors" not in route:
+        raise ValueError("the route metrics lack the DRC count")
+    return int(route["detailedroute__route__drc_errors"])
+
+
 def judge(result, flow_dir, unit):
     """Fill in the layout figures and the verdict of each requirement."""
     logs = flow_folder(flow_dir, "logs", unit)
@@ -86,13 +93,12 @@ def judge(result, flow_dir, unit):
     missing = [name for name in SLACKS + ("signal_nets", "unrouted_nets") if name not in checks]
     if missing:
         raise ValueError(f"layout_checks.txt lacks {missing}")
-    if "detailedroute__route__drc_errors" not in route:
-        raise ValueError("the route metrics lack the DRC count")
+    drc = route_drc(route)
 
     result["cells"] = finish.get("finish__design__instance__count__stdcell")
     result["macros"] = finish.get("finish__design__instance__count__macros")
     result["utilization"] = finish.get("finish__design__instance__utilization")
-    result["drc"] = int(route["detailedroute__route__drc_errors"])
+    result["drc"] = drc
     result["antenna_nets"] = int(route.get("detailedroute__antenna__violating__nets", -1))
     result["nets"] = int(checks["signal_nets"])
     result["unrouted"] = int(checks["unrouted_nets"])
@@ -152,12 +158,14 @@ def lay_out(unit, args):
         result["misses"].append(f"flow {'timed out' if code is None else f'exited {code}'}")
         result["log_tail"] = tail(build / "flow.log")
         # A flow that stops after detailed route still tells how far it got.
-        route = flow_folder(flow_dir, "logs", unit) / "5_2_route.json"
         try:
-            result["drc"] = int(read_metrics(route)["detailedroute__route__drc_errors"])
-            result["misses"].append(f"{result['drc']} router DRC violations")
-        except (OSError, ValueError, KeyError):
+            result["drc"] = route_drc(read_metrics(
+                flow_folder(flow_dir, "logs", unit) / "5_2_route.json"))
+        except (OSError, ValueError):
             pass
+        else:
+            if result["drc"]:
+                result["misses"].append(f"{result['drc']} router DRC violations")
         return result
     try:
         result["misses"] += judge(result, flow_dir, unit)
