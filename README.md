@@ -131,9 +131,9 @@ test plan describes.
 | layout of every unit at 2,083 ps: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | all twelve units | 11 of 12 pass; `swr_ddnp` misses setup at WC by 36.9 ps (routed clean, hold met, proved equal); worst slacks of the others +75.9 ps setup (`swr_det`, WC) and +5.9 ps hold (`swr_itr`, BC) | `make pnr` (not part of CI) |
 | the synthesized netlist from unknown: every control output known after reset; one sector end to end against the chain model | both pass | both pass | `make pnr`, `make gatesim` |
 
-On a clean clone of main at 2cd05f9 with 8 cores and an empty HOME, `.ci/run`
+On a clean clone of main at e3ba1e1 with 8 cores and an empty HOME, `.ci/run`
 (lint, test, elab, formal and the landed mutants with their equivalence
-proofs) took about 24 minutes and ended with 884 passed, 0 failed, with the
+proofs) took about 25 minutes and ended with 884 passed, 0 failed, with the
 thirteen tests of CI's suites listed in `dv/tests/known_failures.txt` reported
 as known failures (the list also holds the 89 seed runs of `make lts-seeds`
 that miss, which CI does not run). The commit after it changes only this
